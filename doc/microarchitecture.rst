@@ -1,0 +1,238 @@
+Microarchitecture
+=================
+
+The block is a pipeline of five CTU stages with one clock and one synchronous reset. ``jv_ctl`` issues CTU
+descriptors in raster order. Each stage takes a descriptor when its input slots are full and its output slot is
+free, works on that CTU within a fixed schedule of at most 3,000 busy cycles, and passes the descriptor on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Units
+   * - LOAD
+     - ``jv_src``
+   * - SEARCH
+     - ``jv_ipre``, ``jv_ime`` (coarse search)
+   * - REFINE
+     - ``jv_ime`` (refinement)
+   * - DECIDE
+     - ``jv_fme``, ``jv_md`` with transform engine A and its quantizer
+   * - RECON
+     - ``jv_rec`` with transform engine B, its quantizer and ``jv_x4``; ``jv_rc`` packs its records
+
+``jv_axi`` is the AXI4 master shared by the clients, and ``jv_refc`` fills the reference window. The shared
+definitions (widths, record layouts, register offsets) are in ``rtl/include/jv_defs.vh``. The rest of this
+document gives the interfaces between the units.
+
+Picture parameters
+------------------
+
+``jv_ctl`` drives the parameters of the running picture on ``pic_*`` outputs. They change only while the
+pipeline is empty, so every unit reads them directly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Description
+   * - ``pic_width``, ``pic_height``
+     - 12 each
+     - Picture size in luma samples
+   * - ``pic_ten_bit``
+     - 1
+     - Bit depth
+   * - ``pic_inter``
+     - 1
+     - P picture, after the forcing rule
+   * - ``pic_constrained_intra``
+     - 1
+     - Constrained intra prediction
+   * - ``pic_index``
+     - 8
+     - Picture index
+   * - ``pic_qp``
+     - 7
+     - Slice QP, signed
+   * - ``pic_md_budget``
+     - 12
+     - Mode-decision budget
+   * - ``pic_src_luma``, ``pic_src_chroma``, ``pic_ref_luma``, ``pic_ref_chroma``, ``pic_rec_luma``,
+       ``pic_rec_chroma``, ``pic_side``
+     - 40 each
+     - Base addresses
+   * - ``pic_src_luma_stride``, ``pic_src_chroma_stride``, and the same for ``ref`` and ``rec``
+     - 16 each
+     - Strides in bytes
+
+CTU descriptors
+---------------
+
+A descriptor travels with every CTU from ``jv_ctl`` through the stages. Its fields are ``JV_DESC_*`` in the
+shared include: CTU address, column and row, QP, the width and height of the CTU inside the picture (1 to 64),
+picture index, and flags for the first and last CTU of the picture, the first and last CTU of a row, intra-only
+CTUs and the refresh column.
+
+Each stage boundary is a valid/ready handshake of a descriptor plus the ring slot numbers that the CTU occupies.
+``jv_ctl`` offers the next descriptor on ``ctu_valid``, ``ctu_ready`` and ``ctu_desc``.
+
+Rings
+-----
+
+Every buffer of the architecture's buffer table is a ring of slots owned through one controller, ``jv_ring``.
+The producer fills slots in ring order and the last consumer frees them in the same order. Intermediate stages
+learn the slot number from the descriptor handshake.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``prod_ready``
+     - out
+     - A free slot exists for the producer
+   * - ``prod_slot``
+     - out
+     - The slot that the producer fills next. The producer writes only this slot, and only while
+       ``prod_ready`` is high
+   * - ``prod_commit``
+     - in
+     - Pulse: the producer has filled ``prod_slot``. Allowed only while ``prod_ready`` is high
+   * - ``cons_valid``
+     - out
+     - At least one filled slot is not yet freed
+   * - ``cons_slot``
+     - out
+     - The oldest filled slot
+   * - ``cons_release``
+     - in
+     - Pulse: free ``cons_slot``. Allowed only while ``cons_valid`` is high
+   * - ``flush``
+     - in
+     - Free every slot (abort)
+   * - ``count``
+     - out
+     - Filled slots
+
+The parameter ``SLOTS`` sets the ring size. A slot is never given to the producer before its consumer has freed
+it, and no slot is lost or given twice.
+
+AXI clients
+-----------
+
+``jv_axi`` connects four clients to the AXI4 master. A client issues legal bursts (1 to 16 beats, 32-byte
+aligned, within 4 KB); ``jv_axi`` adds the ID and the fixed attributes. A read client issues a burst only when
+it has room for all of its data, because read data has no backpressure.
+
+.. list-table:: Read client ports (prefix ``ref_`` for ID 0, ``src_`` for ID 1)
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``*_ar_valid``, ``*_ar_ready``
+     - in, out
+     - Burst request handshake
+   * - ``*_ar_addr``, ``*_ar_len``
+     - in
+     - Byte address (40 bits) and beats minus one (4 bits)
+   * - ``*_r_valid``
+     - out
+     - Read data beat for this client
+   * - ``*_r_data``, ``*_r_last``, ``*_r_error``
+     - out
+     - Data (256 bits), last beat of the burst, error response on this beat
+
+.. list-table:: Write client ports (prefix ``rec_`` for ID 2, ``side_`` for ID 3)
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``*_aw_valid``, ``*_aw_ready``, ``*_aw_addr``, ``*_aw_len``
+     - in, out, in, in
+     - Burst request
+   * - ``*_w_valid``, ``*_w_ready``, ``*_w_data``, ``*_w_strb``, ``*_w_last``
+     - in, out, in, in, in
+     - Write data of the client's bursts, in request order
+   * - ``*_b_valid``, ``*_b_error``
+     - out
+     - One per burst, in request order: the burst is acknowledged, with an error response
+
+``jv_axi`` arbitrates the two read clients round-robin on AR, routes R by ID, and arbitrates the write clients on
+AW, sending W data in AW order. Read and write paths share nothing. It reports every error response on
+``err_valid``, ``err_write`` and ``err_addr`` (the address of the burst) to ``jv_ctl``.
+
+Source slots
+------------
+
+``jv_src`` holds six source slots. A slot contains the CTU's luma (64x64), Cb and Cr (32x32 each), the 16x16
+decimated luma (rounded mean of each 4x4 luma block), the above neighbor lines (luma x = -1 to 127, Cb and Cr
+x = -1 to 63, at the row above the CTU) and the left neighbor columns (luma y = 0 to 63, Cb and Cr y = 0 to 31,
+at the column left of the CTU). Positions outside the picture hold the nearest sample inside it. Consumers
+decide availability from the descriptor.
+
+Each consumer stage has a read port. A read returns one 8x8 block, 64 samples of 10 bits in raster order,
+sample ``(y, x)`` in bits ``10*(8*y+x)+9`` to ``10*(8*y+x)``, two cycles after the request.
+
+.. list-table:: Read port ``p`` (0 SEARCH, 1 REFINE, 2 DECIDE, 3 RECON)
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``rd_en[p]``
+     - in
+     - Read request
+   * - ``rd_slot``
+     - in
+     - Slot, 3 bits per port
+   * - ``rd_plane``
+     - in
+     - 0 luma, 1 Cb, 2 Cr, 3 decimated luma; 2 bits per port
+   * - ``rd_block_x``, ``rd_block_y``
+     - in
+     - 8x8 block position inside the plane, 3 bits each per port
+   * - ``rd_data``
+     - out
+     - 640 bits per port
+
+.. list-table:: Neighbor port ``p``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``nb_en[p]``, ``nb_slot``
+     - in
+     - Request and slot
+   * - ``nb_line``
+     - in
+     - 0 luma above, 1 luma left, 2 Cb above, 3 Cb left, 4 Cr above, 5 Cr left; 3 bits per port
+   * - ``nb_group``
+     - in
+     - Group of 8 samples along the line, 5 bits per port. Above lines start at x = -1, so group 0 holds
+       x = -1 to 6
+   * - ``nb_data``
+     - out
+     - 80 bits per port, two cycles after the request
+
+A slot is written only by LOAD, while the source ring gives it to LOAD, and it is freed by RECON.
+
+Stage statistics and bounds
+---------------------------
+
+Every stage contains a ``jv_busy`` counter. It starts at a CTU's first busy cycle, counts the cycles in which
+the stage works on that CTU (``busy``), and at the CTU's end reports ``stat_valid`` with ``stat_cycles``.
+Cycles spent waiting on an external port or on a full output slot are not counted. ``jv_ctl`` keeps the last and
+the largest count per stage for the status registers. A bound checker asserts that no count exceeds 3,000.
+
+Abort
+-----
+
+``jv_ctl`` holds ``abort`` high from the write of CTRL.ABORT until every unit reports ``idle``. While ``abort``
+is high, each stage drops its CTU, each ring is flushed, and each AXI client stops issuing and waits for its
+outstanding bursts to complete, discarding read data. A unit raises ``idle`` when it has nothing outstanding.
+Then ``jv_ctl`` sends the abort records, clears the queue, marks the reference invalid and raises ABORT_DONE.

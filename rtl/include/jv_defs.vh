@@ -1,0 +1,166 @@
+// Jacinth-VENC shared definitions
+`ifndef JV_DEFS_VH
+`define JV_DEFS_VH
+
+// Sample and coefficient widths
+`define JV_SAMPLE_W       10
+`define JV_COEF_W         16
+`define JV_QP_W           7
+
+// Transform beat
+`define JV_XFM_LANES      32
+`define JV_XFM_BEAT_W     512
+`define JV_XFM_SIZE_W     2
+`define JV_XFM_SIZE_4     2'd0
+`define JV_XFM_SIZE_8     2'd1
+`define JV_XFM_SIZE_16    2'd2
+`define JV_XFM_SIZE_32    2'd3
+
+// TU estimates
+`define JV_RATE_W         16
+`define JV_DIST_W         32
+
+
+// Picture limits
+`define JV_CTU_SIZE        64
+`define JV_MAX_WIDTH       3840
+`define JV_MAX_HEIGHT      2160
+`define JV_DIM_W           12
+`define JV_CTU_ADDR_W      16
+`define JV_CTU_COL_W       6
+`define JV_CTU_ROW_W       6
+`define JV_PIC_INDEX_W     8
+`define JV_ADDR_W          40
+`define JV_STRIDE_W        16
+`define JV_STAGE_BOUND     3000
+`define JV_CYCLE_COUNT_W   16
+`define JV_MD_BUDGET_MAX   2900
+
+// Stage numbers
+`define JV_STAGE_LOAD      0
+`define JV_STAGE_SEARCH    1
+`define JV_STAGE_REFINE    2
+`define JV_STAGE_DECIDE    3
+`define JV_STAGE_RECON     4
+`define JV_STAGES          5
+
+// CTU descriptor
+`define JV_DESC_W          64
+`define JV_DESC_ADDR       15:0
+`define JV_DESC_COL        21:16
+`define JV_DESC_ROW        27:22
+`define JV_DESC_QP         34:28
+`define JV_DESC_WIDTH      41:35
+`define JV_DESC_HEIGHT     48:42
+`define JV_DESC_PIC        56:49
+`define JV_DESC_FIRST      57
+`define JV_DESC_LAST       58
+`define JV_DESC_INTRA      59
+`define JV_DESC_REFRESH    60
+`define JV_DESC_ROW_FIRST  61
+`define JV_DESC_ROW_LAST   62
+
+// AXI4 master
+`define JV_AXI_DATA_W      256
+`define JV_AXI_STRB_W      32
+`define JV_AXI_ID_W        4
+`define JV_AXI_LEN_W       8
+`define JV_AXI_ID_REF      4'd0
+`define JV_AXI_ID_SRC      4'd1
+`define JV_AXI_ID_REC      4'd2
+`define JV_AXI_ID_SIDE     4'd3
+`define JV_AXI_RESP_OKAY   2'b00
+`define JV_AXI_BURST_INCR  2'b01
+`define JV_AXI_SIZE_32B    3'b101
+`define JV_AXI_MAX_BEATS   16
+
+// APB register offsets
+`define JV_APB_ADDR_W      12
+`define JV_REG_ID          12'h000
+`define JV_REG_BUILD       12'h004
+`define JV_REG_CTRL        12'h008
+`define JV_REG_STATUS      12'h00C
+`define JV_REG_IRQ_STATUS  12'h010
+`define JV_REG_IRQ_ENABLE  12'h014
+`define JV_REG_ERR_CAUSE   12'h018
+`define JV_REG_ERR_ADDR_LO 12'h01C
+`define JV_REG_ERR_ADDR_HI 12'h020
+`define JV_REG_MD_BUDGET   12'h030
+`define JV_REG_RC_LIMITS   12'h034
+`define JV_REG_PIC_SIZE    12'h040
+`define JV_REG_PIC_CTRL    12'h044
+`define JV_REG_PIC_QP      12'h048
+`define JV_REG_PIC_BITS    12'h04C
+`define JV_REG_SRC_LUMA_LO 12'h050
+`define JV_REG_SRC_LUMA_HI 12'h054
+`define JV_REG_SRC_CHROMA_LO 12'h058
+`define JV_REG_SRC_CHROMA_HI 12'h05C
+`define JV_REG_REF_LUMA_LO 12'h060
+`define JV_REG_REF_LUMA_HI 12'h064
+`define JV_REG_REF_CHROMA_LO 12'h068
+`define JV_REG_REF_CHROMA_HI 12'h06C
+`define JV_REG_REC_LUMA_LO 12'h070
+`define JV_REG_REC_LUMA_HI 12'h074
+`define JV_REG_REC_CHROMA_LO 12'h078
+`define JV_REG_REC_CHROMA_HI 12'h07C
+`define JV_REG_SIDE_LO     12'h080
+`define JV_REG_SIDE_HI     12'h084
+`define JV_REG_SRC_STRIDE  12'h088
+`define JV_REG_REF_STRIDE  12'h08C
+`define JV_REG_REC_STRIDE  12'h090
+`define JV_REG_CMD         12'h0A0
+`define JV_REG_STAGE_LAST0 12'h0C0
+`define JV_REG_STAGE_MAX0  12'h0E0
+`define JV_REG_MD_PASSES   12'h100
+`define JV_REG_PIC_DONE_COUNT 12'h108
+`define JV_REG_CTU_DONE_COUNT 12'h10C
+`define JV_ID_VALUE        32'h4A56_0001
+`define JV_QUEUE_DEPTH     4
+
+// Interrupt and error bits
+`define JV_IRQ_FRAME_DONE  0
+`define JV_IRQ_ERROR       1
+`define JV_IRQ_ABORT_DONE  2
+`define JV_ERR_AXI_READ    0
+`define JV_ERR_AXI_WRITE   1
+`define JV_ERR_LINE_LENGTH 2
+`define JV_ERR_EARLY_SOF   3
+`define JV_ERR_BITS        4
+
+// Syntax-element records
+`define JV_SE_DATA_W       128
+`define JV_SE_TYPE_W       4
+`define JV_SE_PIC_START    4'd0
+`define JV_SE_CTU_START    4'd1
+`define JV_SE_CQT          4'd2
+`define JV_SE_CU           4'd3
+`define JV_SE_TT           4'd4
+`define JV_SE_RESIDUAL     4'd5
+`define JV_SE_CG_LOW       4'd6
+`define JV_SE_CG_HIGH      4'd7
+`define JV_SE_CG_ZERO      4'd8
+`define JV_SE_PIC_END      4'd9
+
+// Side-band records
+`define JV_BITS_DATA_W     64
+`define JV_BITS_COUNT      31:0
+`define JV_BITS_ADDR       47:32
+`define JV_BITS_PIC        55:48
+`define JV_DONE_DATA_W     64
+`define JV_DONE_ADDR       15:0
+`define JV_DONE_COL        21:16
+`define JV_DONE_ROW        27:22
+`define JV_DONE_PIC        35:28
+`define JV_DONE_LAST       36
+`define JV_DONE_ABORT      37
+`define JV_DONE_ERROR      38
+`define JV_REF_DATA_W      32
+`define JV_REF_ROW         5:0
+`define JV_REF_PIC         15:8
+`define JV_REF_LAST        16
+
+// Stream input
+`define JV_AXIS_DATA_W     64
+`define JV_SIDE_BYTES      128
+
+`endif
