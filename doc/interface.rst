@@ -224,7 +224,8 @@ These are sampled when a picture starts and hold for that picture.
      - MD_BUDGET
      - RW
      - 2900
-     - [11:0] mode-decision budget in cycles. A write of a value above 2900 is refused with PSLVERR
+     - [11:0] mode-decision budget in cycles, 1728 to 2900. A write of a value outside this range is refused
+       with PSLVERR
    * - 0x034
      - RC_LIMITS
      - RW
@@ -257,7 +258,8 @@ rewritten at any time without effect on queued or running pictures.
      - 0
      - [0] TYPE, 0 I and 1 P. [1] TEN_BIT. [2] REF_COMPLETE, the reference is already complete and needs no
        reports. [3] REFRESH, column intra refresh on. [4] RATE_CONTROL on. [21:16] first refresh CTU column.
-       [27:24] refresh width in CTU columns
+       [27:24] refresh width in CTU columns. The encoder assumes the reference is clean left of the first refresh
+       column, so advance the first column by the previous picture's refresh width at every picture
    * - 0x048
      - PIC_QP
      - RW
@@ -636,7 +638,7 @@ CU (type 3)
    * - 94:79
      - MvdL0[1], signed, quarter samples
    * - 95
-     - rqt_root_cbf (coded only for non-merge inter CUs or merge CUs that are not skipped)
+     - rqt_root_cbf (coded only for inter CUs that are not merge 2Nx2N, H.265 clause 7.3.8.5)
    * - 102:96
      - QpY of the CU, signed
    * - 127:103
@@ -707,6 +709,10 @@ RESIDUAL (type 5)
      - LastSignificantCoeffY
    * - 22:17
      - Number of coefficient-group records that follow (groups from the last significant one down to group 0)
+
+LastSignificantCoeffX and LastSignificantCoeffY give the true column and row of the last significant coefficient
+in the block. For ``scanIdx`` 2 the coded syntax elements are these two swapped (H.265 clause 7.4.9.11), so the
+CABAC engine swaps them back.
 
 The coefficient groups follow in the standard's coding order: from the group that holds the last significant
 coefficient down to group 0, in reverse of the scan of 4x4 groups given by ``scanIdx``. Each group is a CG_ZERO

@@ -1,0 +1,120 @@
+Design review
+=============
+
+The plan was reviewed by working concrete cases through it: operations that meet on the same state, full
+queues, errors and resets in mid-operation, and the cycle budgets. Each fault below was shown with its failing
+case, and the plan was changed to fix it. The fixes are part of the interface specification and the encoding
+specification. A covering test that does not exist yet is marked "Not yet run", with the run that is planned
+for it.
+
+.. list-table:: Design review findings
+   :header-rows: 1
+   :widths: 34 9 33 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - An I and a P picture are queued back to back on a small picture. The P picture starts as soon as the
+       I picture's writes are acknowledged, and the reference window reads rows 0 to 114 before the filter
+       engine has filtered the I picture's last CTUs.
+     - High: silent mismatch with every decoder
+     - The filter engine reports each finished reference CTU row on ``s_ref_*``. A window column is fetched
+       only after every row it covers is reported. The REF_COMPLETE command flag marks a reference that needs
+       no reports.
+     - Not yet run. Planned: a filter-engine model that delays its writes and reports, with back-to-back P
+       pictures, compared with the model
+   * - In the stream build, row ``r`` needs line 63 of row ``r - 1`` as above neighbors, but that line lives in
+       the row-store half that row ``r + 1`` is written into. A back-to-back source or a 12,000-cycle sink
+       stall lets row ``r + 1`` overwrite it before the last CTUs of row ``r`` are loaded.
+     - High: decisions depend on input timing
+     - The last luma and CbCr lines of each row are copied into an above-line buffer as they land. A row-store
+       half is freed only when every CTU of its row is loaded.
+     - Not yet run. Planned: a back-to-back stream source and a 12,000-cycle sink stall mid-row, compared with
+       the model, and the slot-ownership proof of the row halves
+   * - The first 32x32 CU of a CTU is skip and the second carries the QP delta, so a decoder gives the skip CU
+       the predicted QP, not the CTU's QP. Ten CTUs without residual while rate control steps down by 3 leave a
+       delta of -30 at 8 bits, outside -26 to 25.
+     - High: deblocking drift and a non-conforming stream
+     - Every CU before the first coded residual of the CTU takes the predicted QP, and the side data reports
+       QpY per CU. ``cu_qp_delta`` is coded modulo ``52 + QpBdOffsetY``.
+     - Not yet run. Planned: a CTU that starts with skip CUs, and runs of CTUs without residual while the QP
+       moves across -12 to 51 at 10 bits and 0 to 51 at 8 bits, checking the side-data QP and the coded delta
+   * - An abort at CTU 998 while bit counts lag to CTU 992. The late counts of CTUs 993 to 998 are booked
+       against the next picture, and the filter engine waits for the rest of the aborted picture.
+     - Medium-high
+     - Bit counts carry the picture index and CTU address, and the counts of an aborted picture are dropped
+       without error. ``m_done_*`` sends a record for every acknowledged CTU and then an abort record.
+     - Not yet run. Planned: an abort mid-picture with lagging counts, followed by a new picture compared with
+       the model
+   * - A P picture at 1280x720 after a 1920x1080 picture reads a crop of the old reference, and a width of
+       4096 overruns the line buffers.
+     - Medium
+     - A command with an invalid size, bit depth or QP is refused with PSLVERR. A P command runs as an I
+       picture, with a status flag, when its size or bit depth changed or no valid reference exists. Rate
+       control restarts from the slice QP at every picture.
+     - Not yet run. Planned: invalid commands, a size change and a bit-depth change between P pictures, and a
+       P command right after reset and after an abort
+   * - The 48-line last row of a 2160-line picture lands 136,500 cycles after row 32, while row 32 still needs
+       about 174,000 cycles, so the last row's last syntax element leaves about 28,000 cycles late.
+     - High: the latency target is missed on every 4K60 picture
+     - Mode decision's budget scales with the CTU's valid 8x8 blocks and the other stages shrink with the CTU.
+       The last row starts on the picture's last line.
+     - Not yet run. Planned: a stream test that keeps the 4K60 ratio of line time to CTU time, with a 48-line
+       last row, measuring the latency of every row
+   * - SEARCH also reads the decimated window columns, so the four stages hold all nine column slots and each
+       column is fetched only after RECON frees one. With 1.5 us of memory latency the pipeline falls below
+       one CTU per 3,000 cycles while the busy-cycle assertions, which exclude AXI waits, still pass.
+     - Medium: the CTU rate falls under long memory latency
+     - Ten column slots, with SEARCH counted as a consumer.
+     - Not yet run. Planned: a frame-build run with long random read latency that measures the CTU period
+   * - In DECIDE, engine A takes 16 residual samples a cycle, jv_fme reads every PU's luma and chroma, and the
+       intra candidates need source neighbors, about 58,000 samples in 2,900 cycles through a 32-sample port.
+     - Low: pass 2 is cut short on intra content
+     - Source slots deliver 64 samples a read, and DECIDE splits the port between jv_fme and jv_md by a fixed
+       alternating schedule.
+     - Not yet run. Planned: an intra-only run that reports the evaluations completed per pass (MD_PASSES),
+       compared with the model
+   * - Two 128-bit records carry a coefficient group's sixteen 16-bit levels exactly, so a record has no room
+       for its type and the sink cannot parse the stream.
+     - Low
+     - ``tuser`` carries the record type. The worst case is about 1,700 beats per CTU.
+     - Not yet run. Planned: the sink model parses by type and checks the worst-case noise picture at QP 0
+       within one stage time
+   * - Reference-row reports carry no picture index. A report for the picture being encoded (the next
+       reference) or for an aborted picture is credited to the reference in use, so a window column can be
+       fetched before its rows are written.
+     - High: silent mismatch with every decoder
+     - Each ``s_ref_*`` record carries the picture index and the row. Progress is kept separately for the
+       reference and for the picture being encoded, and the reports of an aborted picture are dropped.
+     - Not yet run. Planned: a filter-engine model that reports rows of the picture being encoded before
+       those of its reference, and an abort mid-picture, compared with the model
+   * - The stream build starts a row when its last luma line lands, while the CbCr line that follows it is
+       still arriving, so LOAD can read chroma that has not been written.
+     - High: wrong samples, and decisions depend on input timing
+     - A row starts loading only when the CbCr line after its last luma line has been completely written. The
+       picture's last row starts on the picture's last line.
+     - Not yet run. Planned: a stream source that stalls before the CbCr line that ends each row, compared
+       with the model
+   * - A low budget register, or a partial CTU whose scaled budget no longer covers the FME lead and the
+       closing decision, stops mode decision inside pass 1, so some CUs have no evaluated option.
+     - High: no defined decision for those CUs
+     - Pass 1 and the closing decision always complete, and the budget check applies only to passes 2 and 3.
+       The scaled budget keeps an unscaled allowance of 192 cycles, and the budget register's legal range is
+       1,728 to 2,900 cycles.
+     - Not yet run. Planned: runs at the smallest legal budget on pictures whose last row and column are
+       8 samples high and wide, checking MD_PASSES and the decisions against the model
+   * - With two above-line pairs, the last lines of row ``r + 2`` overwrite the pair of row ``r`` while row
+       ``r + 1``, which needs it, is still loading from a back-to-back source.
+     - High: wrong above neighbors in the stream build
+     - The above-line buffer holds three luma and CbCr line pairs in a ring, and a pair is freed only when
+       every CTU of the row below it has been loaded.
+     - Not yet run. Planned: a back-to-back stream source with a sink stall mid-row, compared with the model
+   * - Rate control uses whatever bit counts have arrived when it chooses a CTU's QP, so the latency of the
+       CABAC engine changes the chosen QPs and no untimed model can predict the output.
+     - Medium: the output cannot be checked against the model
+     - The QP of CTU ``n`` depends on the input, the bit counts of CTUs up to exactly ``n - 8`` and mode
+       decision's estimates up to ``n - 3``. The pipeline waits when either is late.
+     - Not yet run. Planned: one clip with rate control on, run with two different bit-count latencies of the
+       sink model, both compared with the model
+
