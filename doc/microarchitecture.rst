@@ -236,3 +236,92 @@ Abort
 is high, each stage drops its CTU, each ring is flushed, and each AXI client stops issuing and waits for its
 outstanding bursts to complete, discarding read data. A unit raises ``idle`` when it has nothing outstanding.
 Then ``jv_ctl`` sends the abort records, clears the queue, marks the reference invalid and raises ABORT_DONE.
+
+Intra candidates
+----------------
+
+``jv_ipre`` owns the intra-candidate ring of three slots (SEARCH to DECIDE). It writes one word of
+``JV_CAND_W`` bits per PU, and ``jv_md`` reads them. PU indices follow ``JV_PU_*``: 0 for the 64x64 CU, 1 to 4
+for the 32x32 PUs, 5 to 20 for the 16x16 PUs and 21 to 84 for the 8x8 PUs, each size in z-order. A word holds
+the three best modes with their costs and, for 8x8 PUs, the four modes of the NxN candidate and its
+``SATD_NxN`` (fields ``JV_CAND_*``). The valid bit is clear for a PU outside the picture.
+
+.. list-table:: Candidate read port
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``cand_rd_en``, ``cand_rd_slot``, ``cand_rd_pu``
+     - in
+     - Request, slot (2 bits), PU index (7 bits)
+   * - ``cand_rd_data``
+     - out
+     - The word, two cycles after the request
+   * - ``cand_release``
+     - in
+     - Pulse from DECIDE: free the oldest slot
+
+Decision records
+----------------
+
+``jv_md`` owns the decision ring of two slots (DECIDE to RECON). It writes one word of ``JV_DEC_W`` bits per 8x8
+block of the CTU, in z-order, describing the leaf CU that covers the block: its size, prediction, TU
+configuration, merge index, vector and the four PU modes (fields ``JV_DEC_*``). Every 8x8 block of a CU holds
+the same word. ``jv_rec`` reads the words on ``dec_rd_en``, ``dec_rd_slot`` and ``dec_rd_block`` (6 bits) and
+gets ``dec_rd_data`` two cycles later, and frees the slot with ``dec_release``. ``jv_md`` also reports the
+estimated CTU rate ``R_ctu`` to rate control (``rctu_valid``, ``rctu_value``) and the pass counts of the CTU
+(``md_passes``, the MD_PASSES layout) to ``jv_ctl``.
+
+Stage handshakes
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Boundary
+     - Payload
+   * - ``jv_ctl`` to LOAD
+     - descriptor
+   * - LOAD to SEARCH
+     - descriptor, source slot
+   * - SEARCH to REFINE, REFINE to DECIDE
+     - descriptor, source slot, intra-candidate slot (and later the motion slots)
+   * - DECIDE to RECON
+     - descriptor, source slot, decision slot
+
+Each is ``*_valid``, ``*_ready`` and the payload signals. Until REFINE exists, SEARCH connects to DECIDE
+directly. RECON frees the source slot through ``jv_src``'s ``src_release`` and the decision slot through
+``dec_release``. DECIDE frees the intra-candidate slot.
+
+Reconstruction output
+---------------------
+
+``jv_rec`` writes each CTU's reconstruction and side data into the recon-out ring of two slots, and the writer
+``jv_recw`` sends them to memory with the ``rec_`` and ``side_`` AXI clients, waits for every write response,
+sends the CTU's done record to ``jv_ctl`` on ``rec_done_*`` and frees the slot. ``jv_rec`` sends its syntax
+records to ``jv_rc`` on ``se_valid``, ``se_ready``, ``se_data``, ``se_type`` and ``se_last``, in the layouts of
+the interface specification, and ``jv_rc`` adds the picture-start and picture-end records and drives
+``m_se_*``.
+
+.. list-table:: Recon-out write port of ``jv_recw``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``ro_ready``, ``ro_slot``
+     - out
+     - A free slot exists, and the slot that RECON fills next (from ``jv_recw``'s ring)
+   * - ``ro_wr_en``, ``ro_wr_plane``, ``ro_wr_y``, ``ro_wr_x16``
+     - in
+     - Sample write: plane (0 luma, 1 Cb, 2 Cr), row in the plane (6 bits), 16-sample column group (2 bits)
+   * - ``ro_wr_mask``, ``ro_wr_data``
+     - in
+     - 16 sample enables and 16 samples of 10 bits, sample ``i`` at column ``16 * x16 + i``
+   * - ``ro_side_en``, ``ro_side_beat``, ``ro_side_data``
+     - in
+     - Side data: one of the CTU's four 32-byte beats in the interface specification's layout
+   * - ``ro_commit``, ``ro_desc``
+     - in
+     - Pulse: the slot is complete, with the CTU's descriptor

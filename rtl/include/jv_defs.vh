@@ -164,4 +164,54 @@
 `define JV_AXIS_DATA_W     64
 `define JV_SIDE_BYTES      128
 
+// Intra candidates, one word per PU
+`define JV_PU_W            7
+`define JV_PU_64           7'd0
+`define JV_PU_32_BASE      7'd1
+`define JV_PU_16_BASE      7'd5
+`define JV_PU_8_BASE       7'd21
+`define JV_PU_COUNT        85
+`define JV_MODE_W          6
+`define JV_SATD_W          28
+`define JV_CAND_W          155
+`define JV_CAND_MODE1      5:0
+`define JV_CAND_COST1      33:6
+`define JV_CAND_MODE2      39:34
+`define JV_CAND_COST2      67:40
+`define JV_CAND_MODE3      73:68
+`define JV_CAND_COST3      101:74
+`define JV_CAND_NXN_MODE0  107:102
+`define JV_CAND_NXN_MODE1  113:108
+`define JV_CAND_NXN_MODE2  119:114
+`define JV_CAND_NXN_MODE3  125:120
+`define JV_CAND_NXN_SATD   153:126
+`define JV_CAND_VALID      154
+
+// Decision record, one word per 8x8 block in z-order
+`define JV_DEC_W           64
+`define JV_DEC_SIZE        1:0
+`define JV_DEC_PRED        4:2
+`define JV_DEC_TU_SPLIT    5
+`define JV_DEC_MERGE_IDX   7:6
+`define JV_DEC_MV_X        23:8
+`define JV_DEC_MV_Y        39:24
+`define JV_DEC_MODE0       45:40
+`define JV_DEC_MODE1       51:46
+`define JV_DEC_MODE2       57:52
+`define JV_DEC_MODE3       63:58
+`define JV_PRED_SKIP       3'd0
+`define JV_PRED_MERGE      3'd1
+`define JV_PRED_AMVP       3'd2
+`define JV_PRED_INTRA      3'd3
+`define JV_PRED_INTRA_NXN  3'd4
+
+// Ring sizes
+`define JV_SRC_SLOTS       6
+`define JV_CAND_SLOTS      3
+`define JV_DEC_SLOTS       2
+`define JV_RECOUT_SLOTS    2
+
+// Estimated CTU rate
+`define JV_RCTU_W          24
+
 `endif
