@@ -24,7 +24,10 @@ lint:
 	echo "lint passed: $(TOPS)"
 
 # Build and run every testbench under dv/tests
+# Reference-model unit tests, then every testbench
 test:
+	@if [ -z "$(T)" ]; then echo "test: reference model unit tests"; \
+	  cd dv/model && python3 -m unittest discover -s tests -t . ; fi
 	python3 dv/run_tests.py -j $(J) $(foreach name,$(T),--only $(name))
 
 # Elaborate every build in Yosys and reject latches, loops, undriven and multiply driven nets

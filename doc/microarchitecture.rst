@@ -244,7 +244,8 @@ Intra candidates
 ``JV_CAND_W`` bits per PU, and ``jv_md`` reads them. PU indices follow ``JV_PU_*``: 0 for the 64x64 CU, 1 to 4
 for the 32x32 PUs, 5 to 20 for the 16x16 PUs and 21 to 84 for the 8x8 PUs, each size in z-order. A word holds
 the three best modes with their costs and, for 8x8 PUs, the four modes of the NxN candidate and its
-``SATD_NxN`` (fields ``JV_CAND_*``). The valid bit is clear for a PU outside the picture.
+``SATD_NxN`` (fields ``JV_CAND_*``). The word of a PU outside the picture is zero, valid bit included, and the
+NxN fields of PUs larger than 8x8 are zero.
 
 .. list-table:: Candidate read port
    :header-rows: 1
@@ -268,7 +269,9 @@ Decision records
 ``jv_md`` owns the decision ring of two slots (DECIDE to RECON). It writes one word of ``JV_DEC_W`` bits per 8x8
 block of the CTU, in z-order, describing the leaf CU that covers the block: its size, prediction, TU
 configuration, merge index, vector and the four PU modes (fields ``JV_DEC_*``). Every 8x8 block of a CU holds
-the same word. ``jv_rec`` reads the words on ``dec_rd_en``, ``dec_rd_slot`` and ``dec_rd_block`` (6 bits) and
+the same word. ``JV_DEC_SIZE`` is the log2 of the CU size minus 3. Fields that do not apply are zero: the modes
+of PUs 1 to 3 of a 2Nx2N CU, the TU split of an NxN CU, the merge index and vector of an intra CU. The word of an
+8x8 block outside the picture is zero. ``jv_rec`` reads the words on ``dec_rd_en``, ``dec_rd_slot`` and ``dec_rd_block`` (6 bits) and
 gets ``dec_rd_data`` two cycles later, and frees the slot with ``dec_release``. ``jv_md`` also reports the
 estimated CTU rate ``R_ctu`` to rate control (``rctu_valid``, ``rctu_value``) and the pass counts of the CTU
 (``md_passes``, the MD_PASSES layout) to ``jv_ctl``.

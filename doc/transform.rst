@@ -217,9 +217,11 @@ from the other transpose memory and sends the second-pass result to ``m_data``. 
 finishes one 2D block every ``N * N / 16`` cycles in steady state, at every size and on any mix of sizes,
 directions and transform types, with no bubble when the size changes.
 
-The engine meets this rate when ``s_valid`` stays high: it then takes an input beat in every row cycle. The
-latency from a block's last input beat to its first output beat is stated by the design below and is the same
-for every block of a size.
+The engine meets this rate when ``s_valid`` stays high: it then takes an input beat in every row cycle.
+Blocks leave in order, and the column passes of consecutive blocks run back to back. A block's first output
+beat therefore comes 16 cycles after its last input beat, or, when the column pass of the block ahead of it is
+still running, in the second cycle after that block's last output beat, whichever is later. A small block that
+follows a large one waits for the large block's column pass.
 
 jv_quant
 --------
@@ -344,7 +346,8 @@ source and prediction of one 4x4 block and returns its levels and its reconstruc
    * - ``s_no_residual``
      - in
      - 1
-     - Force every level to zero, so the reconstruction equals the prediction (skip, or a CU without residual)
+     - Force every level to zero, so the reconstruction equals the prediction (skip, or a CU without residual).
+       The estimates then take ``c' = 0``: ``R_coef`` is 1 and ``D_tr`` is the scaled sum of ``c^2``
    * - ``s_user``
      - in
      - ``USER_W``
@@ -370,6 +373,129 @@ source and prediction of one 4x4 block and returns its levels and its reconstruc
      - ``USER_W``
      - Tag of the block
 
-``X4_LATENCY`` is a parameter of the design of at most 8 cycles. With one cycle to form the prediction from
+``X4_LATENCY`` is 8 cycles. With one cycle to form the prediction from
 the neighbors and one to write the reconstruction back, a 4x4 intra TU is ready 10 cycles after its neighbors,
 which is the architecture's limit.
+
+Accuracy
+--------
+
+The integer transforms of the transform and quantization path approximate the orthonormal DCT-II, and the
+4-point DST approximates the orthonormal DST-VII. This section states how close they must stay, so that you
+can check the reference model, and through it the engines, against a floating-point transform such as
+``scipy.fft.dctn(x, norm="ortho")``.
+
+Forward transform
+~~~~~~~~~~~~~~~~~
+
+Every N-point matrix ``T`` is close to ``K * D``, where ``D`` is the orthonormal matrix and ``K = 64 * sqrt(N)``
+(``K = 128`` for the DST). The two passes divide by ``2^(s1 + s2)``, so the forward output of a residual
+block ``X`` approximates the orthonormal 2D transform ``Y`` with the gain
+
+.. code-block:: none
+
+   S = K^2 / 2^(s1 + s2) = 2^(15 - B - log2(N))
+
+Every coefficient must satisfy
+
+.. code-block:: none
+
+   |C[v][u] - S * Y[v][u]| <= epsilon * S * ||X|| + 1.0
+
+where ``||X||`` is the Frobenius norm of the residual block (the square root of its sum of squares),
+``epsilon`` is 0.034 for the DCT at every size and 0.005 for the DST, and 1.0 covers the rounding of the two
+passes. The bound holds for any residual whose samples lie within ``±(2^B - 1)``.
+
+The figures follow from the matrices. Writing ``T = K * D + Delta``, the error of the unrounded product is
+``(Delta X T^T + K D X Delta^T) / 2^(s1 + s2)``, and the Cauchy-Schwarz inequality bounds each entry by
+``max ||Delta_v|| * (max ||T_u|| + K) / K^2`` times ``S * ||X||``, with row norms ``||.||``. This gives 0.0331
+for the DCT and 0.0041 for the DST, which are rounded up above. The rounding error of the first pass is at
+most 0.5 and is multiplied by at most ``max_v sum_y |T[v][y]| / 2^s2 = 1`` in the second, which adds 0.5 to
+the final rounding of 0.5. No clip acts on such a residual, because no row of ``T`` has an absolute sum above
+``64 * N``, so both passes stay within 16 bits.
+
+Round trip
+~~~~~~~~~~
+
+The inverse of the forward output returns the residual within
+
+.. code-block:: none
+
+   rms(inverse(forward(X)) - X) <= nu * rms(X) + tau
+
+where ``rms`` is the root mean square over the block's samples.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transform
+     - ``nu``
+     - ``tau`` at 8 bits
+     - ``tau`` at 10 bits
+   * - DCT 4x4
+     - 0.0018
+     - 0.55
+     - 0.69
+   * - DCT 8x8
+     - 0.0061
+     - 0.59
+     - 0.84
+   * - DCT 16x16
+     - 0.0194
+     - 0.66
+     - 1.13
+   * - DCT 32x32
+     - 0.0194
+     - 0.80
+     - 1.69
+   * - DST 4x4
+     - 0.0055
+     - 0.55
+     - 0.69
+
+``nu`` is ``2 * mu + mu^2`` with ``mu`` the spectral norm of ``T^T T / K^2 - I``, because the matrices are
+only close to orthogonal. ``tau`` is the rounding of the four passes carried through the matrix norms,
+divided by N. Note that the first term dominates for a full-scale residual. A 32x32 block of ±1023 can come
+back with an RMS error near 9 and single samples off by about 30, which is a property of the standard's
+matrices and not of an engine.
+
+Measured figures
+----------------
+
+The model tests (``python3 -m unittest`` in ``dv/model``) check both bounds on random, full-scale,
+alternating, smooth, basis-aligned and single-sample residuals at both bit depths. The largest values they
+report are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transform
+     - Worst ``epsilon``, 8 bits
+     - Worst ``epsilon``, 10 bits
+     - Worst RMS round trip, 8 bits
+     - Worst RMS round trip, 10 bits
+   * - DCT 4x4
+     - 0.0182
+     - 0.0163
+     - 0.000
+     - 2.000
+   * - DCT 8x8
+     - 0.0155
+     - 0.0155
+     - 0.910
+     - 3.435
+   * - DCT 16x16
+     - 0.0155
+     - 0.0155
+     - 2.601
+     - 9.980
+   * - DCT 32x32
+     - 0.0155
+     - 0.0155
+     - 2.154
+     - 8.562
+   * - DST 4x4
+     - 0.0023
+     - 0.0025
+     - 0.935
+     - 5.123

@@ -1,0 +1,134 @@
+Reference model
+===============
+
+The reference model is a Python and NumPy package, ``jvmodel`` in ``dv/model``, that computes every decision
+and every output word of the pipeline from the specifications alone. It is untimed. Each function takes the
+source picture, the CTU position and the CTU's parameters and returns the words that the hardware writes, so
+a testbench compares them bit for bit. Every value is an integer, and NumPy arrays hold ``int64`` samples.
+
+The model follows the encoding specification and the transform and quantization path document. Where they
+cite a process of ITU-T H.265 (first edition, 04/2013), the model implements that clause directly, with the
+restrictions of the coding choices in the encoding specification (4:2:0, CTB 64x64, one slice, no tiles,
+``strong_intra_smoothing_enabled_flag`` 0).
+
+Modules
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+     - Source
+   * - ``tables``
+     - Lambda tables, evaluation cycles of mode decision, effective budget, ``split_transform_flag`` bins
+     - Encoding specification, sections Lambda, Transform trees and Passes and budget
+   * - ``transform``
+     - Forward and inverse DCT and DST
+     - Transform and quantization path document, H.265 clause 8.6.4.2
+   * - ``quant``
+     - Quantization, dequantization, chroma QP, ``R_coef`` and ``D_tr``
+     - Transform and quantization path document, H.265 clause 8.6.1
+   * - ``intra``
+     - Reference samples with substitution, filtering, planar, DC and angular prediction with the boundary
+       filters, z-scan availability, MPM list and the luma mode syntax
+     - H.265 clauses 8.4.4.2.1 to 8.4.4.2.6, 6.4.1 and 8.4.2
+   * - ``cost``
+     - SAD, SSE, ``SATD8``, ``SATD4``, ``rnd``, ``sat40``, ``R_mvd``, ``R_mv``, ``R_mode``, ``R_hdr`` and
+       ``R_tt``
+     - Encoding specification, sections Conventions, Cost measures and Bit estimates
+   * - ``ipre``
+     - jv_ipre: the 35-mode sweep, the 64x64 ranking, the NxN phase and the candidate words
+     - Encoding specification, section Intra preselection. Microarchitecture specification, section Intra
+       candidates
+   * - ``md``
+     - jv_md: candidate lists, neighbor estimation, ``J_satd`` ranking, evaluations, the three passes with the
+       time counter, the closing decision, decision words, ``R_ctu`` and the pass counts
+     - Encoding specification, section Mode decision. Microarchitecture specification, section Decision
+       records
+
+Entry points
+------------
+
+You run a picture CTU by CTU in raster order. For each CTU, ``ipre_ctu`` gives the intra candidates and
+``md_ctu`` decides the CTU from them. Mode decision reads the final decisions of earlier CTUs for its MPM
+estimates, so you pass the same ``NeighborMap`` to every CTU of a picture, and ``md_ctu`` records the CTU's
+decisions into it.
+
+.. code-block:: python
+
+   from jvmodel import ipre, md
+
+   neighbors = md.NeighborMap(width, height)
+   for row in range(rows):
+       for column in range(columns):
+           cand = ipre.ipre_ctu(src_y, width, height, column, row, bitdepth)
+           result = md.md_ctu(src_y, src_cb, src_cr, width, height, column, row, bitdepth,
+                              qp, budget, cand, neighbors=neighbors)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Arguments
+     - Result
+   * - ``ipre.ipre_ctu``
+     - Source luma ``[y][x]``, picture width and height, CTU column and row, bit depth
+     - 85 dicts indexed by PU index: ``valid``, ``modes`` and ``costs`` of ranks 1 to 3, ``nxn_modes`` and
+       ``nxn_satd`` (8x8 PUs), and ``word``, the ``JV_CAND_W``-bit candidate word
+   * - ``md.md_ctu``
+     - Source planes, picture size, CTU column and row, bit depth, ``QP_n``, MD_BUDGET, the 85 candidates
+       (dicts or words), ``is_p`` for the header bits of a P picture, the ``NeighborMap``
+     - ``words`` (64 decision words in z-order), ``cus`` (leaf CUs), ``r_ctu``, ``passes``, ``md_passes``
+       (MD_PASSES layout), ``t_end`` (final time counter), ``b_eff``, ``n8`` and ``j_ctu``
+   * - ``intra.reference_samples``, ``filter_reference``, ``predict``
+     - One block of one plane, with callbacks for the samples and their availability
+     - ``(left, top, corner)`` references, or the prediction ``pred[y][x]``
+   * - ``intra.zscan_available``, ``intra.mpm_list``
+     - Positions in luma samples, or the two neighbor modes (``None`` when not available or not intra)
+     - Availability, or ``candModeList``
+   * - ``ipre.write_hex``, ``md.write_hex``
+     - Words, a file name and the word width in bits
+     - A text file with one word a line in hexadecimal, most significant digit first, for a testbench's
+       ``$readmemh``
+
+``md_ctu`` models intra-only CTUs (every CTU of an I picture and the refresh column of a P picture). Its
+candidate list, evaluation and closing steps take candidates by index, so merge, AMVP and skip options join the
+same lists. Until they exist, an ``inter`` argument other than ``None`` raises ``NotImplementedError``.
+
+Word conventions
+----------------
+
+The model packs the words with the field positions of ``JV_CAND_*`` and ``JV_DEC_*`` in the shared include, and
+the unit tests check the positions against that file. The encoding of values that the specifications leave
+open is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - Candidate word of a PU outside the picture
+     - 0
+   * - ``JV_CAND_NXN_*`` of 64x64, 32x32 and 16x16 PUs
+     - 0
+   * - ``JV_DEC_SIZE``
+     - log2 of the CU size minus 3
+   * - ``JV_DEC_MODE1`` to ``JV_DEC_MODE3`` of an intra 2Nx2N CU
+     - 0, as for the PUs that do not exist in the CU record
+   * - ``JV_DEC_TU_SPLIT``
+     - 1 for the option with TUs split once, 0 for the largest TUs and for NxN
+   * - ``JV_DEC_MV_X``, ``JV_DEC_MV_Y``
+     - Two's complement, 0 for intra CUs
+   * - Decision word of an 8x8 block outside the picture
+     - 0
+
+Tests
+-----
+
+The unit tests run with ``python3 -m unittest discover -s tests -t .`` in ``dv/model`` and are part of
+``make test``. They check the prediction modes against hand-derived values and against a scalar form of the
+angular equations, substitution, filtering, z-scan availability, the MPM rules, SATD, the jv_ipre sweep of a
+noise CTU against a brute-force sweep with an independent z-order, the budget arithmetic with its pass counts
+on flat CTUs, the tie rules of the closing decision, the forced splits of a 56-line CTU and consistency checks
+of noise pictures at 8 and 10 bits.
