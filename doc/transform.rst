@@ -21,7 +21,7 @@ The path has four units:
      - Engine A in DECIDE, engine B in RECON
      - 2D forward and inverse DCT, 4x4 to 32x32, and the 4x4 DST, at 32 1D points per cycle
    * - ``jv_tpm``
-     - Two inside each ``jv_xfm``
+     - One inside each ``jv_xfm``
      - Transpose memory between the first and the second pass
    * - ``jv_quant``
      - One behind each engine

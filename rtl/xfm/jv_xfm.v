@@ -1,0 +1,316 @@
+// Unified forward and inverse 2D transform engine
+`include "jv_defs.vh"
+
+module jv_xfm #(
+    parameter USER_W = 8
+) (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      s_valid,
+    output wire                      s_ready,
+    input  wire [`JV_XFM_BEAT_W-1:0] s_data,
+    input  wire [`JV_XFM_SIZE_W-1:0] s_size,
+    input  wire                      s_inverse,
+    input  wire                      s_dst,
+    input  wire                      s_ten_bit,
+    input  wire                      s_last,
+    input  wire [        USER_W-1:0] s_user,
+    output wire                      m_valid,
+    output wire [`JV_XFM_BEAT_W-1:0] m_data,
+    output wire [`JV_XFM_SIZE_W-1:0] m_size,
+    output wire                      m_inverse,
+    output wire                      m_dst,
+    output wire                      m_ten_bit,
+    output wire                      m_last,
+    output wire [        USER_W-1:0] m_user
+);
+
+  localparam SIZE_W = `JV_XFM_SIZE_W;
+  localparam BEAT_W = 5;
+  localparam ROW_W = 6;
+  localparam QUEUE_DEPTH = 32;
+  localparam QUEUE_W = 5;
+  localparam ENTRY_W = ROW_W + SIZE_W + 3 + USER_W;
+  localparam TAG_W = 3 + USER_W + BEAT_W + ROW_W;
+
+  // Tag fields that travel with a beat
+  localparam TAG_ROW = 0;
+  localparam TAG_BEAT = TAG_ROW + ROW_W;
+  localparam TAG_USER = TAG_BEAT + BEAT_W;
+  localparam TAG_TEN_BIT = TAG_USER + USER_W;
+  localparam TAG_LAST = TAG_TEN_BIT + 1;
+  localparam TAG_COLUMN = TAG_LAST + 1;
+
+  function [BEAT_W-1:0] last_beat(input [SIZE_W-1:0] size);
+    begin
+      case (size)
+        `JV_XFM_SIZE_32: last_beat = 5'd31;
+        `JV_XFM_SIZE_16: last_beat = 5'd7;
+        `JV_XFM_SIZE_8: last_beat = 5'd1;
+        default: last_beat = 5'd0;
+      endcase
+    end
+  endfunction
+
+  // Shift the first pass by log2(N) + B - 9 forward and 7 inverse
+  function [3:0] row_shift(input [SIZE_W-1:0] size, input inverse, input ten_bit);
+    begin
+      if (inverse) row_shift = 4'd7;
+      else row_shift = {2'b00, size} + (ten_bit ? 4'd3 : 4'd1);
+    end
+  endfunction
+
+  // Shift the second pass by log2(N) + 6 forward and 20 - B inverse
+  function [3:0] column_shift(input [SIZE_W-1:0] size, input inverse, input ten_bit);
+    begin
+      if (inverse) column_shift = ten_bit ? 4'd10 : 4'd12;
+      else column_shift = {2'b00, size} + 4'd8;
+    end
+  endfunction
+
+  // Alternate input cycles, which also read the memory, with memory write cycles
+  reg phase_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_reg <= 1'b0;
+    end else begin
+      phase_reg <= !phase_reg;
+    end
+  end
+
+  assign s_ready = phase_reg;
+
+  wire accept = s_valid && phase_reg;
+
+  // Give every accepted beat the next ring row
+  reg [BEAT_W-1:0] in_beat_reg;
+  reg [ROW_W-1:0] in_row_reg;
+  reg [SIZE_W-1:0] in_size_reg;
+  reg in_inverse_reg;
+  reg in_dst_reg;
+  reg in_ten_bit_reg;
+  reg [USER_W-1:0] in_user_reg;
+
+  wire in_first = (in_beat_reg == {BEAT_W{1'b0}});
+  wire [SIZE_W-1:0] in_size = in_first ? s_size : in_size_reg;
+  wire in_inverse = in_first ? s_inverse : in_inverse_reg;
+  wire in_dst = in_first ? s_dst : in_dst_reg;
+  wire in_ten_bit = in_first ? s_ten_bit : in_ten_bit_reg;
+  wire [USER_W-1:0] in_user = in_first ? s_user : in_user_reg;
+  wire in_last = (in_beat_reg == last_beat(in_size));
+
+  // Take block ends from the beat count of the size, so a wrong s_last cannot shift the ring
+  wire unused_ok = &{1'b0, s_last};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_beat_reg <= {BEAT_W{1'b0}};
+      in_row_reg  <= {ROW_W{1'b0}};
+    end else if (accept) begin
+      in_beat_reg <= in_last ? {BEAT_W{1'b0}} : in_beat_reg + 1'b1;
+      in_row_reg  <= in_row_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept && in_first) begin
+      in_size_reg <= s_size;
+      in_inverse_reg <= s_inverse;
+      in_dst_reg <= s_dst;
+      in_ten_bit_reg <= s_ten_bit;
+      in_user_reg <= s_user;
+    end
+  end
+
+  // Queue the blocks whose rows are all written
+  reg [ENTRY_W-1:0] queue_mem[0:QUEUE_DEPTH-1];
+  reg [QUEUE_W-1:0] queue_write_reg;
+  reg [QUEUE_W-1:0] queue_read_reg;
+  reg [QUEUE_W:0] queue_count_reg;
+
+  wire queue_empty = (queue_count_reg == {(QUEUE_W + 1) {1'b0}});
+  wire [ENTRY_W-1:0] head = queue_mem[queue_read_reg];
+  wire [ROW_W-1:0] head_base = head[ENTRY_W-1-:ROW_W];
+  wire [SIZE_W-1:0] head_size = head[ENTRY_W-1-ROW_W-:SIZE_W];
+  wire head_inverse = head[USER_W+2];
+  wire head_dst = head[USER_W+1];
+  wire head_ten_bit = head[USER_W];
+  wire [USER_W-1:0] head_user = head[USER_W-1:0];
+
+  // Read one transposed beat in every input cycle, blocks in order
+  reg column_busy_reg;
+  reg [BEAT_W-1:0] column_beat_reg;
+  reg [ROW_W-1:0] column_base_reg;
+  reg [SIZE_W-1:0] column_size_reg;
+  reg column_inverse_reg;
+  reg column_dst_reg;
+  reg column_ten_bit_reg;
+  reg [USER_W-1:0] column_user_reg;
+
+  wire column_issue = phase_reg && (column_busy_reg || !queue_empty);
+  wire column_pop = phase_reg && !column_busy_reg && !queue_empty;
+  wire [BEAT_W-1:0] column_beat = column_busy_reg ? column_beat_reg : {BEAT_W{1'b0}};
+  wire [ROW_W-1:0] column_base = column_busy_reg ? column_base_reg : head_base;
+  wire [SIZE_W-1:0] column_size = column_busy_reg ? column_size_reg : head_size;
+  wire column_inverse = column_busy_reg ? column_inverse_reg : head_inverse;
+  wire column_dst = column_busy_reg ? column_dst_reg : head_dst;
+  wire column_ten_bit = column_busy_reg ? column_ten_bit_reg : head_ten_bit;
+  wire [USER_W-1:0] column_user = column_busy_reg ? column_user_reg : head_user;
+  wire column_last = (column_beat == last_beat(column_size));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      column_busy_reg <= 1'b0;
+      column_beat_reg <= {BEAT_W{1'b0}};
+    end else if (column_issue) begin
+      column_busy_reg <= !column_last;
+      column_beat_reg <= column_beat + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (column_pop) begin
+      column_base_reg <= head_base;
+      column_size_reg <= head_size;
+      column_inverse_reg <= head_inverse;
+      column_dst_reg <= head_dst;
+      column_ten_bit_reg <= head_ten_bit;
+      column_user_reg <= head_user;
+    end
+  end
+
+  // Delay the column attributes to meet the memory data
+  reg read_valid_reg;
+  reg read_last_reg;
+  reg [SIZE_W-1:0] read_size_reg;
+  reg read_inverse_reg;
+  reg read_dst_reg;
+  reg read_ten_bit_reg;
+  reg [USER_W-1:0] read_user_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= column_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_last_reg <= column_last;
+    read_size_reg <= column_size;
+    read_inverse_reg <= column_inverse;
+    read_dst_reg <= column_dst;
+    read_ten_bit_reg <= column_ten_bit;
+    read_user_reg <= column_user;
+  end
+
+  // Feed row beats in input cycles and column beats in the others
+  wire [`JV_XFM_BEAT_W-1:0] read_data;
+  wire core_valid;
+  wire [`JV_XFM_BEAT_W-1:0] core_data;
+  wire [SIZE_W-1:0] core_size;
+  wire core_inverse;
+  wire core_dst;
+  wire [TAG_W-1:0] core_tag;
+
+  wire [TAG_W-1:0] row_tag = {1'b0, in_last, in_ten_bit, in_user, in_beat_reg, in_row_reg};
+  wire [TAG_W-1:0] column_tag = {1'b1, read_last_reg, read_ten_bit_reg, read_user_reg, {(BEAT_W + ROW_W) {1'b0}}};
+  wire [3:0] in_shift = row_shift(in_size, in_inverse, in_ten_bit);
+  wire [3:0] read_shift = column_shift(read_size_reg, read_inverse_reg, read_ten_bit_reg);
+
+  wire core_in_valid = phase_reg ? accept : read_valid_reg;
+  wire [`JV_XFM_BEAT_W-1:0] core_in_data = phase_reg ? s_data : read_data;
+  wire [SIZE_W-1:0] core_in_size = phase_reg ? in_size : read_size_reg;
+  wire core_in_inverse = phase_reg ? in_inverse : read_inverse_reg;
+  wire core_in_dst = phase_reg ? in_dst : read_dst_reg;
+  wire [3:0] core_in_shift = phase_reg ? in_shift : read_shift;
+  wire [TAG_W-1:0] core_in_tag = phase_reg ? row_tag : column_tag;
+
+  jv_xfm_core #(
+      .TAG_W(TAG_W)
+  ) u_core (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_valid  (core_in_valid),
+      .s_data   (core_in_data),
+      .s_size   (core_in_size),
+      .s_inverse(core_in_inverse),
+      .s_dst    (core_in_dst),
+      .s_shift  (core_in_shift),
+      .s_tag    (core_in_tag),
+      .m_valid  (core_valid),
+      .m_data   (core_data),
+      .m_size   (core_size),
+      .m_inverse(core_inverse),
+      .m_dst    (core_dst),
+      .m_tag    (core_tag)
+  );
+
+  // Write first-pass results, and queue a block with its last row
+  wire core_column = core_tag[TAG_COLUMN];
+  wire write_row = core_valid && !core_column;
+  wire [BEAT_W-1:0] write_beat = core_tag[TAG_BEAT+:BEAT_W];
+  wire [ROW_W-1:0] write_ring_row = core_tag[TAG_ROW+:ROW_W];
+  wire push = write_row && core_tag[TAG_LAST];
+  wire [ROW_W-1:0] push_base = write_ring_row - {{(ROW_W - BEAT_W) {1'b0}}, write_beat};
+
+  always @(posedge clk) begin
+    if (push) begin
+      queue_mem[queue_write_reg] <= {
+        push_base, core_size, core_inverse, core_dst, core_tag[TAG_TEN_BIT], core_tag[TAG_USER+:USER_W]
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_write_reg <= {QUEUE_W{1'b0}};
+      queue_read_reg  <= {QUEUE_W{1'b0}};
+      queue_count_reg <= {(QUEUE_W + 1) {1'b0}};
+    end else begin
+      if (push) begin
+        queue_write_reg <= queue_write_reg + 1'b1;
+      end
+      if (column_pop) begin
+        queue_read_reg <= queue_read_reg + 1'b1;
+      end
+      // Pushes come in write cycles and pops in read cycles, never together
+      if (push) begin
+        queue_count_reg <= queue_count_reg + 1'b1;
+      end else if (column_pop) begin
+        queue_count_reg <= queue_count_reg - 1'b1;
+      end
+    end
+  end
+
+  jv_tpm #(
+      .LANE_W(`JV_COEF_W),
+      .ROW_W (ROW_W)
+  ) u_tpm (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (write_row),
+      .wr_size(core_size),
+      .wr_beat(write_beat),
+      .wr_row (write_ring_row),
+      .wr_data(core_data),
+      .rd_en  (column_issue),
+      .rd_size(column_size),
+      .rd_beat(column_beat),
+      .rd_base(column_base),
+      .rd_data(read_data)
+  );
+
+  // Send second-pass results
+  assign m_valid = core_valid && core_column;
+  assign m_data = core_data;
+  assign m_size = core_size;
+  assign m_inverse = core_inverse;
+  assign m_dst = core_dst;
+  assign m_ten_bit = core_tag[TAG_TEN_BIT];
+  assign m_last = core_tag[TAG_LAST];
+  assign m_user = core_tag[TAG_USER+:USER_W];
+
+endmodule
