@@ -162,8 +162,11 @@ it has room for all of its data, because read data has no backpressure.
      - One per burst, in request order: the burst is acknowledged, with an error response
 
 ``jv_axi`` arbitrates the two read clients round-robin on AR, routes R by ID, and arbitrates the write clients on
-AW, sending W data in AW order. Read and write paths share nothing. It reports every error response on
-``err_valid``, ``err_write`` and ``err_addr`` (the address of the burst) to ``jv_ctl``.
+AW, sending W data in AW order. Read and write paths share nothing. It reports error responses on
+``err_valid``, ``err_write`` and ``err_addr`` (the address of the burst) to ``jv_ctl``, one report a cycle. A
+read error goes first when both kinds occur in one cycle, and a write error that finds a write report already
+waiting is merged into it. ``jv_ctl`` records only the first error address and sticky causes, so the merge loses
+nothing that software sees.
 
 Source slots
 ------------
@@ -219,7 +222,9 @@ sample ``(y, x)`` in bits ``10*(8*y+x)+9`` to ``10*(8*y+x)``, two cycles after t
      - out
      - 80 bits per port, two cycles after the request
 
-A slot is written only by LOAD, while the source ring gives it to LOAD, and it is freed by RECON.
+A slot is written only by LOAD, while the source ring gives it to LOAD, and it is freed by RECON. The stages
+work on different CTUs, so two read ports never address the same slot in one cycle. If they do, only the
+lowest-numbered port gets the data.
 
 Stage statistics and bounds
 ---------------------------

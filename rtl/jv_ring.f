@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/common/jv_ring.v
