@@ -289,8 +289,8 @@ jv_quant
    * - ``m_est_rate``
      - out
      - 32
-     - ``R_coef`` of the block's TU in bits 15 to 0. For a 4x4 pair, bits 15 to 0 are the first TU and bits 31
-       to 16 the second
+     - ``R_coef`` of the block's TU in bits 15 to 0, with bits 31 to 16 zero. For a 4x4 pair, bits 15 to 0 are
+       the first TU and bits 31 to 16 the second
    * - ``m_est_dist``
      - out
      - 64

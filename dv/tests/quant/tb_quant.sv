@@ -298,7 +298,7 @@ module tb_quant;
     if (out_index % 4000 == 0) $display("tb_quant: %0d of %0d beats checked at cycle %0d", out_index, beats, cycle);
   endtask
 
-  // Check one block's estimates, the upper halves only for a 4x4 pair
+  // Check one block's estimates, upper halves zero unless a 4x4 pair
   task automatic check_estimate();
     logic [31:0] rate_mask;
     logic [63:0] dist_mask;
@@ -308,9 +308,9 @@ module tb_quant;
       error("estimate beyond the expected ones");
       return;
     end
-    rate_mask = est_ctrl[est_index][8] ? 32'hFFFF_FFFF : 32'h0000_FFFF;
-    dist_mask = est_ctrl[est_index][8] ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0000_0000_FFFF_FFFF;
-    nonzero_mask = est_ctrl[est_index][8] ? 2'b11 : 2'b01;
+    rate_mask = 32'hFFFF_FFFF;
+    dist_mask = 64'hFFFF_FFFF_FFFF_FFFF;
+    nonzero_mask = 2'b11;
     if (m_est_user !== est_ctrl[est_index][7:0] || (m_est_rate & rate_mask) !== est_rate[est_index] ||
         (m_est_dist & dist_mask) !== est_dist[est_index] || (m_est_nonzero & nonzero_mask) !== est_nonzero[est_index])
       error($sformatf("block %0d (%s) estimates: expected user %0d rate %h distortion %h nonzero %b, got user %0d rate %h distortion %h nonzero %b",
