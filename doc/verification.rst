@@ -1,0 +1,649 @@
+Verification
+============
+
+The testbenches are module-based SystemVerilog. A top-level testbench instantiates ``jv_frame`` or
+``jv_stream`` and connects one bus-functional model to each port group, binds a protocol checker to each bus,
+and runs a cycle watchdog. The expected results come from the Python reference model in ``dv/model/jvmodel``,
+never from the design. Unit testbenches use the same models on the unit's own ports where these are AXI4,
+APB4 or AXI4-Stream.
+
+.. list-table:: Models at the top-level ports
+   :header-rows: 1
+
+   * - Port group
+     - Model
+     - Checker
+   * - ``s_apb_*``
+     - ``jv_apb_master``
+     - ``jv_apb_chk`` with ``ALWAYS_READY = 1``
+   * - ``m_axi_*``
+     - ``jv_axi_mem``
+     - ``jv_axi4_chk`` with ``READY_ALWAYS = 1``
+   * - ``m_se_*``, ``s_bits_*``
+     - ``jv_se_sink``
+     - ``jv_axis_chk`` on each, ``READY_ALWAYS = 1`` on ``s_bits_*``
+   * - ``m_done_*``, ``s_ref_*``
+     - ``jv_filter_model``
+     - ``jv_axis_chk`` on each, ``READY_ALWAYS = 1`` on ``s_ref_*``
+   * - ``s_axis_*`` (``jv_stream``)
+     - ``jv_axis_source``
+     - ``jv_axis_chk``
+
+The models live in ``dv/bfm`` and the checkers in ``dv/checkers``. The models are the design's outside world:
+they check the framing and order of what they receive, and they fail the test when it is wrong, but they do not
+know what the design should compute.
+
+Running tests
+-------------
+
+Each testbench is a folder ``dv/tests/<name>`` with a file list ``test.f``, the top module ``tb_<name>`` in
+``tb_<name>.sv`` and a file ``runs``. Every line of ``runs`` is one simulation, ``<run-name> <plusargs>``. A line
+that starts with ``xfail:`` is a known failing case, which must also be listed in the README's known issues. An
+optional ``gen.py`` writes the run's input files. It is called as ``python3 dv/tests/<name>/gen.py <rundir>
+<plusargs>`` and the simulation then runs in ``<rundir>``.
+
+``make test`` builds and runs everything, and ``python3 dv/run_tests.py --only <name>`` runs one testbench. The
+runner builds with ``verilator --binary --timing --assert --x-assign unique --x-initial unique`` and the include
+paths ``rtl/include``, ``dv/bfm`` and the test folder. A run passes when the simulator exits with status 0,
+printed a line that starts with ``TEST PASSED`` and printed no line with ``TEST FAILED``, ``%Error`` or
+``%Fatal``. Build folders are ``build/tests/<name>``, and each run's log is ``build/tests/<name>/<run>/sim.log``.
+
+Seeds
+~~~~~
+
+Every run line sets ``+seed=N``. Each model seeds its own random stream from ``N`` and its instance name, so a
+change of knobs in one model does not change the traffic of another. The runner derives
+``+verilator+seed`` from the same ``N`` for Verilator's random initial state. A failing run is repeated exactly
+by running its line again.
+
+Writing a testbench
+~~~~~~~~~~~~~~~~~~~
+
+List ``dv/bfm/jv_tb_pkg.sv`` first in ``test.f``, then the models and checkers the testbench uses, then the RTL,
+then the testbench. Hold every reset low for a few cycles at time zero, because the models start from reset.
+Every testbench instantiates ``jv_watchdog`` with a limit that fits its longest run.
+
+Call the model tasks right after a rising clock edge, as a task that waits on ``@(posedge clk)`` does. The
+models return results sampled on rising edges. Four Verilator 5.052 behaviors shape the code, and a new
+testbench must respect them too:
+
+* Two non-blocking assignments to one signal in one time step, made by a task that resumed from a clock wait,
+  may take effect in the wrong order. Task-driven outputs (``jv_apb_master``, ``jv_axis_source``) therefore
+  change only in the low half of the clock, with blocking assignments, and those tasks return on a falling
+  edge.
+* Updates that a package function makes to a module variable through an ``inout`` argument can be lost by the
+  optimizer. Random streams are objects of the class ``jv_rng`` for this reason.
+* A variable declared with an initializer inside an ``always`` block is static, so the initializer runs once.
+  Declare it ``automatic`` or assign it separately.
+* ``before`` is a keyword.
+
+Models
+------
+
+Knobs are set by plusargs at time zero or by the functions below at any time. A plusarg name is the model's
+``NAME`` parameter, an underscore and the knob (``+mem_rd_lat_max=200`` for the default memory name ``mem``).
+Probabilities are in permille. Counters and logs are public variables that a testbench reads by hierarchical
+reference (``u_mem.rd_bytes[0]``).
+
+AXI4 memory: ``jv_axi_mem``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The memory is an AXI4 slave with 256-bit data, 40-bit addresses and 4-bit IDs, whose store is an associative
+array of 32-byte lines. Bytes never written read as the fill byte. It accepts write data before its address,
+applies the write strobes, returns the bursts of one ID in order and those of different IDs in any order, and
+interleaves the beats of different IDs. Reads of a burst are answered from the store at the time each beat is
+presented, and a write is in the store once its data and address have both been accepted.
+
+It checks the master's bursts against the interface specification: INCR, 32-byte size, 1 to 16 beats, 32-byte
+aligned start, no 4 KB crossing, zero ``lock``, ``cache``, ``prot`` and ``qos``, and WLAST on exactly the last
+beat. A violation fails the test (``$error``) unless the parameter ``QUIET`` is set, and is counted in
+``legal_errors``. Reset drops every transaction in progress, keeps the store, and holds every valid and ready
+output low. Connect its ``rst_n`` to the design's reset.
+
+.. list-table:: Plusargs (prefix ``mem_``)
+   :header-rows: 1
+
+   * - Knob
+     - Default
+     - Meaning
+   * - ``rd_lat_min``, ``rd_lat_max``
+     - 8, 60
+     - Read latency range in cycles, from AR acceptance to the first beat offered
+   * - ``wr_lat_min``, ``wr_lat_max``
+     - 4, 40
+     - Write response latency range, from the last beat written
+   * - ``long_lat``, ``long_permille``
+     - 500, 0
+     - A burst takes ``long_lat`` cycles with probability ``long_permille`` (1000 for every burst)
+   * - ``aw_stall``, ``w_stall``, ``ar_stall``
+     - 150 each
+     - Probability that the ready output is low in a cycle
+   * - ``r_gap``, ``b_gap``
+     - 150 each
+     - Probability of no response in a cycle where one could be offered
+   * - ``r_interleave``
+     - 250
+     - Probability of switching to another ID between two beats of a burst
+   * - ``reorder``
+     - 1
+     - 1: any ready ID may go next. 0: bursts complete in acceptance order across all IDs
+   * - ``max_reads``, ``max_writes``
+     - 32, 32
+     - Outstanding bursts before AR or AW is held off
+   * - ``fill``
+     - 0
+     - Value of bytes never written
+   * - ``junk_msb``
+     - 0
+     - 1: pictures loaded at 10 bits get nonzero junk in bits 15 to 10 of each sample
+   * - ``err_lo``, ``err_hi``, ``err_resp``, ``err_dir``
+     - none, 2, 3
+     - Address range (hex) answered with ``err_resp`` (2 SLVERR, 3 DECERR); ``err_dir`` bit 0 reads, bit 1 writes
+   * - ``rd_err_id``, ``rd_err_nth``, ``rd_err_resp``
+     - none, 1, 2
+     - The ``rd_err_nth`` read burst of ID ``rd_err_id`` is answered with ``rd_err_resp``
+   * - ``wr_err_id``, ``wr_err_nth``, ``wr_err_resp``
+     - none, 1, 2
+     - The same for write bursts
+   * - ``verbose``
+     - 0
+     - Print legality messages of a quiet memory
+
+.. list-table:: Functions and tasks
+   :header-rows: 1
+
+   * - Call
+     - Effect
+   * - ``set_read_latency(low, high)``, ``set_write_latency(low, high)``, ``set_long_latency(cycles, permille)``,
+       ``set_stalls(aw, w, ar)``, ``set_gaps(r, b)``, ``set_interleave(permille, random_order)``,
+       ``set_outstanding(reads, writes)``
+     - Change the knobs above
+   * - ``add_error_burst(write, id, nth, resp)``
+     - The ``nth`` next burst of ``id`` (1 is the next one) on the read or write channel gets ``resp`` on every
+       beat or on its B
+   * - ``add_error_range(low, high, resp, reads, writes)``
+     - Read beats inside the range, and write bursts with a beat inside it, get ``resp``
+   * - ``clear_error_rules()``
+     - Remove both kinds of rule
+   * - ``clear_counts()``, ``print_counts()``
+     - Reset or print the statistics below
+   * - ``outstanding()``, ``wait_idle()``
+     - Bursts and buffered beats in flight; wait until there are none
+   * - ``read_byte``, ``write_byte``, ``read_word``, ``write_word``, ``read_line``, ``write_line``,
+       ``read_bytes``, ``write_bytes``, ``fill``, ``copy``, ``copy_region``, ``clear_memory``
+     - Backdoor access in zero time; words are little-endian 16 bits
+   * - ``load_picture(picture, luma, chroma, luma_stride, chroma_stride)``
+     - Store a ``jv_picture`` in the memory format of the interface specification
+   * - ``load_picture_file(path, frame, width, height, ten_bit, luma, chroma, luma_stride, chroma_stride)``
+     - The same from a raw file; returns 0 and fails the test when the file is missing or short
+   * - ``read_picture(x0, y0, width, height, ten_bit, luma, chroma, luma_stride, chroma_stride)``
+     - Return a region as a ``jv_picture`` with the raw 16-bit samples
+   * - ``capture_picture(path, x0, y0, width, height, ten_bit, luma, chroma, luma_stride, chroma_stride)``
+     - Write a region to a raw file
+
+.. list-table:: Statistics
+   :header-rows: 1
+
+   * - Variable
+     - Contents
+   * - ``rd_bursts[id]``, ``rd_beats[id]``, ``rd_bytes[id]``
+     - Read bursts accepted, beats and bytes (32 a beat) transferred
+   * - ``wr_bursts[id]``, ``wr_beats[id]``, ``wr_bytes[id]``
+     - Write bursts accepted, beats written and bytes with their strobe set
+   * - ``rd_error_bursts[id]``, ``wr_error_bursts[id]``, ``error_log``
+     - Bursts answered with an error, and a queue of them (direction, ID, burst address, response, cycle)
+   * - ``rd_latency_min[id]``, ``rd_latency_max[id]``
+     - Cycles from AR acceptance to the first beat offered
+   * - ``rd_outstanding_max[id]``, ``wr_outstanding_max[id]``
+     - Largest number of bursts waiting for data or a response
+   * - ``uninit_beats[id]``
+     - Read beats of lines never written
+   * - ``interleaves``, ``reorders``, ``w_before_aw``
+     - Beats that switched ID inside a burst, bursts completed ahead of an older one, W beats taken before their AW
+   * - ``legal_errors``
+     - Burst legality violations
+
+APB4 master: ``jv_apb_master``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The master serializes calls from several processes. Before each access it waits a random number of idle cycles,
+with random values on the address and data lines while PSEL is low. Reads drive PSTRB to zero. A reset during an
+access drops it and returns ``slverr = 1``. A call made right after the rising edge on which the testbench
+releases reset (``rst_n <= 1``), preceded by ``immediate()``, drives the setup phase in the first cycle after
+reset.
+
+.. list-table:: Tasks
+   :header-rows: 1
+
+   * - Call
+     - Effect
+   * - ``write(addr, data, slverr)``, ``write_strb(addr, data, strb, slverr)``, ``read(addr, data, slverr)``
+     - One access, returning PSLVERR
+   * - ``write_ok(addr, data)``
+     - Write, and fail the test on PSLVERR
+   * - ``expect_read(addr, expected, mask = '1, expect_slverr = 0)``
+     - Read, and fail the test when ``data & mask`` or PSLVERR differ
+   * - ``poll(addr, mask, value, tries, found)``
+     - Read until ``(data & mask) == value``
+   * - ``write_frame_registers(cmd)``
+     - Write the 21 frame registers from a ``jv_frame_cmd_t``
+   * - ``push_frame(cmd, slverr)``
+     - Write the frame registers, then 1 to CMD; ``slverr`` is the answer to the push
+   * - ``set_idle(low, high)``, ``immediate()``
+     - Idle cycles before each access; no idle cycles before the next one
+
+.. list-table:: Plusargs (prefix ``apb_``)
+   :header-rows: 1
+
+   * - Knob
+     - Default
+     - Meaning
+   * - ``idle_min``, ``idle_max``
+     - 0, 3
+     - Idle cycles before each access
+   * - ``wait_limit``
+     - 1000
+     - Wait states after which the access fails the test
+   * - ``junk_idle``, ``random_prot``
+     - 1, 1
+     - Random address and data while idle; random PPROT
+   * - ``verbose``
+     - 0
+     - Print every access
+
+The counters are ``writes``, ``reads``, ``slverrs``, ``wait_states`` and ``reset_drops``.
+
+Entropy-engine sink: ``jv_se_sink``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sink takes syntax-element records on ``m_se_*`` and returns one bit count per CTU packet on ``s_bits_*``. It
+follows the packet framing of the interface specification and fails the test on a violation: PIC_START and
+PIC_END alone in their packets, CTU packets opened by CTU_START in raster order starting at address 0 with the
+column, row and last-CTU flag that the PIC_START size gives, the picture index of PIC_START in every CTU_START
+and PIC_END, and the PIC_END packet count. An aborted PIC_END may cut a CTU packet short; that packet gets no bit
+count.
+
+The bit count of a packet is ``bits_per_record`` times its records (CTU_START included) plus ``bits_per_ctu``,
+with the packet's CTU address and picture index. Counts leave in packet order. Each count waits for a random
+number of further packets, 0 to ``lag``, or for the next PIC_END, or for ``bits_wait`` cycles, whichever comes
+first.
+
+``tready`` is low at random, and for programmed stalls of a given length starting after a chosen cycle, record
+or CTU_START. Records are kept in the queue ``records`` (type, data, tlast, cycle, index) and optionally written
+to a log, one line per record: the type name, tlast, and the 128-bit data in 32 hex digits
+(``CTU_START 0 0000...``).
+
+.. list-table:: Plusargs (prefix ``se_``)
+   :header-rows: 1
+
+   * - Knob
+     - Default
+     - Meaning
+   * - ``stall``
+     - 50
+     - Probability of ``tready`` low in a cycle
+   * - ``stall_cycle``, ``stall_record``, ``stall_ctu``, ``stall_len``
+     - none, 10000
+     - A programmed stall of ``stall_len`` cycles after the given cycle, record number (from 0) or CTU address
+   * - ``bits_per_record``, ``bits_per_ctu``
+     - 32, 0
+     - Bit count rule
+   * - ``lag``, ``bits_wait``
+     - 3, 20000
+     - Largest lag in packets; cycles after which a count leaves anyway
+   * - ``bits_gap``
+     - 100
+     - Probability of no count in a cycle where one could be offered
+   * - ``bits``
+     - 1
+     - 0 sends no counts
+   * - ``keep``, ``log``
+     - 1, none
+     - Keep records in the queue; log file name
+   * - ``check``, ``verbose``
+     - 1, 0
+     - Framing checks; print messages of a quiet sink
+
+.. list-table:: Functions, tasks and results
+   :header-rows: 1
+
+   * - Name
+     - Use
+   * - ``add_stall_at_cycle(cycle, cycles)``, ``add_stall_at_record(record, cycles)``,
+       ``add_stall_at_ctu(index, address, cycles)``
+     - Programmed stalls; ``index`` -1 matches every picture
+   * - ``set_bits_rule(per_record, per_ctu)``, ``set_lag(ctus, wait_cycles)``
+     - Bit count knobs
+   * - ``inject_bits(index, address, count)``
+     - Queue a count that matches no packet, behind the counts already queued
+   * - ``open_log(path)``, ``close_log()``
+     - Record log
+   * - ``pop_record(record)``, ``wait_pictures(count)``, ``wait_bits_drained()``
+     - Blocking queries
+   * - ``ctu_log``
+     - One entry per CTU packet: picture, address, beats, complete, first and last cycle, bit count
+   * - ``picture_log``
+     - One entry per picture: index, size, packets, aborted, start and end cycle
+   * - ``record_count``, ``type_counts[type]``, ``packets_done``, ``pictures_ended``, ``bits_sent``,
+       ``stall_cycles``, ``max_packet_beats``, ``errors``
+     - Counters
+
+Filter-engine model: ``jv_filter_model``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model takes done records on ``m_done_*`` with random ``tready`` stalls and sends one reference-progress
+record on ``s_ref_*`` for each CTU row whose done records have all arrived, a random delay after the row's last
+one, in row order. It checks that done records come in CTU order from address 0 with the column, row and last
+flag of the picture size, that a picture ends (last flag or abort record) before the next one starts, and that
+an abort record carries zero address fields. An abort record ends the picture, and rows not complete by then are
+never reported. Reports already scheduled are still sent, as late reports that the design must drop.
+
+The picture size comes from ``set_picture_size`` (or per picture index from ``set_picture_size_for``). Without a
+size the model reports a row when the next row's first done record arrives, or at the last CTU, and skips the
+column checks.
+
+To make the reference follow the reports, wait on the event ``report_event`` and copy the row
+(``report_index``, ``report_row``, ``report_last``) from the reconstruction to the reference buffer with the
+memory's ``copy_region``. The event fires in the cycle the report is first offered, before the design can see
+it. Injected and early reports do not fire it.
+
+.. list-table:: Plusargs (prefix ``flt_``) and functions
+   :header-rows: 1
+
+   * - Knob or call
+     - Default
+     - Meaning
+   * - ``stall``
+     - 100
+     - Probability of ``tready`` low in a cycle
+   * - ``delay_min``, ``delay_max``; ``set_delay(low, high)``
+     - 20, 200
+     - Cycles from a row's last done record to its report
+   * - ``gap``
+     - 100
+     - Probability of no report in a cycle where one could be offered
+   * - ``withhold``; ``set_withhold(value)``
+     - 0
+     - Hold every report back until cleared
+   * - ``early_next``; ``set_early_next(value)``
+     - 0
+     - After each report of picture ``p``, also report the same row of picture ``p + 1``, which has not started
+   * - ``width``, ``height``; ``set_picture_size(width, height)``, ``set_picture_size_for(index, width, height)``
+     - 0, 0
+     - Picture size in luma samples
+   * - ``inject_report(index, row, last)``
+     -
+     - Queue any report behind the queued ones
+   * - ``check``, ``verbose``
+     - 1, 0
+     - Order checks; print messages of a quiet model
+
+Results are ``done_log`` (each record with its cycle), ``sent_log``, ``done_count``, ``abort_count``,
+``error_flag_count`` (records with bit 38 set), ``reports_sent`` and ``errors``; ``wait_reports_drained()``
+waits for the report queue to empty.
+
+Stream source: ``jv_axis_source``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The source sends a picture in the line order of the interface specification: luma lines 0 and 1, CbCr line 0,
+luma lines 2 and 3, and so on, four 16-bit samples a beat, ``tuser[0]`` on the first beat of the picture and
+``tlast`` on the last beat of each line. With ``junk`` set the bits above the sample and the samples beyond the
+width in the last beat are random. Blanking is a random number of idle cycles before each line and before each
+picture. A line period, when set, starts every line (luma or CbCr) that many cycles after the previous one, so a
+picture takes 1.5 times its height in line periods; a line that cannot start in time counts in
+``period_overruns``. A reset while sending drops the rest of the picture and sets ``dropped``.
+
+.. list-table:: Plusargs (prefix ``axis_``) and functions
+   :header-rows: 1
+
+   * - Knob or call
+     - Default
+     - Meaning
+   * - ``hblank_min``, ``hblank_max``, ``vblank_min``, ``vblank_max``; ``set_blanking(hmin, hmax, vmin, vmax)``
+     - 0, 8, 20, 100
+     - Idle cycles before a line and before a picture
+   * - ``gap``; ``set_gap(permille)``
+     - 50
+     - Probability of a valid gap before a beat
+   * - ``line_period``; ``set_line_period(cycles)``
+     - 0
+     - Line cadence, 0 for none
+   * - ``junk``
+     - 1
+     - Random bits above the samples and beyond the width
+   * - ``fault_picture``, ``short_line``, ``short_beats``, ``long_line``, ``long_beats``, ``early_sof_line``
+     - none
+     - Faults of picture number ``fault_picture`` (from 0); line numbers count every line in stream order
+   * - ``inject_short_line(line, beats)``, ``inject_long_line(line, beats)``, ``inject_early_sof(line)``
+     -
+     - Faults of the next picture: a line shorter or longer by ``beats`` beats, or a picture cut after
+       ``line - 1`` so that the next one starts early
+   * - ``send_picture(picture)``, ``send_file(path, frame, width, height, ten_bit)``
+     -
+     - Send a ``jv_picture`` or a frame of a raw file
+   * - ``verbose``
+     - 0
+     - Print each picture
+
+Results are ``line_log`` (picture, line, beats and the cycles of its first and last transfer), ``pictures_sent``,
+``lines_sent``, ``beats_sent``, ``stall_cycles``, ``period_overruns`` and ``reset_drops``.
+
+Watchdog: ``jv_watchdog``
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The watchdog counts cycles. At its limit it prints ``TEST FAILED`` with the cycle and stops with ``$fatal``. The
+limit is the parameter ``LIMIT`` or ``+watchdog=N``, and ``set_limit`` raises it. With ``IDLE_LIMIT`` or
+``+watchdog_idle=N`` it also fails after that many cycles without a pulse on its ``progress`` input, and
+``+watchdog_report=N`` prints the cycle count every ``N`` cycles.
+
+Shared package: ``jv_tb_pkg``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Use
+   * - ``jv_rng``
+     - Random stream: ``new(name)`` seeds from ``+seed`` and the name; ``next()``, ``range(low, high)``,
+       ``chance(permille)``
+   * - ``jv_plusarg_int``, ``jv_plusarg_hex``, ``jv_plusarg_string``
+     - A plusarg value or a default
+   * - ``jv_frame_cmd_t``, ``jv_frame_cmd_layout(width, height, ten_bit, inter, qp, base)``
+     - A frame command, and a legal one with minimum strides and its seven buffers placed one after another
+   * - ``jv_pic_size_word``, ``jv_pic_ctrl_word``, ``jv_stride_word``
+     - Register words of a command
+   * - ``jv_min_stride``, ``jv_ctu_columns``, ``jv_ctu_rows``, ``jv_picture_footprint``
+     - Geometry
+   * - ``jv_pic_start_*``, ``jv_ctu_start_*``, ``jv_pic_end_*``, ``jv_bits_record``, ``jv_done_record``,
+       ``jv_ref_record``, ``jv_se_type_name``, ``jv_se_record_t``
+     - Record fields and builders
+   * - ``jv_picture``
+     - A 4:2:0 picture of raw 16-bit samples: ``get``, ``set``, ``fill_random``, ``read_file``, ``write_file``,
+       and ``compare`` (called on the expected picture, it counts and prints differing samples of a region)
+
+Picture files are raw planar 4:2:0 frames back to back, Y then Cb then Cr, one byte a sample at 8 bits and a
+little-endian 16-bit word at 10 bits. These are ffmpeg's ``yuv420p`` and ``yuv420p10le`` raw formats.
+
+Checkers
+--------
+
+The checkers are modules of concurrent assertions with the bus signals as inputs, instantiated next to a model
+or bound to the design:
+
+.. code-block:: systemverilog
+
+   bind jv_frame jv_axi4_chk #(.READY_ALWAYS(1'b1)) u_axi_chk (
+     .clk(clk), .rst_n(rst_n), .awid(m_axi_awid), .awaddr(m_axi_awaddr), /* every AXI signal */
+     .rready(m_axi_rready));
+
+A failing property calls ``$error``, which stops Verilator at the first error. With ``QUIET`` set the checker
+only counts. Each property has its own counter (``fail_*``) and ``failures`` is their sum, so a test can check
+that a planted fault fired the intended property.
+
+.. list-table:: Properties
+   :header-rows: 1
+
+   * - Checker
+     - Counter
+     - Property
+   * - ``jv_axi4_chk``
+     - ``fail_aw_hold``, ``fail_w_hold``, ``fail_b_hold``, ``fail_ar_hold``, ``fail_r_hold``
+     - A valid stays high with stable payload until ready
+   * -
+     - ``fail_reset``
+     - No valid or ready is high in a cycle with ``rst_n`` low
+   * -
+     - ``fail_known``
+     - No valid or ready is X out of reset
+   * -
+     - ``fail_aw_legal``, ``fail_ar_legal``
+     - INCR, 32-byte size, 1 to 16 beats, 32-byte aligned, no 4 KB crossing, zero attributes, checked while valid
+   * -
+     - ``fail_w_count``
+     - WLAST on exactly the last beat of its AW's length, in AW order, whether data or address comes first
+   * -
+     - ``fail_r_count``, ``fail_r_orphan``
+     - RLAST on exactly the last beat of the oldest outstanding read of its ID; no read data for an ID with
+       nothing outstanding
+   * -
+     - ``fail_b_orphan``
+     - No write response for an ID without a completed write burst
+   * -
+     - ``fail_ready``
+     - With ``READY_ALWAYS``: RREADY and BREADY high whenever RVALID or BVALID is
+   * - ``jv_apb_chk``
+     - ``fail_enable``, ``fail_setup``, ``fail_entry``, ``fail_end``
+     - PENABLE only with PSEL; a setup phase is followed by an access phase, which follows a setup phase; PENABLE
+       falls after the transfer
+   * -
+     - ``fail_hold``, ``fail_stable``
+     - An access phase holds until PREADY; address, control and write data are stable through the transfer
+   * -
+     - ``fail_read_strobe``, ``fail_reset``, ``fail_known``
+     - PSTRB zero on reads; PSEL, PENABLE and PREADY low in reset; no X on PSEL and PENABLE, or on PREADY and
+       PSLVERR in an access phase
+   * -
+     - ``fail_ready``
+     - With ``ALWAYS_READY``: no wait states
+   * - ``jv_axis_chk``
+     - ``fail_hold``, ``fail_reset``, ``fail_known``, ``fail_ready``
+     - TVALID held with stable TDATA, TUSER and TLAST until TREADY; TVALID and TREADY low in reset; no X; with
+       ``READY_ALWAYS``, TREADY high whenever TVALID is
+
+The reset properties check the interface specification as written: in every cycle in which ``rst_n`` is low,
+including the first, the valid and ready outputs are low. The X properties can fire only in a four-state
+simulator, because Verilator is two-state; under Verilator they are present but cannot fail. The burst-count
+properties are computed by helper logic and report one cycle after the transfer at fault.
+
+Self-test of the models
+-----------------------
+
+``dv/tests/bfm_selftest`` runs the models against each other and against small drivers and models written in
+the testbench. Expected values are computed there independently: register words and record layouts are typed
+from the interface specification, picture files are parsed and addressed by the testbench's own code, and AXI
+read data is compared with a byte-level shadow of every write. It covers:
+
+* the APB master against a register model with random wait states: read-back, unmapped addresses, partial
+  strobes, write-one-to-clear, ``push_frame`` word by word and a refused fifth push, idle cycles, a reset in the
+  middle of an access, and accesses in the first cycle after a reset of several cycles and of one cycle;
+* the memory against a master with random ready stalls and write data ahead of addresses: data, per-ID order,
+  RLAST, interleaving and reordering (or their absence in strict order), latency bounds, long latency, byte and
+  burst counts per ID, errors by burst number and by address range, and a reset with transactions outstanding;
+* picture loading at 8 and 10 bits read back over AXI, junk upper bits, and captured regions compared with the
+  source files;
+* the sink: records, packet sizes, the log file, bit counts and their lag, an aborted picture with a cut packet,
+  an injected count, and a programmed stall of exactly 10,000 cycles;
+* the filter model: report order and delay, error flags, withheld and early reports, an abort after one and a
+  half rows, rows inferred without a picture size, and the report event;
+* the stream source: samples and line order at 8 and 10 bits, blanking, junk bits, short and long lines, early
+  start of frame, line cadence, and a reset in the middle of a picture;
+* the package's record helpers against the typed layouts;
+* every checker property except the X properties, and the legality checks of the memory and the framing and
+  order checks of the sink and filter model, each fired by a deliberately broken driver on a separate bus with
+  the checker or model quiet.
+
+The watchdog's failure path is not exercised, because a run that reaches it fails.
+
+Test plan
+---------
+
+Status is the result of the test's runs through ``dv/run_tests.py``, which ``make test`` calls. Rows marked
+"not yet run" name tests that do not exist yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Test and runs
+     - What it checks
+     - Status
+   * - Models and checkers
+     - ``bfm_selftest``: ``seed1``, ``seed2``, ``strict_order``, ``slow_memory``
+     - As listed under Self-test of the models
+     - passed
+   * - Registers
+     - not yet written
+     - Reset values, access types, unmapped offsets, partial strobes, W1C races of the concurrent-events table
+     - not yet run
+   * - Command queue
+     - not yet written
+     - Push checks and refusals, full queue with a pop in the same cycle, push never bypassing the queue, forced
+       intra
+     - not yet run
+   * - Reset
+     - not yet written
+     - Outputs low in reset, reset in mid-traffic, an access in the first cycle after reset
+     - not yet run
+   * - Abort
+     - not yet written
+     - Abort under traffic, abort records, late bit counts and reports dropped, queue cleared
+     - not yet run
+   * - Source load
+     - not yet written
+     - Frame build reads and stream build line store against the model, stream faults
+     - not yet run
+   * - Transform units
+     - not yet written
+     - Transform, transpose and quantizer outputs against NumPy products and the stated bounds
+     - not yet run
+   * - Top-level intra
+     - not yet written
+     - ``jv_frame`` intra pictures from memory to syntax elements against the model
+     - not yet run
+   * - Design review 1
+     - not yet written
+     - Reference read before the filter engine wrote it: delayed reports, back-to-back P pictures
+     - not yet run
+   * - Design review 2
+     - not yet written
+     - Stream above line: back-to-back source and a 12,000-cycle sink stall
+     - not yet run
+   * - Design review 3
+     - not yet written
+     - QpY per CU and wrapped QP delta
+     - not yet run
+   * - Design review 4
+     - not yet written
+     - Abort with lagging bit counts, then a new picture
+     - not yet run
+   * - Design review 5
+     - not yet written
+     - Invalid commands, size and bit-depth changes, P command after reset and after abort
+     - not yet run
+   * - Design review 6
+     - not yet written
+     - 2160-line stream at 4K60 line timing, latency of every row
+     - not yet run
+   * - Design review 7
+     - not yet written
+     - Frame build with long random read latency, CTU period
+     - not yet run
+   * - Design review 8
+     - not yet written
+     - Intra-only run reporting pass 2 and pass 3 evaluations
+     - not yet run
+   * - Design review 9
+     - not yet written
+     - Sink parses records by type; worst-case noise at QP 0 within one stage time
+     - not yet run
