@@ -362,7 +362,8 @@ Status registers
      - CTU_DONE_COUNT
      - RO
      - 0
-     - CTUs of the current picture whose done record was sent
+     - CTUs of the running picture whose done record was sent. After the picture completes it holds that
+       picture's count until the next picture starts
 
 Frame commands
 --------------
@@ -645,7 +646,7 @@ CU (type 3)
      - IntraPredModeY of PUs 0 to 3, six bits each from bit 103 (bits 108:103 are PU 0, 114:109 PU 1, 120:115
        PU 2, 126:121 PU 3), for the CABAC engine's reference only; zero for inter CUs
 
-Fields of PUs that do not exist are zero. The intra fields are zero for inter CUs and the inter fields zero for
+Fields of PUs that do not exist, and flags that are not coded, are zero. The intra fields are zero for inter CUs and the inter fields zero for
 intra CUs.
 
 TT (type 4)
@@ -683,11 +684,12 @@ TT (type 4)
    * - 34
      - cu_qp_delta is coded in this transform unit
    * - 41:35
-     - CuQpDeltaVal, signed
+     - CuQpDeltaVal, signed, zero where cu_qp_delta is not coded
    * - 42
      - Leaf (a transform unit follows)
    * - 43
-     - The chroma blocks of this unit belong to the parent 8x8 (the fourth 4x4 luma block of a split 8x8)
+     - Set on the fourth 4x4 luma block of a split 8x8 node only: the chroma blocks of the node are coded in this
+       unit
 
 RESIDUAL (type 5)
 ~~~~~~~~~~~~~~~~~
@@ -707,8 +709,8 @@ RESIDUAL (type 5)
      - LastSignificantCoeffX
    * - 16:12
      - LastSignificantCoeffY
-   * - 22:17
-     - Number of coefficient-group records that follow (groups from the last significant one down to group 0)
+   * - 23:17
+     - Number of coefficient groups that follow, 1 to 64 (groups from the last significant one down to group 0)
 
 LastSignificantCoeffX and LastSignificantCoeffY give the true column and row of the last significant coefficient
 in the block. For ``scanIdx`` 2 the coded syntax elements are these two swapped (H.265 clause 7.4.9.11), so the

@@ -46,6 +46,18 @@ Modules
        time counter, the closing decision, decision words, ``R_ctu`` and the pass counts
      - Encoding specification, section Mode decision. Microarchitecture specification, section Decision
        records
+   * - ``rec``
+     - jv_rec: exact reconstruction of each TU from reconstructed neighbors, the MPM coding, QpY per CU with the
+       modular ``cu_qp_delta``, the syntax records and the side data
+     - Encoding specification, section Reconstruction and syntax. Interface specification, sections
+       Syntax-element records and Side data
+   * - ``encoder``
+     - The picture driver: the record stream, reconstruction planes, side data and done records of a picture,
+       and a command line that writes them as the testbench's expected files
+     - Interface specification
+   * - ``clips``
+     - Test clips made with ffmpeg at test time: synthetic patterns, noise, scrolling and panning, 8 and 10 bits
+     - None
 
 Entry points
 ------------

@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+# Clip and expected outputs of one top-level intra run
+
+import os
+import sys
+import time
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+from jvmodel import clips, encoder  # noqa: E402
+
+# Pictures of each scenario as (frame of the clip, picture index)
+SCENARIOS = ("normal", "abort", "reset", "axi_error")
+
+
+def plusargs(arguments):
+    options = {}
+    for argument in arguments:
+        if argument.startswith("+"):
+            key, _, value = argument[1:].partition("=")
+            options[key] = value
+    return options
+
+
+def progress(text):
+    print(f"gen.py: {text}", flush=True)
+
+
+def plan(scenario, frames):
+    if scenario == "normal":
+        return [(frame, frame) for frame in range(frames)]
+    if scenario == "abort":
+        # The aborted picture takes index 0, and the next picture index 1
+        return [(0, 0), (1, 1)]
+    if scenario == "reset":
+        # Reset restarts the picture index at 0
+        return [(0, 0), (1, 0)]
+    return [(0, 0)]
+
+
+def main():
+    if len(sys.argv) < 2:
+        print("usage: gen.py RUNDIR [+name=value ...]")
+        return 2
+    folder = sys.argv[1]
+    options = plusargs(sys.argv[2:])
+    scenario = options.get("scenario", "normal")
+    if scenario not in SCENARIOS:
+        print(f"gen.py: no scenario {scenario}")
+        return 2
+    kind = options.get("clip", "testsrc2")
+    width = int(options.get("width", "128"))
+    height = int(options.get("height", "64"))
+    bitdepth = int(options.get("bitdepth", "8"))
+    qp = int(options.get("qp", "22"))
+    budget = int(options.get("budget", "2900"))
+    seed = int(options.get("seed", "1"))
+    pictures = plan(scenario, int(options.get("frames", "1")))
+    os.makedirs(folder, exist_ok=True)
+
+    # Make the clip
+    frames = max(frame for frame, _ in pictures) + 1
+    source = os.path.join(folder, "source.yuv")
+    clips.make_clip(kind, width, height, bitdepth, frames, source, seed)
+    progress(f"{kind} clip {width}x{height}, {bitdepth} bits, {frames} frames")
+
+    # Encode every picture of the plan
+    with open(os.path.join(folder, "plan.txt"), "w") as handle:
+        handle.write(f"pictures {len(pictures)}\n")
+        for number, (frame, index) in enumerate(pictures):
+            began = time.monotonic()
+            src = clips.read_frame(source, width, height, bitdepth, frame)
+            result = encoder.encode_picture(src, width, height, bitdepth, qp, budget, index,
+                                            progress=lambda text: progress(f"picture {number}: {text}"))
+            encoder.write_expected(result, folder, f"pic{number}_")
+            handle.write(f"picture {number} {frame} {index} {len(result['ctus'])} {len(result['records'])}\n")
+            beats = max(ctu["beats"] for ctu in result["ctus"])
+            progress(f"picture {number} (frame {frame}, index {index}): {len(result['records'])} records, "
+                     f"at most {beats} a CTU, {time.monotonic() - began:.1f} s")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
