@@ -1,0 +1,187 @@
+// Mode decision checker
+
+module jv_md_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        abort,
+    input logic        idle,
+    input logic        in_valid,
+    input logic        in_ready,
+    input logic [63:0] in_desc,
+    input logic [2:0]  in_src_slot,
+    input logic [1:0]  in_cand_slot,
+    input logic        out_valid,
+    input logic        out_ready,
+    input logic [63:0] out_desc,
+    input logic [2:0]  out_src_slot,
+    input logic        out_dec_slot,
+    input logic        rd_en,
+    input logic        cand_release,
+    input logic        rctu_valid,
+    input logic        stat_valid,
+    input logic [15:0] stat_cycles,
+    input logic        accept,
+    input logic        commit,
+    input logic [12:0] time_count,
+    input logic [11:0] budget_eff,
+    input logic        ring_ready,
+    input logic        dec_wr_en,
+    input logic        xfm_valid,
+    input logic        xfm_ready,
+    input logic        seq_done,
+    input logic        eval_empty,
+    input logic        tugen_idle,
+    input logic        ref_valid,
+    input logic        pred_idle,
+    input logic        eval_push,
+    input logic        eval_full,
+    input logic        info_push,
+    input logic        info_full,
+    input logic [6:0]  blocks
+);
+
+  localparam int T_CLOSE = 96;
+  localparam int DRAIN = 64;
+
+  // Keep every CTU within the stage bound
+  jv_busy_chk #(
+      .BOUND(3000)
+  ) u_busy_chk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .stat_valid (stat_valid),
+      .stat_cycles(stat_cycles)
+  );
+
+  // Handshakes: a valid is held with its payload until the transfer
+  a_in_held: assert property (@(posedge clk) disable iff (!rst_n || abort)
+    in_valid && !in_ready |=> in_valid && $stable({in_desc, in_src_slot, in_cand_slot}))
+    else $error("jv_md_chk: in_valid or its payload changed before in_ready");
+  a_out_held: assert property (@(posedge clk) disable iff (!rst_n || abort)
+    out_valid && !out_ready |=> out_valid && $stable({out_desc, out_src_slot, out_dec_slot}))
+    else $error("jv_md_chk: out_valid or its payload changed before out_ready");
+  a_no_accept_in_abort: assert property (@(posedge clk) disable iff (!rst_n) abort |-> !in_ready)
+    else $error("jv_md_chk: in_ready during abort");
+  a_accept_with_slot: assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> ring_ready)
+    else $error("jv_md_chk: CTU accepted without a free decision slot");
+
+  // Source reads take every second cycle at most, leaving the other half of the port to jv_fme
+  a_reads_alternate: assert property (@(posedge clk) disable iff (!rst_n) rd_en |=> !rd_en)
+    else $error("jv_md_chk: source reads in two consecutive cycles");
+
+  // One slot release, one rate and one commit per CTU
+  a_release_with_rate: assert property (@(posedge clk) disable iff (!rst_n) cand_release == rctu_valid)
+    else $error("jv_md_chk: candidate slot release without the CTU's rate");
+  a_rate_after_commit: assert property (@(posedge clk) disable iff (!rst_n || abort) commit |=> rctu_valid)
+    else $error("jv_md_chk: no rate after a commit");
+  a_words_to_free_slot: assert property (@(posedge clk) disable iff (!rst_n) dec_wr_en |-> ring_ready)
+    else $error("jv_md_chk: decision words written without a free slot");
+
+  // The time counter ends within the effective budget, which pass 1 always fits
+  a_budget_kept: assert property (@(posedge clk) disable iff (!rst_n) commit |-> (time_count + 13'(T_CLOSE) <= {1'b0, budget_eff}))
+    else $error("jv_md_chk: time counter %0d ended above B_eff %0d - T_close", time_count, budget_eff);
+
+  // DECIDE ends within 64 cycles of t + T_close
+  logic [12:0] time_at_commit;
+
+  always_ff @(posedge clk) begin
+    if (commit) time_at_commit <= time_count;
+  end
+
+  a_end_bound: assert property (@(posedge clk) disable iff (!rst_n) stat_valid |-> (int'(stat_cycles) <= int'(time_at_commit) + T_CLOSE + DRAIN))
+    else $error("jv_md_chk: %0d busy cycles, above t_end %0d + T_close + 64", stat_cycles, time_at_commit);
+
+  // Engine A takes a beat in every row cycle from the CTU's first beat while beats remain to be sent
+  logic beats_started;
+  wire  more_beats = !(seq_done && eval_empty && tugen_idle && !ref_valid && pred_idle);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || accept) beats_started <= 1'b0;
+    else if (xfm_valid && xfm_ready) beats_started <= 1'b1;
+  end
+
+  a_engine_fed: assert property (@(posedge clk) disable iff (!rst_n || abort) beats_started && more_beats && xfm_ready |-> xfm_valid)
+    else $error("jv_md_chk: engine A idle in a row cycle while beats remain");
+
+  // Queues never overflow
+  a_eval_room: assert property (@(posedge clk) disable iff (!rst_n) eval_push |-> !eval_full)
+    else $error("jv_md_chk: evaluation pushed into a full queue");
+  a_info_room: assert property (@(posedge clk) disable iff (!rst_n) info_push |-> !info_full)
+    else $error("jv_md_chk: evaluation record pushed into a full queue");
+  a_blocks_bounded: assert property (@(posedge clk) disable iff (!rst_n) blocks < 7'd64)
+    else $error("jv_md_chk: %0d blocks in engine A and its quantizer", blocks);
+
+  // Idle means nothing left in the engine
+  a_idle_empty: assert property (@(posedge clk) disable iff (!rst_n) idle |-> (blocks == 7'd0 && pred_idle))
+    else $error("jv_md_chk: idle with blocks in flight");
+
+  c_abort_mid_ctu: cover property (@(posedge clk) disable iff (!rst_n) abort && !idle);
+  c_output_stalled: cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
+
+endmodule
+
+// Residual feed checker
+module jv_md_pred_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       push,
+    input logic       fifo_full,
+    input logic [2:0] inflight,
+    input logic [2:0] fifo_count
+);
+
+  a_beat_room: assert property (@(posedge clk) disable iff (!rst_n) push |-> !fifo_full)
+    else $error("jv_md_pred_chk: beat pushed into a full FIFO");
+  a_credit: assert property (@(posedge clk) disable iff (!rst_n) (4'(inflight) + 4'(fifo_count)) <= 4'd6)
+    else $error("jv_md_pred_chk: %0d beats reserved, above the FIFO depth", inflight + fifo_count);
+
+endmodule
+
+bind jv_md jv_md_chk u_jv_md_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .abort        (abort),
+    .idle         (idle),
+    .in_valid     (in_valid),
+    .in_ready     (in_ready),
+    .in_desc      (in_desc),
+    .in_src_slot  (in_src_slot),
+    .in_cand_slot (in_cand_slot),
+    .out_valid    (out_valid),
+    .out_ready    (out_ready),
+    .out_desc     (out_desc),
+    .out_src_slot (out_src_slot),
+    .out_dec_slot (out_dec_slot),
+    .rd_en        (rd_en),
+    .cand_release (cand_release),
+    .rctu_valid   (rctu_valid),
+    .stat_valid   (stat_valid),
+    .stat_cycles  (stat_cycles),
+    .accept       (accept),
+    .commit       (commit),
+    .time_count   (time_count),
+    .budget_eff   (budget_eff_reg),
+    .ring_ready   (ring_ready),
+    .dec_wr_en    (dec_wr_en),
+    .xfm_valid    (xfm_in_valid),
+    .xfm_ready    (xfm_in_ready),
+    .seq_done     (seq_done),
+    .eval_empty   (eval_empty),
+    .tugen_idle   (tugen_idle),
+    .ref_valid    (ref_valid),
+    .pred_idle    (pred_idle),
+    .eval_push    (eval_push),
+    .eval_full    (eval_full),
+    .info_push    (info_push),
+    .info_full    (info_full),
+    .blocks       (blocks_reg)
+);
+
+bind jv_md_pred jv_md_pred_chk u_jv_md_pred_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (push),
+    .fifo_full (fifo_full),
+    .inflight  (inflight_reg),
+    .fifo_count(fifo_count)
+);

@@ -1,0 +1,755 @@
+// Mode decision
+
+`include "jv_defs.vh"
+
+module jv_md (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    // verilator lint_off SYMRSVDWORD
+    // The stage interface names the abort input abort, which is also a C library name
+    input  wire                         abort,
+    // verilator lint_on SYMRSVDWORD
+    output wire                         idle,
+
+    // Picture parameters
+    input  wire [`JV_DIM_W-1:0]         pic_width,
+    input  wire [`JV_DIM_W-1:0]         pic_height,
+    input  wire                         pic_ten_bit,
+    input  wire [11:0]                  pic_md_budget,
+    input  wire                         pic_inter,
+
+    // CTUs from SEARCH
+    input  wire                         in_valid,
+    output wire                         in_ready,
+    input  wire [`JV_DESC_W-1:0]        in_desc,
+    input  wire [2:0]                   in_src_slot,
+    input  wire [1:0]                   in_cand_slot,
+
+    // Decided CTUs to RECON
+    output wire                         out_valid,
+    input  wire                         out_ready,
+    output wire [`JV_DESC_W-1:0]        out_desc,
+    output wire [2:0]                   out_src_slot,
+    output wire                         out_dec_slot,
+
+    // Source slot read and neighbor ports
+    output wire                         rd_en,
+    output wire [2:0]                   rd_slot,
+    output wire [1:0]                   rd_plane,
+    output wire [2:0]                   rd_block_x,
+    output wire [2:0]                   rd_block_y,
+    input  wire [639:0]                 rd_data,
+    output wire                         nb_en,
+    output wire [2:0]                   nb_slot,
+    output wire [2:0]                   nb_line,
+    output wire [4:0]                   nb_group,
+    input  wire [79:0]                  nb_data,
+
+    // Intra candidates
+    output wire                         cand_rd_en,
+    output wire [1:0]                   cand_rd_slot,
+    output wire [`JV_PU_W-1:0]          cand_rd_pu,
+    input  wire [`JV_CAND_W-1:0]        cand_rd_data,
+    output wire                         cand_release,
+
+    // Decision records
+    input  wire                         dec_rd_en,
+    input  wire                         dec_rd_slot,
+    input  wire [5:0]                   dec_rd_block,
+    output wire [`JV_DEC_W-1:0]         dec_rd_data,
+    input  wire                         dec_release,
+
+    // Estimated CTU rate and pass counts
+    output wire                         rctu_valid,
+    output wire [`JV_RCTU_W-1:0]        rctu_value,
+    output wire [29:0]                  md_passes,
+
+    // Busy cycles of the last CTU
+    output wire                         stat_valid,
+    output wire [`JV_CYCLE_COUNT_W-1:0] stat_cycles
+);
+
+  localparam [2:0] STATE_IDLE  = 3'd0;
+  localparam [2:0] STATE_SETUP = 3'd1;
+  localparam [2:0] STATE_RUN   = 3'd2;
+  localparam [2:0] STATE_CLOSE = 3'd3;
+  localparam [2:0] STATE_WORDS = 3'd4;
+  localparam [2:0] STATE_OUT   = 3'd5;
+
+  localparam [11:0] ALLOWANCE = 12'd192;
+
+  reg  [2:0]             state_reg;
+  reg                    running_reg;
+  reg  [`JV_DESC_W-1:0]  desc_reg;
+  reg  [2:0]             src_slot_reg;
+  reg  [1:0]             cand_slot_reg;
+  reg  [11:0]            budget_eff_reg;
+  reg                    out_valid_reg;
+  reg                    out_dec_slot_reg;
+  reg                    rctu_valid_reg;
+  reg  [`JV_RCTU_W-1:0]  rctu_reg;
+  reg  [29:0]            passes_reg;
+  reg  [6:0]             blocks_reg;
+
+  wire                   ring_ready;
+  wire                   ring_slot;
+  wire                   seq_done;
+  wire [8:0]             evals_issued;
+  wire [8:0]             evals_done;
+  wire                   close_done;
+  wire                   pred_idle;
+  wire [`JV_RCTU_W-1:0]  close_rctu;
+  wire [29:0]            pass_counts;
+
+  // CTU geometry
+  wire [5:0]  ctu_col     = desc_reg[`JV_DESC_COL];
+  wire [5:0]  ctu_row     = desc_reg[`JV_DESC_ROW];
+  wire [6:0]  ctu_width   = desc_reg[`JV_DESC_WIDTH];
+  wire [6:0]  ctu_height  = desc_reg[`JV_DESC_HEIGHT];
+  wire [`JV_QP_W-1:0] ctu_qp = desc_reg[`JV_DESC_QP];
+  wire [3:0]  width8      = ctu_width[6:3];
+  wire [3:0]  height8     = ctu_height[6:3];
+  wire [6:0]  blocks8     = width8 * height8;
+  wire [`JV_DIM_W-1:0] ctu_x0 = {ctu_col, 6'd0};
+  wire [`JV_DIM_W-1:0] ctu_y0 = {ctu_row, 6'd0};
+  wire [`JV_DIM_W-1:0] width_rest = pic_width - ctu_x0;
+  wire [4:0]  width_rest8 = (width_rest[11:3] > 9'd16) ? 5'd16 : width_rest[7:3];
+
+  // Stage control
+  wire accept = in_valid && in_ready;
+  wire start  = (state_reg == STATE_SETUP);
+  wire run_end = (state_reg == STATE_RUN) && seq_done && (evals_done == evals_issued);
+  wire commit = (state_reg == STATE_WORDS) && close_done;
+
+  assign in_ready = running_reg && (state_reg == STATE_IDLE) && ring_ready && !abort;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg     <= STATE_IDLE;
+      running_reg   <= 1'b0;
+      out_valid_reg <= 1'b0;
+    end else begin
+      running_reg <= 1'b1;
+      if (abort) begin
+        state_reg     <= STATE_IDLE;
+        out_valid_reg <= 1'b0;
+      end else begin
+        case (state_reg)
+          STATE_IDLE:  if (accept) state_reg <= STATE_SETUP;
+          STATE_SETUP: state_reg <= STATE_RUN;
+          STATE_RUN:   if (run_end) state_reg <= STATE_CLOSE;
+          STATE_CLOSE: state_reg <= STATE_WORDS;
+          STATE_WORDS: if (close_done) state_reg <= STATE_OUT;
+          default: begin
+            if (out_ready) begin
+              state_reg <= STATE_IDLE;
+            end
+          end
+        endcase
+        if (commit) begin
+          out_valid_reg <= 1'b1;
+        end else if (out_ready) begin
+          out_valid_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      desc_reg      <= in_desc;
+      src_slot_reg  <= in_src_slot;
+      cand_slot_reg <= in_cand_slot;
+    end
+  end
+
+  // Effective budget, B_eff = A + (((budget - A) * n8) >> 6)
+  wire [18:0] budget_scaled = {7'd0, pic_md_budget - ALLOWANCE} * {12'd0, blocks8};
+
+  always @(posedge clk) begin
+    if (start) begin
+      budget_eff_reg <= ALLOWANCE + budget_scaled[17:6];
+    end
+  end
+
+  // Results of the CTU
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rctu_valid_reg <= 1'b0;
+      rctu_reg       <= {`JV_RCTU_W{1'b0}};
+      passes_reg     <= 30'd0;
+    end else begin
+      rctu_valid_reg <= commit && !abort;
+      if (commit) begin
+        rctu_reg   <= close_rctu;
+        passes_reg <= pass_counts;
+      end
+    end
+    if (commit) begin
+      out_dec_slot_reg <= ring_slot;
+    end
+  end
+
+  assign out_valid    = out_valid_reg;
+  assign out_desc     = desc_reg;
+  assign out_src_slot = src_slot_reg;
+  assign out_dec_slot = out_dec_slot_reg;
+  assign cand_release = rctu_valid_reg;
+  assign rctu_valid   = rctu_valid_reg;
+  assign rctu_value   = rctu_reg;
+  assign md_passes    = passes_reg;
+
+  // Lambdas of the CTU's QP, held from the setup cycle on
+  wire [28:0] lambda_sse_table;
+  wire [22:0] lambda_satd_table;
+  reg  [28:0] lambda_sse;
+  reg  [22:0] lambda_satd;
+
+  jv_md_lambda u_lambda (
+      .qp         (ctu_qp),
+      .lambda_sse (lambda_sse_table),
+      .lambda_satd(lambda_satd_table)
+  );
+
+  always @(posedge clk) begin
+    if (start) begin
+      lambda_sse  <= lambda_sse_table;
+      lambda_satd <= lambda_satd_table;
+    end
+  end
+
+  // Source and lines
+  wire [3:0]    store_wr_en;
+  wire [6:0]    store_wr_addr;
+  wire [639:0]  store_wr_data;
+  wire          store_rd_en;
+  wire [6:0]    store_rd_addr;
+  wire [639:0]  store_rd_data;
+  wire [7:0]    row_wr_en;
+  wire [4:0]    row_wr_addr;
+  wire [79:0]   row_wr_data;
+  wire [7:0]    column_wr_en;
+  wire [4:0]    column_wr_addr;
+  wire [79:0]   column_wr_data;
+  wire          line_rd_en;
+  wire [4:0]    row_rd_addr;
+  wire [4:0]    column_rd_addr;
+  wire [639:0]  row_rd_data;
+  wire [639:0]  column_rd_data;
+  wire [1289:0] above_luma;
+  wire [649:0]  above_cb;
+  wire [649:0]  above_cr;
+  wire [639:0]  left_luma;
+  wire [319:0]  left_cb;
+  wire [319:0]  left_cr;
+  wire [4:0]    groups_loaded;
+  wire [29:0]   lines_loaded;
+  wire [29:0]   lines_last;
+
+  jv_md_load u_load (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (abort),
+      .start         (start),
+      .slot          (src_slot_reg),
+      .ctu_width8    (width8),
+      .ctu_height8   (height8),
+      .width_rest8   (width_rest8),
+      .rd_en         (rd_en),
+      .rd_slot       (rd_slot),
+      .rd_plane      (rd_plane),
+      .rd_block_x    (rd_block_x),
+      .rd_block_y    (rd_block_y),
+      .rd_data       (rd_data),
+      .nb_en         (nb_en),
+      .nb_slot       (nb_slot),
+      .nb_line       (nb_line),
+      .nb_group      (nb_group),
+      .nb_data       (nb_data),
+      .store_wr_en   (store_wr_en),
+      .store_wr_addr (store_wr_addr),
+      .store_wr_data (store_wr_data),
+      .row_wr_en     (row_wr_en),
+      .row_wr_addr   (row_wr_addr),
+      .row_wr_data   (row_wr_data),
+      .column_wr_en  (column_wr_en),
+      .column_wr_addr(column_wr_addr),
+      .column_wr_data(column_wr_data),
+      .above_luma    (above_luma),
+      .above_cb      (above_cb),
+      .above_cr      (above_cr),
+      .left_luma     (left_luma),
+      .left_cb       (left_cb),
+      .left_cr       (left_cr),
+      .groups_loaded (groups_loaded),
+      .lines_loaded  (lines_loaded),
+      .lines_last    (lines_last)
+  );
+
+  jv_md_store u_store (
+      .clk    (clk),
+      .wr_en  (store_wr_en),
+      .wr_addr(store_wr_addr),
+      .wr_data(store_wr_data),
+      .rd_en  (store_rd_en),
+      .rd_addr(store_rd_addr),
+      .rd_data(store_rd_data)
+  );
+
+  jv_md_lines u_lines (
+      .clk           (clk),
+      .row_wr_en     (row_wr_en),
+      .row_wr_addr   (row_wr_addr),
+      .row_wr_data   (row_wr_data),
+      .column_wr_en  (column_wr_en),
+      .column_wr_addr(column_wr_addr),
+      .column_wr_data(column_wr_data),
+      .rd_en         (line_rd_en),
+      .row_rd_addr   (row_rd_addr),
+      .column_rd_addr(column_rd_addr),
+      .row_rd_data   (row_rd_data),
+      .column_rd_data(column_rd_data)
+  );
+
+  // Neighbor decisions of earlier CTUs
+  wire         left_wr_en;
+  wire [3:0]   left_wr_unit;
+  wire [159:0] left_wr_data;
+  wire [639:0] left_units;
+  wire         above_wr_en;
+  wire [1:0]   above_wr_group;
+  wire [91:0]  above_wr_data;
+  wire [91:0]  above_rd_data;
+
+  jv_md_nbr u_nbr (
+      .clk          (clk),
+      .left_wr_en   (left_wr_en),
+      .left_wr_unit (left_wr_unit),
+      .left_wr_data (left_wr_data),
+      .left_units   (left_units),
+      .above_wr_en  (above_wr_en),
+      .above_wr_addr({ctu_col, above_wr_group}),
+      .above_wr_data(above_wr_data),
+      .above_rd_en  (1'b0),
+      .above_rd_addr(8'd0),
+      .above_rd_data(above_rd_data)
+  );
+
+  // The MPM estimate uses the {kind, mode} part of each left unit
+  wire [127:0] left_modes;
+
+  genvar unit;
+  generate
+    for (unit = 0; unit < 16; unit = unit + 1) begin : g_left_modes
+      assign left_modes[8*unit+:8] = left_units[40*unit+:8];
+    end
+  endgenerate
+
+  // Candidate ranking
+  wire          rank_done;
+  wire [6:0]    post_count;
+  wire [6:0]    split_count;
+  wire [15:0]   size_counts;
+  wire [6:0]    post_index;
+  wire [6:0]    post_pu;
+  wire [6:0]    split_index;
+  wire [6:0]    split_pu;
+  wire [6:0]    size_index;
+  wire [6:0]    size_pu;
+  wire [6:0]    walk_pu;
+  wire [13:0]   walk_info;
+  wire [17:0]   walk_modes;
+  wire [23:0]   walk_nxn;
+  wire [27:0]   word_pu;
+  wire [167:0]  word_modes;
+
+  jv_md_rank u_rank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (abort),
+      .start        (start),
+      .cand_slot    (cand_slot_reg),
+      .ctu_width8   (width8),
+      .ctu_height8  (height8),
+      .ctu_left_edge(ctu_col == 6'd0),
+      .inter_picture(pic_inter),
+      .lambda_satd  (lambda_satd),
+      .left_units   (left_modes),
+      .cand_rd_en   (cand_rd_en),
+      .cand_rd_slot (cand_rd_slot),
+      .cand_rd_pu   (cand_rd_pu),
+      .cand_rd_data (cand_rd_data),
+      .rank_done    (rank_done),
+      .post_count   (post_count),
+      .split_count  (split_count),
+      .size_counts  (size_counts),
+      .post_index   (post_index),
+      .post_pu      (post_pu),
+      .split_index  (split_index),
+      .split_pu     (split_pu),
+      .size_index   (size_index),
+      .size_pu      (size_pu),
+      .walk_pu      (walk_pu),
+      .walk_info    (walk_info),
+      .walk_modes   (walk_modes),
+      .walk_nxn     (walk_nxn),
+      .word_pu      (word_pu),
+      .word_modes   (word_modes)
+  );
+
+  // Passes and the time counter
+  wire        eval_push;
+  wire [52:0] eval_data;
+  wire        eval_full;
+  wire        eval_empty;
+  wire        eval_pop;
+  wire [52:0] eval_head;
+  wire [2:0]  eval_count;
+  wire [12:0] time_count;
+
+  jv_md_seq u_seq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (abort),
+      .start       (start),
+      .budget_eff  (budget_eff_reg),
+      .rank_done   (rank_done),
+      .post_count  (post_count),
+      .split_count (split_count),
+      .size_counts (size_counts),
+      .post_index  (post_index),
+      .post_pu     (post_pu),
+      .split_index (split_index),
+      .split_pu    (split_pu),
+      .size_index  (size_index),
+      .size_pu     (size_pu),
+      .walk_pu     (walk_pu),
+      .walk_info   (walk_info),
+      .walk_modes  (walk_modes),
+      .walk_nxn    (walk_nxn),
+      .eval_push   (eval_push),
+      .eval_data   (eval_data),
+      .eval_full   (eval_full),
+      .done        (seq_done),
+      .pass_counts (pass_counts),
+      .time_count  (time_count),
+      .evals_issued(evals_issued)
+  );
+
+  jv_md_fifo #(
+      .WIDTH(53),
+      .DEPTH(4)
+  ) u_evals (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (abort),
+      .push     (eval_push),
+      .push_data(eval_data),
+      .pop      (eval_pop),
+      .head     (eval_head),
+      .empty    (eval_empty),
+      .full     (eval_full),
+      .count    (eval_count)
+  );
+
+  // Transform units, references and residual beats
+  wire        tu_valid;
+  wire        tu_ready;
+  wire [24:0] tu_data;
+  wire        info_push;
+  wire [18:0] info_data;
+  wire        info_full;
+  wire        tugen_idle;
+
+  jv_md_tugen u_tugen (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (abort),
+      .eval_valid   (!eval_empty),
+      .eval_data    (eval_head),
+      .eval_pop     (eval_pop),
+      .groups_loaded(groups_loaded),
+      .lines_loaded (lines_loaded),
+      .lines_last   (lines_last),
+      .tu_valid     (tu_valid),
+      .tu_ready     (tu_ready),
+      .tu_data      (tu_data),
+      .info_push    (info_push),
+      .info_data    (info_data),
+      .info_full    (info_full),
+      .idle         (tugen_idle)
+  );
+
+  wire         ref_valid;
+  wire         ref_ready;
+  wire [969:0] ref_array;
+  wire [75:0]  ref_scalars;
+  wire [24:0]  ref_tu;
+
+  jv_md_ref u_ref (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (abort),
+      .pic_width     (pic_width),
+      .pic_height    (pic_height),
+      .ctu_x0        (ctu_x0),
+      .ctu_y0        (ctu_y0),
+      .ten_bit       (pic_ten_bit),
+      .tu_valid      (tu_valid),
+      .tu_ready      (tu_ready),
+      .tu_data       (tu_data),
+      .line_rd_en    (line_rd_en),
+      .row_rd_addr   (row_rd_addr),
+      .column_rd_addr(column_rd_addr),
+      .row_rd_data   (row_rd_data),
+      .column_rd_data(column_rd_data),
+      .above_luma    (above_luma),
+      .above_cb      (above_cb),
+      .above_cr      (above_cr),
+      .left_luma     (left_luma),
+      .left_cb       (left_cb),
+      .left_cr       (left_cr),
+      .out_valid     (ref_valid),
+      .out_ready     (ref_ready),
+      .out_ref       (ref_array),
+      .out_scalars   (ref_scalars),
+      .out_tu        (ref_tu)
+  );
+
+  wire                      xfm_in_valid;
+  wire                      xfm_in_ready;
+  wire [`JV_XFM_BEAT_W-1:0] xfm_in_data;
+  wire [`JV_XFM_SIZE_W-1:0] xfm_in_size;
+  wire                      xfm_in_dst;
+  wire                      xfm_in_last;
+  wire [2:0]                xfm_in_user;
+
+  jv_md_pred u_pred (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (abort),
+      .ten_bit      (pic_ten_bit),
+      .ref_valid    (ref_valid),
+      .ref_ready    (ref_ready),
+      .ref_array    (ref_array),
+      .ref_scalars  (ref_scalars),
+      .ref_tu       (ref_tu),
+      .store_rd_en  (store_rd_en),
+      .store_rd_addr(store_rd_addr),
+      .store_rd_data(store_rd_data),
+      .xfm_valid    (xfm_in_valid),
+      .xfm_ready    (xfm_in_ready),
+      .xfm_data     (xfm_in_data),
+      .xfm_size     (xfm_in_size),
+      .xfm_dst      (xfm_in_dst),
+      .xfm_last     (xfm_in_last),
+      .xfm_user     (xfm_in_user),
+      .idle         (pred_idle)
+  );
+
+  // Engine A and its quantizer
+  wire                      xfm_out_valid;
+  wire [`JV_XFM_BEAT_W-1:0] xfm_out_data;
+  wire [`JV_XFM_SIZE_W-1:0] xfm_out_size;
+  wire                      xfm_out_inverse;
+  wire                      xfm_out_dst;
+  wire                      xfm_out_ten_bit;
+  wire                      xfm_out_last;
+  wire [2:0]                xfm_out_user;
+
+  jv_xfm #(
+      .USER_W(3)
+  ) u_xfm (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_valid  (xfm_in_valid),
+      .s_ready  (xfm_in_ready),
+      .s_data   (xfm_in_data),
+      .s_size   (xfm_in_size),
+      .s_inverse(1'b0),
+      .s_dst    (xfm_in_dst),
+      .s_ten_bit(pic_ten_bit),
+      .s_last   (xfm_in_last),
+      .s_user   (xfm_in_user),
+      .m_valid  (xfm_out_valid),
+      .m_data   (xfm_out_data),
+      .m_size   (xfm_out_size),
+      .m_inverse(xfm_out_inverse),
+      .m_dst    (xfm_out_dst),
+      .m_ten_bit(xfm_out_ten_bit),
+      .m_last   (xfm_out_last),
+      .m_user   (xfm_out_user)
+  );
+
+  wire                      quant_valid;
+  wire [`JV_XFM_BEAT_W-1:0] quant_level;
+  wire [`JV_XFM_BEAT_W-1:0] quant_dequant;
+  wire                      quant_last;
+  wire [`JV_XFM_SIZE_W-1:0] quant_size;
+  wire [2:0]                quant_user;
+  wire                      est_valid;
+  wire [2*`JV_RATE_W-1:0]   est_rate;
+  wire [2*`JV_DIST_W-1:0]   est_dist;
+  wire [1:0]                est_nonzero;
+  wire [2:0]                est_user;
+
+  jv_quant #(
+      .USER_W(3)
+  ) u_quant (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_valid      (xfm_out_valid),
+      .s_coeff      (xfm_out_data),
+      .s_size       (xfm_out_size),
+      .s_last       (xfm_out_last),
+      .s_user       (xfm_out_user),
+      .s_qp         (ctu_qp),
+      .s_chroma     (xfm_out_user[0]),
+      .s_ten_bit    (xfm_out_ten_bit),
+      .s_intra      (1'b1),
+      .m_valid      (quant_valid),
+      .m_level      (quant_level),
+      .m_dequant    (quant_dequant),
+      .m_last       (quant_last),
+      .m_size       (quant_size),
+      .m_user       (quant_user),
+      .m_est_valid  (est_valid),
+      .m_est_rate   (est_rate),
+      .m_est_dist   (est_dist),
+      .m_est_nonzero(est_nonzero),
+      .m_est_user   (est_user)
+  );
+
+  // Blocks inside engine A and its quantizer
+  wire block_in  = xfm_in_valid && xfm_in_ready && xfm_in_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      blocks_reg <= 7'd0;
+    end else if (block_in && !est_valid) begin
+      blocks_reg <= blocks_reg + 7'd1;
+    end else if (est_valid && !block_in) begin
+      blocks_reg <= blocks_reg - 7'd1;
+    end
+  end
+
+  // Results, best options and the closing decision
+  wire [85*40-1:0] best_j;
+  wire [85*5-1:0]  best_key;
+  wire [85*20-1:0] best_rate;
+  wire             eval_idle;
+
+  jv_md_eval u_eval (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (abort),
+      .start     (start),
+      .lambda_sse(lambda_sse),
+      .info_push (info_push),
+      .info_data (info_data),
+      .info_full (info_full),
+      .est_valid (est_valid),
+      .est_rate  (est_rate),
+      .est_dist  (est_dist),
+      .est_user  (est_user),
+      .best_j    (best_j),
+      .best_key  (best_key),
+      .best_rate (best_rate),
+      .evals_done(evals_done),
+      .idle      (eval_idle)
+  );
+
+  wire                   dec_wr_en;
+  wire [3:0]             dec_wr_row;
+  wire [255:0]           dec_wr_data;
+
+  jv_md_close u_close (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (abort),
+      .start         (state_reg == STATE_CLOSE),
+      .ctu_width8    (width8),
+      .ctu_height8   (height8),
+      .lambda_sse    (lambda_sse),
+      .best_j        (best_j),
+      .best_key      (best_key),
+      .best_rate     (best_rate),
+      .word_pu       (word_pu),
+      .word_modes    (word_modes),
+      .dec_wr_en     (dec_wr_en),
+      .dec_wr_row    (dec_wr_row),
+      .dec_wr_data   (dec_wr_data),
+      .left_wr_en    (left_wr_en),
+      .left_wr_unit  (left_wr_unit),
+      .left_wr_data  (left_wr_data),
+      .above_wr_en   (above_wr_en),
+      .above_wr_group(above_wr_group),
+      .above_wr_data (above_wr_data),
+      .done          (close_done),
+      .rctu          (close_rctu)
+  );
+
+  // Decision ring: two slots of sixteen rows of four words
+  wire       ring_cons_valid;
+  wire       ring_cons_slot;
+  wire [1:0] ring_count;
+
+  jv_ring #(
+      .SLOTS(`JV_DEC_SLOTS)
+  ) u_ring (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .prod_ready  (ring_ready),
+      .prod_slot   (ring_slot),
+      .prod_commit (commit),
+      .cons_valid  (ring_cons_valid),
+      .cons_slot   (ring_cons_slot),
+      .cons_release(dec_release),
+      .flush       (abort),
+      .count       (ring_count)
+  );
+
+  wire [255:0] dec_row;
+  reg  [1:0]   dec_word_reg;
+  reg  [63:0]  dec_data_reg;
+
+  jv_ram_1r1w #(
+      .WIDTH(256),
+      .DEPTH(32)
+  ) u_decisions (
+      .clk  (clk),
+      .we   (dec_wr_en),
+      .waddr({ring_slot, dec_wr_row}),
+      .wdata(dec_wr_data),
+      .re   (dec_rd_en),
+      .raddr({dec_rd_slot, dec_rd_block[5:2]}),
+      .rdata(dec_row)
+  );
+
+  always @(posedge clk) begin
+    dec_word_reg <= dec_rd_block[1:0];
+    dec_data_reg <= dec_row[64*dec_word_reg+:64];
+  end
+
+  assign dec_rd_data = dec_data_reg;
+
+  // Busy cycles from acceptance to the commit of the decision slot
+  jv_busy u_busy (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (accept),
+      .busy       (accept || (state_reg != STATE_IDLE && state_reg != STATE_OUT)),
+      .done       (commit),
+      .stat_valid (stat_valid),
+      .stat_cycles(stat_cycles)
+  );
+
+  assign idle = running_reg && (state_reg == STATE_IDLE) && (blocks_reg == 7'd0) && pred_idle;
+
+  // The above line is read by the merge and AMVP candidates; the MPM estimate never looks above the CTU row
+  wire unused_ok = &{1'b0, above_rd_data, left_units, ring_cons_valid, ring_cons_slot, ring_count, quant_valid,
+                     quant_level, quant_dequant, quant_last, quant_size, quant_user, est_nonzero, xfm_out_inverse,
+                     xfm_out_dst, eval_idle, tugen_idle, time_count, eval_count, ctu_width[2:0], ctu_height[2:0],
+                     width_rest[2:0], budget_scaled[18], budget_scaled[5:0]};
+
+endmodule

@@ -1,0 +1,66 @@
+// Register FIFO
+
+module jv_md_fifo #(
+    parameter WIDTH   = 8,
+    parameter DEPTH   = 4,
+    parameter ADDR_W  = (DEPTH > 2) ? $clog2(DEPTH) : 1,
+    parameter COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               flush,
+    input  wire               push,
+    input  wire [WIDTH-1:0]   push_data,
+    input  wire               pop,
+    output wire [WIDTH-1:0]   head,
+    output wire               empty,
+    output wire               full,
+    output wire [COUNT_W-1:0] count
+);
+
+  localparam integer       LAST_INDEX = DEPTH - 1;
+  localparam [ADDR_W-1:0]  SLOT_LAST  = LAST_INDEX[ADDR_W-1:0];
+  localparam [COUNT_W-1:0] COUNT_FULL = DEPTH[COUNT_W-1:0];
+
+  reg [WIDTH-1:0]   memory[0:DEPTH-1];
+  reg [ADDR_W-1:0]  write_reg;
+  reg [ADDR_W-1:0]  read_reg;
+  reg [COUNT_W-1:0] count_reg;
+
+  wire do_push = push && (count_reg != COUNT_FULL);
+  wire do_pop  = pop && (count_reg != {COUNT_W{1'b0}});
+
+  // Store the entry
+  always @(posedge clk) begin
+    if (do_push) begin
+      memory[write_reg] <= push_data;
+    end
+  end
+
+  // Move the pointers
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      write_reg <= {ADDR_W{1'b0}};
+      read_reg  <= {ADDR_W{1'b0}};
+      count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      if (do_push) begin
+        write_reg <= (write_reg == SLOT_LAST) ? {ADDR_W{1'b0}} : write_reg + 1'b1;
+      end
+      if (do_pop) begin
+        read_reg <= (read_reg == SLOT_LAST) ? {ADDR_W{1'b0}} : read_reg + 1'b1;
+      end
+      if (do_push && !do_pop) begin
+        count_reg <= count_reg + 1'b1;
+      end else if (do_pop && !do_push) begin
+        count_reg <= count_reg - 1'b1;
+      end
+    end
+  end
+
+  assign head  = memory[read_reg];
+  assign empty = (count_reg == {COUNT_W{1'b0}});
+  assign full  = (count_reg == COUNT_FULL);
+  assign count = count_reg;
+
+endmodule

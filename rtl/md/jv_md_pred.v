@@ -1,0 +1,308 @@
+// Prediction, residual and the beat feed of engine A
+
+`include "jv_defs.vh"
+
+module jv_md_pred (
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      flush,
+    input  wire                      ten_bit,
+
+    // Transform units with their references
+    input  wire                      ref_valid,
+    output wire                      ref_ready,
+    input  wire [969:0]              ref_array,
+    input  wire [75:0]               ref_scalars,
+    input  wire [24:0]               ref_tu,
+
+    // Source copy
+    output wire                      store_rd_en,
+    output wire [6:0]                store_rd_addr,
+    input  wire [639:0]              store_rd_data,
+
+    // Residual beats to engine A
+    output wire                      xfm_valid,
+    input  wire                      xfm_ready,
+    output wire [`JV_XFM_BEAT_W-1:0] xfm_data,
+    output wire [`JV_XFM_SIZE_W-1:0] xfm_size,
+    output wire                      xfm_dst,
+    output wire                      xfm_last,
+    output wire [2:0]                xfm_user,
+
+    output wire                      idle
+);
+
+  localparam DEPTH = 6;
+  localparam BEAT_W = `JV_XFM_BEAT_W + 7;
+  localparam LATENCY = 5;
+
+  // Issue one half-beat of 16 samples a cycle; a beat needs a FIFO entry reserved by its first half
+  wire [1:0] tu_plane = ref_tu[1:0];
+  wire [5:0] tu_x     = ref_tu[7:2];
+  wire [5:0] tu_y     = ref_tu[13:8];
+  wire [1:0] tu_size  = ref_tu[15:14];
+  wire [5:0] tu_mode  = ref_tu[21:16];
+  wire       tu_dst   = ref_tu[22];
+  wire       tu_second = ref_tu[23];
+  wire       tu_eval_last = ref_tu[24];
+
+  reg  [5:0] half_reg;
+  reg  [2:0] inflight_reg;
+  wire [2:0] fifo_count;
+  wire       fifo_empty;
+
+  wire [5:0] half_last = (tu_size == 2'd3) ? 6'd63 : (tu_size == 2'd2) ? 6'd15 : (tu_size == 2'd1) ? 6'd3 : 6'd0;
+  wire       tu_end    = (half_reg == half_last);
+  wire       beat_half = (tu_size == 2'd0) ? tu_second : half_reg[0];
+  wire       beat_end  = (tu_size == 2'd0) ? tu_second : tu_end;
+  wire       room      = ({1'b0, inflight_reg} + {1'b0, fifo_count}) < 4'd6;
+  wire       issue     = ref_valid && !flush && (beat_half || room);
+  wire       push;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      half_reg     <= 6'd0;
+      inflight_reg <= 3'd0;
+    end else begin
+      if (issue) begin
+        half_reg <= tu_end ? 6'd0 : half_reg + 6'd1;
+      end
+      if (issue && !beat_half && !push) begin
+        inflight_reg <= inflight_reg + 3'd1;
+      end else if (push && !(issue && !beat_half)) begin
+        inflight_reg <= inflight_reg - 3'd1;
+      end
+    end
+  end
+
+  assign ref_ready = issue && tu_end;
+
+  // Read the source samples of the half-beat: a 16-sample row segment, two rows of 8 or a 4x4 block
+  wire [5:0] row_offset = (tu_size == 2'd3) ? {1'b0, half_reg[5:1]} :
+                          (tu_size == 2'd2) ? half_reg :
+                          (tu_size == 2'd1) ? {half_reg[4:0], 1'b0} : 6'd0;
+  wire [5:0] column    = tu_x + ((tu_size == 2'd3 && half_reg[0]) ? 6'd16 : 6'd0);
+  wire [5:0] row       = tu_y + row_offset;
+  wire [6:0] plane_base = (tu_plane == 2'd0) ? 7'd0 : (tu_plane == 2'd1) ? 7'd64 : 7'd80;
+  wire [6:0] row_base   = (tu_plane == 2'd0) ? {1'b0, row[5:2], 2'b00} : {3'b000, row[4:2], 1'b0};
+  wire       unused_address = &{1'b0, column[3:0], row[1:0]};
+
+  assign store_rd_en   = issue;
+  assign store_rd_addr = plane_base + row_base + {5'd0, column[5:4]};
+
+  // Stage 1: keep the TU's reference and values with the half
+  reg         s1_valid_reg;
+  reg [969:0] s1_ref_reg;
+  reg [75:0]  s1_scalars_reg;
+  reg [1:0]   s1_size_reg;
+  reg [5:0]   s1_half_reg;
+  reg [5:0]   s1_x_reg;
+  reg [5:0]   s1_meta_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= issue;
+    end
+    if (issue) begin
+      s1_ref_reg     <= ref_array;
+      s1_scalars_reg <= ref_scalars;
+      s1_size_reg    <= tu_size;
+      s1_half_reg    <= half_reg;
+      s1_x_reg       <= tu_x;
+      s1_meta_reg    <= {tu_plane != 2'd0, tu_eval_last, tu_dst, beat_end, beat_half, tu_size == 2'd0};
+    end
+  end
+
+  // Pick each lane's source sample from the four banks
+  wire [159:0] lane_source;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < 16; lane = lane + 1) begin : g_source
+      localparam [3:0] L = lane;
+      reg [1:0] bank;
+      reg [1:0] bank_row;
+
+      always @(*) begin
+        case (s1_size_reg)
+          2'd3: begin
+            bank     = L[3:2];
+            bank_row = s1_half_reg[2:1];
+          end
+          2'd2: begin
+            bank     = L[3:2];
+            bank_row = s1_half_reg[1:0];
+          end
+          2'd1: begin
+            bank     = {s1_x_reg[3], L[2]};
+            bank_row = {s1_half_reg[0], L[3]};
+          end
+          default: begin
+            bank     = s1_x_reg[3:2];
+            bank_row = L[3:2];
+          end
+        endcase
+      end
+
+      assign lane_source[10*lane+:10] = store_rd_data[160*{30'd0, bank}+10*(4*{30'd0, bank_row}+{30'd0, L[1:0]})+:10];
+    end
+  endgenerate
+
+  // Finish the DC value, (sum of N top and N left samples + N) >> (log2(N) + 1)
+  wire [15:0] dc_sum = {2'd0, s1_scalars_reg[33:20]} + {2'd0, s1_scalars_reg[47:34]} + {2'd0, s1_scalars_reg[61:48]}
+                       + {2'd0, s1_scalars_reg[75:62]} + {9'd0, 7'd4 << s1_size_reg};
+  wire [15:0] dc_value = dc_sum >> ({1'b0, s1_size_reg} + 3'd3);
+  wire        unused_dc = &{1'b0, dc_value[15:10]};
+
+  reg        s2_valid_reg;
+  reg [29:0] s2_scalars_reg;
+  reg [9:0]  s2_corner_reg;
+  reg [5:0]  s2_meta_reg;
+  reg [159:0] s2_source_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+    s2_scalars_reg <= {s1_scalars_reg[19:0], dc_value[9:0]};
+    s2_corner_reg  <= s1_ref_reg[329:320];
+    s2_meta_reg    <= s1_meta_reg;
+    s2_source_reg  <= lane_source;
+  end
+
+  // Lanes
+  wire [255:0] lane_residual;
+
+  generate
+    for (lane = 0; lane < 16; lane = lane + 1) begin : g_lane
+      jv_md_lane #(
+          .LANE(lane)
+      ) u_lane (
+          .clk       (clk),
+          .issue_mode(tu_mode),
+          .issue_size(tu_size),
+          .issue_luma(tu_plane == 2'd0),
+          .issue_half(half_reg),
+          .ref_array (s1_ref_reg),
+          .dc_value  (s2_scalars_reg[9:0]),
+          .top_n     (s2_scalars_reg[19:10]),
+          .left_n    (s2_scalars_reg[29:20]),
+          .corner    (s2_corner_reg),
+          .source    (s2_source_reg[10*lane+:10]),
+          .ten_bit   (ten_bit),
+          .residual  (lane_residual[16*lane+:16])
+      );
+    end
+  endgenerate
+
+  // Carry the half's attributes to the lane outputs
+  reg [LATENCY-3:0] valid_pipe_reg;
+  reg [5:0]         meta_pipe_reg[0:LATENCY-3];
+  reg [1:0]         size_pipe_reg[0:LATENCY-2];
+  integer           stage;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_pipe_reg <= {(LATENCY - 2){1'b0}};
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[LATENCY-4:0], s2_valid_reg};
+    end
+    meta_pipe_reg[0] <= s2_meta_reg;
+    size_pipe_reg[0] <= s1_size_reg;
+    size_pipe_reg[1] <= size_pipe_reg[0];
+    for (stage = 1; stage < LATENCY - 2; stage = stage + 1) begin
+      meta_pipe_reg[stage] <= meta_pipe_reg[stage-1];
+      size_pipe_reg[stage+1] <= size_pipe_reg[stage];
+    end
+  end
+
+  wire       out_valid = valid_pipe_reg[LATENCY-3];
+  wire [5:0] out_meta  = meta_pipe_reg[LATENCY-3];
+  wire [1:0] out_size  = size_pipe_reg[LATENCY-2];
+  wire       out_pair  = out_meta[0];
+  wire       out_half  = out_meta[1];
+  wire       out_last  = out_meta[2];
+  wire       out_dst   = out_meta[3];
+  wire       out_eval_last = out_meta[4];
+  wire       out_chroma = out_meta[5];
+
+  // Pair the halves into beats
+  reg [255:0] first_half_reg;
+
+  always @(posedge clk) begin
+    if (out_valid && !out_half) begin
+      first_half_reg <= lane_residual;
+    end
+  end
+
+  assign push = out_valid && out_half;
+
+  wire [BEAT_W-1:0] fifo_head;
+  wire              fifo_full;
+  wire              fifo_pop;
+
+  jv_md_fifo #(
+      .WIDTH(BEAT_W),
+      .DEPTH(DEPTH)
+  ) u_beats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .push     (push),
+      .push_data({out_pair, out_eval_last, out_chroma, out_last, out_dst, out_size, lane_residual, first_half_reg}),
+      .pop      (fifo_pop),
+      .head     (fifo_head),
+      .empty    (fifo_empty),
+      .full     (fifo_full),
+      .count    (fifo_count)
+  );
+
+  // Track the block at the engine input; on abort, finish an open block with zero beats
+  reg       open_reg;
+  reg [4:0] beat_reg;
+  reg [1:0] open_size_reg;
+  reg       open_dst_reg;
+  reg [2:0] open_user_reg;
+
+  wire [4:0] open_last_beat = (open_size_reg == 2'd3) ? 5'd31 : (open_size_reg == 2'd2) ? 5'd7 :
+                              (open_size_reg == 2'd1) ? 5'd1 : 5'd0;
+  wire       filler = flush && open_reg;
+
+  assign xfm_valid = filler || (!flush && !fifo_empty);
+  assign xfm_data  = filler ? {`JV_XFM_BEAT_W{1'b0}} : fifo_head[`JV_XFM_BEAT_W-1:0];
+  assign xfm_size  = filler ? open_size_reg : fifo_head[513:512];
+  assign xfm_dst   = filler ? open_dst_reg : fifo_head[514];
+  assign xfm_last  = filler ? (beat_reg == open_last_beat) : fifo_head[515];
+  assign xfm_user  = filler ? open_user_reg : {fifo_head[518], fifo_head[517], fifo_head[516]};
+  assign fifo_pop  = !flush && xfm_valid && xfm_ready;
+
+  wire accepted = xfm_valid && xfm_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg <= 1'b0;
+      beat_reg <= 5'd0;
+    end else if (accepted) begin
+      open_reg <= !xfm_last;
+      beat_reg <= xfm_last ? 5'd0 : beat_reg + 5'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accepted && !open_reg) begin
+      open_size_reg <= xfm_size;
+      open_dst_reg  <= xfm_dst;
+      open_user_reg <= xfm_user;
+    end
+  end
+
+  assign idle = !open_reg && fifo_empty && (inflight_reg == 3'd0) && !s1_valid_reg && !s2_valid_reg
+                && (valid_pipe_reg == {(LATENCY - 2){1'b0}}) && (half_reg == 6'd0);
+
+  wire unused_ok = &{1'b0, fifo_full, s1_half_reg[5:3], s1_x_reg[5:4], s1_x_reg[1:0]};
+
+endmodule

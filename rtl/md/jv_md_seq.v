@@ -1,0 +1,207 @@
+// Pass sequencer and time counter
+
+module jv_md_seq (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        flush,
+    input  wire        start,
+    input  wire [11:0] budget_eff,
+
+    // Pass lists of the ranking
+    input  wire        rank_done,
+    input  wire [6:0]  post_count,
+    input  wire [6:0]  split_count,
+    input  wire [15:0] size_counts,
+    output wire [6:0]  post_index,
+    input  wire [6:0]  post_pu,
+    output wire [6:0]  split_index,
+    input  wire [6:0]  split_pu,
+    output wire [6:0]  size_index,
+    input  wire [6:0]  size_pu,
+
+    // Rank table
+    output wire [6:0]  walk_pu,
+    input  wire [13:0] walk_info,
+    input  wire [17:0] walk_modes,
+    input  wire [23:0] walk_nxn,
+
+    // Evaluations in issue order
+    output wire        eval_push,
+    output wire [52:0] eval_data,
+    input  wire        eval_full,
+
+    output wire        done,
+    output wire [29:0] pass_counts,
+    output wire [12:0] time_count,
+    output wire [8:0]  evals_issued
+);
+
+  localparam [12:0] T_LEAD  = 13'd96;
+  localparam [12:0] T_CLOSE = 13'd96;
+
+  localparam [1:0] PASS_1 = 2'd1;
+  localparam [1:0] PASS_2 = 2'd2;
+  localparam [1:0] PASS_3 = 2'd3;
+
+  // Engine cycles of one evaluation with chroma (passes 1 and 3) or luma only (pass 2)
+  function [12:0] pass_cycles(input [1:0] pass, input [1:0] level);
+    begin
+      case (level)
+        2'd0: pass_cycles = (pass == PASS_2) ? 13'd4 : 13'd6;
+        2'd1: pass_cycles = (pass == PASS_2) ? 13'd16 : 13'd24;
+        2'd2: pass_cycles = (pass == PASS_2) ? 13'd64 : 13'd96;
+        default: pass_cycles = (pass == PASS_2) ? 13'd256 : 13'd384;
+      endcase
+    end
+  endfunction
+
+  // Coded split_transform_flag bins
+  function [2:0] tree_bits(input [1:0] level, input split, input nxn);
+    begin
+      case (level)
+        2'd0: tree_bits = nxn ? 3'd0 : 3'd1;
+        2'd1, 2'd2: tree_bits = split ? 3'd5 : 3'd1;
+        default: tree_bits = 3'd4;
+      endcase
+    end
+  endfunction
+
+  reg        active_reg;
+  reg [1:0]  pass_reg;
+  reg [1:0]  level_reg;
+  reg [6:0]  index_reg;
+  reg [12:0] time_reg;
+  reg [9:0]  count1_reg;
+  reg [9:0]  count2_reg;
+  reg [9:0]  count3_reg;
+  reg [8:0]  issued_reg;
+
+  // Fetch: the next entry of the pass list with its ranking
+  wire [6:0] level_count = (level_reg == 2'd0) ? size_counts[6:0] :
+                           (level_reg == 2'd1) ? {2'd0, size_counts[11:7]} :
+                           (level_reg == 2'd2) ? {4'd0, size_counts[14:12]} : {6'd0, size_counts[15]};
+  wire [6:0] level_base  = (level_reg == 2'd0) ? 7'd0 : (level_reg == 2'd1) ? 7'd64 :
+                           (level_reg == 2'd2) ? 7'd80 : 7'd84;
+  wire [6:0] list_count  = (pass_reg == PASS_1) ? post_count : (pass_reg == PASS_2) ? split_count : level_count;
+  wire [6:0] list_pu     = (pass_reg == PASS_1) ? post_pu : (pass_reg == PASS_2) ? split_pu : size_pu;
+  wire       list_more   = (index_reg < list_count);
+
+  assign post_index  = index_reg;
+  assign split_index = index_reg;
+  assign size_index  = level_base + index_reg;
+
+  reg        entry_valid_reg;
+  reg [6:0]  entry_pu_reg;
+  reg [13:0] entry_info_reg;
+  reg [17:0] entry_modes_reg;
+  reg [23:0] entry_nxn_reg;
+
+  wire consume;
+  wire stop;
+  wire fetch = active_reg && !stop && list_more && (!entry_valid_reg || consume);
+  wire list_end = active_reg && !list_more && !entry_valid_reg && ((pass_reg != PASS_1) || rank_done);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      entry_valid_reg <= 1'b0;
+    end else if (fetch) begin
+      entry_valid_reg <= 1'b1;
+    end else if (consume || stop) begin
+      entry_valid_reg <= 1'b0;
+    end
+    if (fetch) begin
+      entry_pu_reg    <= list_pu;
+      entry_info_reg  <= walk_info;
+      entry_modes_reg <= walk_modes;
+      entry_nxn_reg   <= walk_nxn;
+    end
+  end
+
+  // Decide: level and position of the CU from its PU index
+  wire [6:0] pu    = entry_pu_reg;
+  wire [1:0] level = (pu < 7'd1) ? 2'd3 : (pu < 7'd5) ? 2'd2 : (pu < 7'd21) ? 2'd1 : 2'd0;
+  wire [6:0] z     = (level == 2'd0) ? pu - 7'd21 : (level == 2'd1) ? pu - 7'd5 : (level == 2'd2) ? pu - 7'd1 : 7'd0;
+  wire [2:0] x8    = (level == 2'd0) ? {z[4], z[2], z[0]} : (level == 2'd1) ? {z[2], z[0], 1'b0} :
+                     (level == 2'd2) ? {z[0], 2'b00} : 3'd0;
+  wire [2:0] y8    = (level == 2'd0) ? {z[5], z[3], z[1]} : (level == 2'd1) ? {z[3], z[1], 1'b0} :
+                     (level == 2'd2) ? {z[1], 2'b00} : 3'd0;
+  wire       unused_ok = &{1'b0, z[6]};
+
+  // Candidate of this pass: rank 2 in pass 3, rank 1 otherwise
+  wire [1:0]  rank1  = entry_info_reg[1:0];
+  wire [1:0]  rank2  = entry_info_reg[3:2];
+  wire [1:0]  choice = (pass_reg == PASS_3) ? rank2 : rank1;
+  wire [4:0]  header = (pass_reg == PASS_3) ? entry_info_reg[13:9] : entry_info_reg[8:4];
+  wire        nxn    = (choice == 2'd3);
+  wire        split  = (pass_reg == PASS_2);
+  wire [5:0]  mode   = entry_modes_reg[6*choice+:6];
+  wire [23:0] modes  = nxn ? entry_nxn_reg : {4{mode}};
+  wire [5:0]  header_tree = {1'b0, header} + {3'b000, tree_bits(level, split, nxn)};
+
+  // Evaluate the entry, or stop everything when passes 2 and 3 overrun the effective budget
+  wire [12:0] cycles = pass_cycles(pass_reg, level);
+  wire        fits   = (time_reg + cycles + T_CLOSE <= {1'b0, budget_eff});
+  wire        step   = active_reg && entry_valid_reg && !eval_full;
+  wire        issue  = step && ((pass_reg == PASS_1) || fits);
+
+  assign stop    = step && !issue;
+  assign consume = issue;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      active_reg <= 1'b0;
+      pass_reg   <= PASS_1;
+      level_reg  <= 2'd0;
+      index_reg  <= 7'd0;
+      time_reg   <= T_LEAD;
+      count1_reg <= 10'd0;
+      count2_reg <= 10'd0;
+      count3_reg <= 10'd0;
+      issued_reg <= 9'd0;
+    end else if (start) begin
+      active_reg <= 1'b1;
+      pass_reg   <= PASS_1;
+      level_reg  <= 2'd0;
+      index_reg  <= 7'd0;
+      time_reg   <= T_LEAD;
+      count1_reg <= 10'd0;
+      count2_reg <= 10'd0;
+      count3_reg <= 10'd0;
+      issued_reg <= 9'd0;
+    end else if (stop) begin
+      active_reg <= 1'b0;
+    end else begin
+      if (fetch) begin
+        index_reg <= index_reg + 7'd1;
+      end
+      if (issue) begin
+        time_reg   <= time_reg + cycles;
+        issued_reg <= issued_reg + 9'd1;
+        case (pass_reg)
+          PASS_1:  count1_reg <= count1_reg + 10'd1;
+          PASS_2:  count2_reg <= count2_reg + 10'd1;
+          default: count3_reg <= count3_reg + 10'd1;
+        endcase
+      end
+      if (list_end) begin
+        index_reg <= 7'd0;
+        if (pass_reg != PASS_3) begin
+          pass_reg <= pass_reg + 2'd1;
+        end else if (level_reg != 2'd3) begin
+          level_reg <= level_reg + 2'd1;
+        end else begin
+          active_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign walk_pu      = list_pu;
+  assign eval_push    = issue;
+  assign eval_data    = {pass_reg, header_tree, 1'b1, choice, modes, !split, split, nxn, y8, x8, level, pu};
+  assign done         = !active_reg;
+  assign pass_counts  = {count3_reg, count2_reg, count1_reg};
+  assign time_count   = time_reg;
+  assign evals_issued = issued_reg;
+
+endmodule

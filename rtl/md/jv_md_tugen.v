@@ -1,0 +1,130 @@
+// Transform units of each evaluation
+
+module jv_md_tugen (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        flush,
+
+    // Evaluations from the pass sequencer
+    input  wire        eval_valid,
+    input  wire [52:0] eval_data,
+    output wire        eval_pop,
+
+    // Loader progress
+    input  wire [4:0]  groups_loaded,
+    input  wire [29:0] lines_loaded,
+    input  wire [29:0] lines_last,
+
+    // Transform units: {eval_last, pair_second, dst, mode, tsize, y, x, plane}
+    output wire        tu_valid,
+    input  wire        tu_ready,
+    output wire [24:0] tu_data,
+
+    // What the results need of each evaluation: {header_tree, split, candidate, pass, pu}
+    output wire        info_push,
+    output wire [18:0] info_data,
+    input  wire        info_full,
+
+    output wire        idle
+);
+
+  localparam [1:0] PLANE_LUMA = 2'd0;
+  localparam [1:0] PLANE_CR   = 2'd2;
+
+  reg        active_reg;
+  reg [52:0] eval_reg;
+  reg [1:0]  plane_reg;
+  reg [3:0]  index_reg;
+
+  wire [1:0]  level  = eval_reg[8:7];
+  wire [2:0]  x8     = eval_reg[11:9];
+  wire [2:0]  y8     = eval_reg[14:12];
+  wire        nxn    = eval_reg[15];
+  wire        split  = eval_reg[16];
+  wire        chroma = eval_reg[17];
+  wire [23:0] modes  = eval_reg[41:18];
+  wire        luma   = (plane_reg == PLANE_LUMA);
+
+  // Size code (0 for 4x4 to 3 for 32x32) and last index of the TUs of each component
+  wire [1:0] largest      = (level == 2'd3) ? 2'd3 : level + 2'd1;
+  wire [1:0] luma_size    = nxn ? 2'd0 : (split ? largest - 2'd1 : largest);
+  wire [3:0] luma_last    = nxn ? 4'd3 : ((level == 2'd3) ? (split ? 4'd15 : 4'd3) : (split ? 4'd3 : 4'd0));
+  wire [1:0] chroma_size  = (level == 2'd3) ? 2'd2 : level;
+  wire [3:0] chroma_last  = (level == 2'd3) ? 4'd3 : 4'd0;
+  wire [1:0] size         = luma ? luma_size : chroma_size;
+  wire [3:0] last_index   = luma ? luma_last : chroma_last;
+  wire       component_end = (index_reg == last_index);
+
+  // Position of TU k in z-order
+  wire [5:0] origin_x = luma ? {x8, 3'b000} : {1'b0, x8, 2'b00};
+  wire [5:0] origin_y = luma ? {y8, 3'b000} : {1'b0, y8, 2'b00};
+  wire [5:0] step_x   = {4'b0000, index_reg[2], index_reg[0]} << ({1'b0, size} + 3'd2);
+  wire [5:0] step_y   = {4'b0000, index_reg[3], index_reg[1]} << ({1'b0, size} + 3'd2);
+  wire [5:0] tu_x     = origin_x + step_x;
+  wire [5:0] tu_y     = origin_y + step_y;
+  wire [5:0] mode     = (luma && nxn) ? modes[6*index_reg[1:0]+:6] : modes[5:0];
+  wire       pair_second = (size == 2'd0) && (luma ? index_reg[0] : (plane_reg == PLANE_CR));
+  wire       eval_last = component_end && (chroma ? (plane_reg == PLANE_CR) : luma);
+
+  // Wait for the 16x16 group holding the TU's last sample, and for the groups of the neighbor lines that
+  // its top row (y = 0) or left column (x = 0) reaches inside the picture
+  wire [5:0] span_last = (6'd4 << size) - 6'd1;
+  wire [5:0] end_x     = tu_x + span_last;
+  wire [5:0] end_y     = tu_y + span_last;
+  wire [1:0] group_x   = luma ? end_x[5:4] : end_x[4:3];
+  wire [1:0] group_y   = luma ? end_y[5:4] : end_y[4:3];
+  wire [4:0] need      = {1'b0, group_y[1], group_x[1], group_y[0], group_x[0]};
+  wire [6:0] above_end   = {1'b0, tu_x} + (7'd8 << size);
+  wire [6:0] left_end    = {1'b0, tu_y} + (7'd8 << size) - 7'd1;
+  wire [4:0] above_cap   = lines_last[10*plane_reg+:5];
+  wire [4:0] left_cap    = lines_last[10*plane_reg+5+:5];
+  wire [4:0] above_group = {1'b0, above_end[6:3]};
+  wire [4:0] left_group  = {1'b0, left_end[6:3]};
+  wire [4:0] above_need  = (above_group > above_cap) ? above_cap : above_group;
+  wire [4:0] left_need   = (left_group > left_cap) ? left_cap : left_group;
+  wire [4:0] above_done  = lines_loaded[10*plane_reg+:5];
+  wire [4:0] left_done   = lines_loaded[10*plane_reg+5+:5];
+  wire       lines_ready = ((tu_y != 6'd0) || (above_done > above_need)) && ((tu_x != 6'd0) || (left_done > left_need));
+  wire       loaded      = lines_ready && (groups_loaded > need);
+
+  wire emit = active_reg && loaded && tu_ready;
+  wire finish = emit && eval_last;
+  wire load = (!active_reg || finish) && eval_valid && !info_full;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      active_reg <= 1'b0;
+      plane_reg  <= PLANE_LUMA;
+      index_reg  <= 4'd0;
+    end else if (load) begin
+      active_reg <= 1'b1;
+      plane_reg  <= PLANE_LUMA;
+      index_reg  <= 4'd0;
+    end else if (finish) begin
+      active_reg <= 1'b0;
+    end else if (emit) begin
+      if (component_end) begin
+        plane_reg <= plane_reg + 2'd1;
+        index_reg <= 4'd0;
+      end else begin
+        index_reg <= index_reg + 4'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      eval_reg <= eval_data;
+    end
+  end
+
+  assign eval_pop  = load;
+  assign info_push = load;
+  assign info_data = {eval_data[50:45], eval_data[16], eval_data[44:42], eval_data[52:51], eval_data[6:0]};
+  assign tu_valid  = active_reg && loaded;
+  assign tu_data   = {eval_last, pair_second, luma && (size == 2'd0), mode, size, tu_y, tu_x, plane_reg};
+  assign idle      = !active_reg;
+
+  wire unused_ok = &{1'b0, eval_reg[52:42], eval_reg[6:0], end_x[2:0], end_y[2:0], above_end[2:0], left_end[2:0]};
+
+endmodule
