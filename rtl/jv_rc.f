@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/common/jv_ram_1r1w.v
+rtl/rc/jv_rc_fifo.v
+rtl/rc/jv_rc.v
