@@ -461,10 +461,11 @@ The NxN candidate of the 8x8 CU uses modes ``m_0`` to ``m_3``, and ranks with ``
 Schedule
 ~~~~~~~~
 
-The sweep is mode-major. Each cycle scores one mode on one 16x16 group (four 8x8 SATDs), first for all 32x32
-PUs, then all 16x16 PUs, then all groups of 8x8 PUs. The NxN phase then scores one mode rank on one group per
-cycle. Only groups that hold valid blocks are visited, which gives the SEARCH figure of the schedule table.
-The order does not change any result.
+Each cycle scores one mode on one 16x16 group (four 8x8 SATDs). The sweep takes the groups of 8x8 PUs first,
+then the 16x16 PUs, then the 32x32 PUs, each through all 35 modes before the next, so it can start while the
+CTU is still being copied in. The NxN phase then scores one mode rank on one group per cycle. Only groups that
+hold valid blocks are visited, which gives the SEARCH figure of the schedule table. The order does not change
+any result.
 
 Motion search
 -------------
