@@ -344,8 +344,8 @@ With an MPM list ``L`` of H.265 clause 8.4.2 (derivation process for luma intra 
 
    R_mode(m) = 2 if m = L[0],  3 if m = L[1] or m = L[2],  6 otherwise
 
-Each stage uses its own MPM list. jv_ipre ranks modes by SATD alone and uses none, because its mode-major sweep
-finishes all PUs of a size together, so the neighbor modes are not known while it forms costs. jv_md derives
+Each stage uses its own MPM list. jv_ipre ranks modes by SATD alone and uses none, because it scores a PU before the
+modes of its neighbors are decided. jv_md derives
 the list by clause 8.4.2 from the estimated neighbors of the mode-decision section. jv_rec derives it exactly
 from the final decisions, as a decoder does.
 
