@@ -1,0 +1,269 @@
+Control unit design
+===================
+
+``jv_ctl`` owns the APB registers, the frame command queue, the picture sequence, the CTU issue, the
+interrupts and the abort. It also owns the ``m_done_*`` port, checks the bit counts on ``s_bits_*`` and keeps
+the reference progress from ``s_ref_*``. It is split into one module per job:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``jv_ctl_regs``
+     - APB4 slave, global, configuration, frame and status registers, interrupt and error status, stage
+       statistics
+   * - ``jv_ctl_check``
+     - Combinational validation of the frame registers, used when CMD is written
+   * - ``jv_ctl_queue``
+     - Four-entry queue of frame command snapshots
+   * - ``jv_ctl_seq``
+     - Pop, forcing rule, picture parameters, CTU issue, picture completion and the abort sequence
+   * - ``jv_ctl_done``
+     - Merge of the CTU done records from RECON and the abort record onto ``m_done_*``
+   * - ``jv_ctl_bits``
+     - Check of the bit counts against the CTU packets sent and not yet counted
+   * - ``jv_ctl_refp``
+     - Reference progress of the reference picture and of the picture being encoded
+
+Every stage has a ``jv_busy`` counter, described at the end of this document.
+
+Register access
+---------------
+
+The APB port decodes the address in the setup phase and registers the read value, the decoded register and
+the error flags. The access phase then completes in its first cycle. ``s_apb_pready`` is low while ``rst_n``
+is low and in the first cycle after reset, so an access whose setup phase falls in that first cycle completes
+in the next one. A read therefore returns the register value of the setup cycle, which is one cycle before the
+access cycle. Writes take effect at the end of the access cycle.
+
+PSLVERR is raised in the access cycle for an offset outside the register map (including offsets that are not
+word aligned), for a write with ``s_apb_pstrb`` other than ``4'b1111``, for a write to MD_BUDGET whose 32-bit
+value is outside 1728 to 2900, and for a refused command. A write answered with PSLVERR changes nothing. An unmapped read
+returns zero.
+
+Command queue
+-------------
+
+A write of 1 to CMD.PUSH is checked in its access cycle. ``jv_ctl_check`` validates the frame registers
+exactly by the list of the interface specification, and the command is accepted when it is valid, the queue
+holds fewer than four commands and no abort is in progress. Because the queue level is a register, a pop in
+the same cycle does not make room for the push. The queue stores a 454-bit snapshot of every frame register
+field (sizes, control flags, slice QP, bit budget, seven 40-bit base addresses and six strides). It is built
+from flip-flops, because 1,816 bits stay below the size at which arrays go to RAM macros.
+
+Picture sequence
+----------------
+
+``jv_ctl_seq`` pops the oldest command when no picture is in the pipeline, no abort is in progress and CTRL is
+not being written with ABORT in the same cycle. A push is never popped in the cycle it is accepted. In the pop
+cycle it latches the command and the configuration registers (MD_BUDGET and RC_LIMITS, clipped to the QP
+range of the bit depth), gives the picture the next 8-bit index, and applies the forcing rule. A P command
+runs as an I picture when no valid reference exists or its width, height or bit depth differs from the last
+completed picture. ``pic_start`` pulses in the cycle after the pop, when the ``pic_*`` outputs already hold the
+new picture.
+
+A picture is complete when both of these have been seen for its index:
+
+* a PIC_END record without the abort flag has been transferred on ``m_se_*``;
+* the done record of its last CTU (bit 36) has been transferred on ``m_done_*``.
+
+The done record of the last CTU is the picture-complete indication from RECON, because RECON sends it only
+after every write of the CTU is acknowledged and CTUs complete in order. Completion raises FRAME_DONE,
+increments PIC_DONE_COUNT, makes the picture the valid reference and ends BUSY. The next pop can then happen
+in the following cycle.
+
+Picture parameters
+~~~~~~~~~~~~~~~~~~
+
+Besides the outputs of the microarchitecture document, ``jv_ctl`` drives the values that the packer and rate
+control need for the picture-start record and the rate loop. Every output holds from ``pic_start`` until the
+next pop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Value
+   * - ``pic_start``
+     - 1
+     - One-cycle pulse when a picture starts
+   * - ``pic_forced_intra``
+     - 1
+     - The picture was commanded P and runs as I (also STATUS.FORCED_INTRA)
+   * - ``pic_intra_distance``
+     - 8
+     - Pictures since the last I picture, 0 for an I picture, saturating at 255
+   * - ``pic_qp_min``, ``pic_qp_max``, ``pic_qp_step``
+     - 7, 7, 4
+     - RC_LIMITS at the start, QP limits clipped to -12 (10 bits) or 0 (8 bits) to 51
+   * - ``pic_rate_control``, ``pic_bits``
+     - 1, 32
+     - PIC_CTRL.RATE_CONTROL and PIC_BITS
+   * - ``pic_ref_complete``, ``pic_refresh``, ``pic_refresh_column``, ``pic_refresh_width``
+     - 1, 1, 6, 4
+     - PIC_CTRL fields as commanded
+
+``pic_constrained_intra`` is set for a P picture (after forcing) with REFRESH set.
+
+CTU issue
+~~~~~~~~~
+
+CTUs are offered on ``ctu_valid``, ``ctu_ready`` and ``ctu_desc`` in raster order, one per handshake. The
+descriptor fields are filled as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``JV_DESC_QP``
+     - The slice QP (rate control replaces it later)
+   * - ``JV_DESC_WIDTH``, ``JV_DESC_HEIGHT``
+     - ``min(64, W - 64c)`` and ``min(64, H - 64r)``
+   * - ``JV_DESC_INTRA``
+     - Every CTU of an I picture, and the refresh-column CTUs of a P picture
+   * - ``JV_DESC_REFRESH``
+     - In a P picture with REFRESH set, columns ``R0`` to ``R0 + Rw - 1``. Columns past the picture edge are
+       ignored, there is no wrap
+   * - ``JV_DESC_FIRST``, ``JV_DESC_LAST``
+     - The first and last CTU of the picture
+   * - ``JV_DESC_ROW_FIRST``, ``JV_DESC_ROW_LAST``
+     - Column 0 and the last column of the row
+
+The descriptor is held until taken. An abort withdraws it in the cycle after CTRL is written.
+
+Done records
+------------
+
+``jv_ctl`` owns ``m_done_*``. RECON offers one record per CTU on ``rec_done_valid``, ``rec_done_ready`` and
+``rec_done_data`` in the layout of the done record, and ``jv_ctl_done`` forwards it through one output
+register. The abort record is loaded into the same register only when RECON offers nothing, and only in the
+record phase of the abort, after every unit is idle. Its order behind the last CTU record is therefore
+guaranteed. The merge stays in ``jv_ctl`` because ``jv_ctl`` needs every transfer anyway: for the completion
+of the picture, for CTU_DONE_COUNT and for the end of the abort. RECON keeps the per-CTU write bookkeeping and
+sets bits 36 and 38 itself.
+
+Bit counts
+----------
+
+``jv_ctl_bits`` watches ``m_se_*`` for CTU_START records. The packets that have been sent and not yet counted
+are held as up to four runs, each a range of consecutive CTU addresses of one picture. A count must match the
+oldest outstanding packet (picture index and CTU address), which then leaves its run. A count whose picture
+index is the most recently aborted picture is dropped without error. Any other count is dropped and sets
+ERR_CAUSE[4]. When an abort completes, the run of the aborted picture is removed. If packets of a fifth picture
+are sent while four runs are still open, the oldest run is dropped, so counts may lag by at most three picture
+boundaries. ``s_bits_tready`` is high from the first cycle after reset.
+
+Reference progress
+------------------
+
+``jv_ctl_refp`` keeps, for the picture being encoded and for its reference, the number of CTU rows reported on
+``s_ref_*`` (the reported row plus one) and whether the last row has been reported. At ``pic_start`` the
+progress of the previous picture becomes the reference progress, and the new picture starts from zero. Records
+for other picture indices are dropped. An abort drops both, so late records of the aborted picture are
+dropped. The reference progress is driven on ``ref_rows`` and ``ref_last`` for ``jv_refc``, which also reads
+``pic_ref_complete``.
+
+Interrupts and errors
+---------------------
+
+A hardware set of an IRQ_STATUS or ERR_CAUSE bit wins over a W1C write of the same bit in the same cycle.
+IRQ_STATUS.ERROR is set by every error event, including one whose ERR_CAUSE bit is already set. ERR_ADDR is
+loaded only by an error event in a cycle where ERR_CAUSE is zero before that cycle's write. An AXI error loads
+its burst address, and an error without an address (stream and bit-count errors) loads zero. ``jv_axi``
+reports one error a cycle, so two errors in one cycle are an AXI error with a stream or bit-count error, and
+ERR_ADDR then takes the AXI address. ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``, forced low in reset.
+
+A write of CTRL.STATS_CLEAR clears STAGE_MAX. A stage report in the same cycle is kept as the new maximum.
+STAGE_LAST follows every report and MD_PASSES every ``md_passes_valid``.
+
+Abort
+-----
+
+The abort sequence has three states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Outputs
+     - Leaves when
+   * - IDLE
+     - None
+     - A write of 1 to CTRL.ABORT
+   * - DRAIN
+     - ``abort_units`` high, no CTU offered, no pop
+     - After at least two cycles, ``units_idle`` is high and the done register is empty
+   * - RECORD
+     - The abort record is loaded, and ``se_abort_valid`` asks the packer for the PIC_END abort record
+     - Both records have been taken
+
+At the end of RECORD, in one cycle, the queue is cleared, the reference becomes invalid, BUSY ends, the
+progress of both pictures and the run of the aborted picture are dropped, ABORT_DONE is set and CTRL.ABORT
+reads 0. The PIC_END abort record is requested only when a picture was running and its normal PIC_END had
+not been sent. A picture that completes in the cycle of the abort write is complete and not aborted. Once the
+abort has started, a completion is no longer taken.
+
+The abort record carries the index of the last started picture (STATUS[15:8]), also when no picture was
+running. A write of ABORT during an abort has no effect. Pushes are refused from the abort write until
+ABORT_DONE.
+
+Stage busy counter
+------------------
+
+``jv_busy`` counts the cycles of one CTU in which ``busy`` is high. ``start`` begins a CTU and ``done`` ends
+it. Both cycles count if ``busy`` is high in them, and both may fall in one cycle. One cycle after ``done``,
+``stat_valid`` pulses with ``stat_cycles``, which saturates at 65,535. A ``done`` without a CTU in progress is
+ignored, and a ``start`` during a CTU restarts the count.
+
+Checkers
+--------
+
+``dv/checkers/jv_ctl_chk.sv`` checks the queue level and its steps, that no pop takes an empty queue, the abort
+sequence, the interrupt against IRQ_STATUS and IRQ_ENABLE, the hold of the CTU and done handshakes, and that
+every valid and ready output of ``jv_ctl`` is low in reset. You attach it from the testbench with::
+
+   bind jv_ctl jv_ctl_chk u_ctl_chk (.*, .irq_status(u_regs.irq_status_reg),
+                                     .irq_enable(u_regs.irq_enable_reg));
+
+``dv/checkers/jv_busy_chk.sv`` asserts that no reported CTU exceeds 3,000 busy cycles. Attach it with
+``bind jv_busy jv_busy_chk u_busy_chk (.*);``.
+
+Frame build status
+------------------
+
+The frame build contains ``jv_ctl``, ``jv_axi`` and the LOAD stage ``jv_src``. The units of the other stages
+do not exist yet, so their ports and the internal inputs they would drive are held idle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port or input
+     - Held at
+     - Effect
+   * - ``m_se_*``
+     - ``tvalid``, ``tdata``, ``tuser`` and ``tlast`` zero
+     - No records are sent, so no picture completes and every bit count sets ERR_CAUSE[4]
+   * - ``m_axi_aw*``, ``m_axi_w*``
+     - No write client issues a request
+     - No reconstruction or side data is written
+   * - Reference read client (ID 0)
+     - No request
+     - No reference reads
+   * - ``rec_done_*`` into ``jv_ctl``
+     - No record
+     - ``m_done_*`` carries only abort records
+   * - ``se_abort_ready``
+     - High
+     - The PIC_END abort record is not sent
+   * - Source ring release
+     - Never pulsed
+     - LOAD fills its six slots and the CTU issue then holds
+   * - STAGE_LAST1 to 4, STAGE_MAX1 to 4, MD_PASSES
+     - No report
+     - Read as zero
+   * - ``s_ref_*``
+     - Counted, but nothing reads ``ref_rows`` and ``ref_last``
+     - None

@@ -1,0 +1,133 @@
+// Control unit checker
+
+module jv_ctl_chk (
+    input logic clk,
+    input logic rst_n,
+
+    // Command queue
+    input logic [2:0] queue_level,
+    input logic       queue_empty,
+    input logic       queue_full,
+    input logic       queue_pop,
+    input logic       queue_clear,
+    input logic       cmd_push,
+    input logic       cmd_accept,
+
+    // Sequencing and abort
+    input logic abort_request,
+    input logic abort_units,
+    input logic units_idle,
+    input logic abort_done,
+    input logic status_aborting,
+    input logic status_busy,
+    input logic status_ref_valid,
+    input logic pic_start,
+
+    // Interrupt
+    input logic [2:0] irq_status,
+    input logic [2:0] irq_enable,
+    input logic       irq,
+
+    // Handshakes
+    input logic        s_apb_pready,
+    input logic        ctu_valid,
+    input logic        ctu_ready,
+    input logic [63:0] ctu_desc,
+    input logic        rec_done_ready,
+    input logic        m_done_tvalid,
+    input logic        m_done_tready,
+    input logic [63:0] m_done_tdata,
+    input logic        se_abort_valid,
+    input logic        s_bits_tready,
+    input logic        s_ref_tready
+);
+
+  // Queue level stays within the depth
+  assert property (@(posedge clk) disable iff (!rst_n) queue_level <= 3'd4)
+  else $error("jv_ctl_chk: queue level %0d above 4", queue_level);
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_empty == (queue_level == 3'd0) &&
+                   queue_full == (queue_level == 3'd4))
+  else $error("jv_ctl_chk: queue flags disagree with level %0d", queue_level);
+
+  // Never pop an empty queue
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !queue_empty)
+  else $error("jv_ctl_chk: pop from an empty queue");
+
+  // Take the level step from push and pop
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !queue_clear && cmd_push && cmd_accept && !queue_pop |=> queue_level == $past(
+      queue_level
+  ) + 3'd1)
+  else $error("jv_ctl_chk: accepted push did not raise the level");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !queue_clear && queue_pop && !(cmd_push && cmd_accept) |=> queue_level == $past(
+      queue_level
+  ) - 3'd1)
+  else $error("jv_ctl_chk: pop did not lower the level");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !queue_clear && !queue_pop && !(cmd_push && cmd_accept) |=> queue_level == $past(
+      queue_level
+  ))
+  else $error("jv_ctl_chk: queue level moved without push or pop");
+
+  // Refuse pushes when full or aborting
+  assert property (@(posedge clk) disable iff (!rst_n) (queue_full || status_aborting) |-> !cmd_accept)
+  else $error("jv_ctl_chk: command accepted while full or aborting");
+
+  // Keep the pipeline quiet during an abort
+  assert property (@(posedge clk) disable iff (!rst_n) status_aborting |-> !ctu_valid && !queue_pop && !pic_start)
+  else $error("jv_ctl_chk: CTU issue or pop during an abort");
+
+  assert property (@(posedge clk) disable iff (!rst_n) abort_units |-> status_aborting)
+  else $error("jv_ctl_chk: abort level outside an abort");
+
+  assert property (@(posedge clk) disable iff (!rst_n) abort_request && !status_aborting |=> abort_units)
+  else $error("jv_ctl_chk: abort write did not raise the abort level");
+
+  assert property (@(posedge clk) disable iff (!rst_n) abort_units && !$past(
+      abort_units
+  ) |=> abort_units)
+  else $error("jv_ctl_chk: abort level shorter than two cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      abort_units
+  ) && !abort_units |-> $past(
+      units_idle
+  ))
+  else $error("jv_ctl_chk: abort level dropped before every unit was idle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) abort_done |-> status_aborting && !abort_units)
+  else $error("jv_ctl_chk: abort done outside the record phase");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   abort_done |=> queue_level == 3'd0 && !status_ref_valid && !status_aborting && !status_busy &&
+                                  irq_status[2])
+  else $error("jv_ctl_chk: state after abort done");
+
+  // Interrupt follows the enabled status
+  assert property (@(posedge clk) irq == (rst_n && (irq_status & irq_enable) != 3'd0))
+  else $error("jv_ctl_chk: irq %0d with status %b enable %b", irq, irq_status, irq_enable);
+
+  // Hold every valid and ready low in reset
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready && !ctu_valid && !rec_done_ready && !m_done_tvalid &&
+                   !se_abort_valid && !s_bits_tready && !s_ref_tready && !irq)
+  else $error("jv_ctl_chk: valid or ready high in reset");
+
+  // Hold a descriptor until taken, unless an abort withdraws it
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ctu_valid && !ctu_ready && !abort_request |=> ctu_valid && $stable(
+      ctu_desc
+  ))
+  else $error("jv_ctl_chk: CTU descriptor dropped or changed before it was taken");
+
+  // Hold a done record until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_done_tvalid && !m_done_tready |=> m_done_tvalid && $stable(
+      m_done_tdata
+  ))
+  else $error("jv_ctl_chk: done record dropped or changed before it was taken");
+
+endmodule

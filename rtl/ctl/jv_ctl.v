@@ -1,0 +1,508 @@
+// Control unit
+
+`include "jv_defs.vh"
+
+module jv_ctl #(
+    parameter STREAM_BUILD = 0
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // APB4 slave
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [`JV_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [              31:0] s_apb_pwdata,
+    input  wire [               3:0] s_apb_pstrb,
+    input  wire [               2:0] s_apb_pprot,
+    output wire [              31:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr,
+    output wire                      irq,
+
+    // Picture parameters
+    output wire                       pic_start,
+    output wire [      `JV_DIM_W-1:0] pic_width,
+    output wire [      `JV_DIM_W-1:0] pic_height,
+    output wire                       pic_ten_bit,
+    output wire                       pic_inter,
+    output wire                       pic_forced_intra,
+    output wire                       pic_constrained_intra,
+    output wire [`JV_PIC_INDEX_W-1:0] pic_index,
+    output wire [                7:0] pic_intra_distance,
+    output wire [       `JV_QP_W-1:0] pic_qp,
+    output wire [               11:0] pic_md_budget,
+    output wire [       `JV_QP_W-1:0] pic_qp_min,
+    output wire [       `JV_QP_W-1:0] pic_qp_max,
+    output wire [                3:0] pic_qp_step,
+    output wire                       pic_rate_control,
+    output wire [               31:0] pic_bits,
+    output wire                       pic_ref_complete,
+    output wire                       pic_refresh,
+    output wire [                5:0] pic_refresh_column,
+    output wire [                3:0] pic_refresh_width,
+    output wire [     `JV_ADDR_W-1:0] pic_src_luma,
+    output wire [     `JV_ADDR_W-1:0] pic_src_chroma,
+    output wire [     `JV_ADDR_W-1:0] pic_ref_luma,
+    output wire [     `JV_ADDR_W-1:0] pic_ref_chroma,
+    output wire [     `JV_ADDR_W-1:0] pic_rec_luma,
+    output wire [     `JV_ADDR_W-1:0] pic_rec_chroma,
+    output wire [     `JV_ADDR_W-1:0] pic_side,
+    output wire [   `JV_STRIDE_W-1:0] pic_src_luma_stride,
+    output wire [   `JV_STRIDE_W-1:0] pic_src_chroma_stride,
+    output wire [   `JV_STRIDE_W-1:0] pic_ref_luma_stride,
+    output wire [   `JV_STRIDE_W-1:0] pic_ref_chroma_stride,
+    output wire [   `JV_STRIDE_W-1:0] pic_rec_luma_stride,
+    output wire [   `JV_STRIDE_W-1:0] pic_rec_chroma_stride,
+
+    // CTU issue
+    output wire                  ctu_valid,
+    input  wire                  ctu_ready,
+    output wire [`JV_DESC_W-1:0] ctu_desc,
+
+    // Abort
+    output wire abort_units,
+    input  wire units_idle,
+
+    // Stage statistics
+    input wire [                  `JV_STAGES-1:0] stat_valid,
+    input wire [`JV_STAGES*`JV_CYCLE_COUNT_W-1:0] stat_cycles,
+    input wire                                    md_passes_valid,
+    input wire [                            29:0] md_passes,
+
+    // Error reports
+    input wire                  axi_err_valid,
+    input wire                  axi_err_write,
+    input wire [`JV_ADDR_W-1:0] axi_err_addr,
+    input wire                  stream_err_line,
+    input wire                  stream_err_sof,
+
+    // CTU done records from RECON
+    input  wire                       rec_done_valid,
+    output wire                       rec_done_ready,
+    input  wire [`JV_DONE_DATA_W-1:0] rec_done_data,
+
+    // Done port
+    output wire                       m_done_tvalid,
+    input  wire                       m_done_tready,
+    output wire [`JV_DONE_DATA_W-1:0] m_done_tdata,
+
+    // Syntax port monitor and abort end record
+    input  wire                     se_mon_tvalid,
+    input  wire                     se_mon_tready,
+    input  wire [`JV_SE_TYPE_W-1:0] se_mon_tuser,
+    input  wire [`JV_SE_DATA_W-1:0] se_mon_tdata,
+    output wire                     se_abort_valid,
+    input  wire                     se_abort_ready,
+
+    // Bit counts
+    input  wire                       s_bits_tvalid,
+    output wire                       s_bits_tready,
+    input  wire [`JV_BITS_DATA_W-1:0] s_bits_tdata,
+
+    // Reference progress
+    input  wire                      s_ref_tvalid,
+    output wire                      s_ref_tready,
+    input  wire [`JV_REF_DATA_W-1:0] s_ref_tdata,
+    output wire [   `JV_CTU_ROW_W:0] ref_rows,
+    output wire                      ref_last
+);
+
+  localparam DW = `JV_DIM_W;
+  localparam AW = `JV_ADDR_W;
+  localparam SW = `JV_STRIDE_W;
+  // Record fields read from the syntax port
+  localparam SE_CTU_PIC_LSB = 44;
+  localparam SE_END_ABORT = 8;
+  localparam CMD_W = 2 * DW + 5 + 6 + 4 + `JV_QP_W + 32 + 7 * AW + 6 * SW;
+
+  // Frame registers
+  wire [DW-1:0] frame_width;
+  wire [DW-1:0] frame_height;
+  wire frame_inter;
+  wire frame_ten_bit;
+  wire frame_ref_complete;
+  wire frame_refresh;
+  wire frame_rate_control;
+  wire [5:0] frame_refresh_column;
+  wire [3:0] frame_refresh_width;
+  wire [`JV_QP_W-1:0] frame_qp;
+  wire [31:0] frame_bits;
+  wire [AW-1:0] frame_src_luma;
+  wire [AW-1:0] frame_src_chroma;
+  wire [AW-1:0] frame_ref_luma;
+  wire [AW-1:0] frame_ref_chroma;
+  wire [AW-1:0] frame_rec_luma;
+  wire [AW-1:0] frame_rec_chroma;
+  wire [AW-1:0] frame_side;
+  wire [SW-1:0] frame_src_luma_stride;
+  wire [SW-1:0] frame_src_chroma_stride;
+  wire [SW-1:0] frame_ref_luma_stride;
+  wire [SW-1:0] frame_ref_chroma_stride;
+  wire [SW-1:0] frame_rec_luma_stride;
+  wire [SW-1:0] frame_rec_chroma_stride;
+
+  // Oldest queued command
+  wire [DW-1:0] cmd_width;
+  wire [DW-1:0] cmd_height;
+  wire cmd_inter;
+  wire cmd_ten_bit;
+  wire cmd_ref_complete;
+  wire cmd_refresh;
+  wire cmd_rate_control;
+  wire [5:0] cmd_refresh_column;
+  wire [3:0] cmd_refresh_width;
+  wire [`JV_QP_W-1:0] cmd_qp;
+  wire [31:0] cmd_bits;
+  wire [AW-1:0] cmd_src_luma;
+  wire [AW-1:0] cmd_src_chroma;
+  wire [AW-1:0] cmd_ref_luma;
+  wire [AW-1:0] cmd_ref_chroma;
+  wire [AW-1:0] cmd_rec_luma;
+  wire [AW-1:0] cmd_rec_chroma;
+  wire [AW-1:0] cmd_side;
+  wire [SW-1:0] cmd_src_luma_stride;
+  wire [SW-1:0] cmd_src_chroma_stride;
+  wire [SW-1:0] cmd_ref_luma_stride;
+  wire [SW-1:0] cmd_ref_chroma_stride;
+  wire [SW-1:0] cmd_rec_luma_stride;
+  wire [SW-1:0] cmd_rec_chroma_stride;
+
+  wire [CMD_W-1:0] push_data;
+  wire [CMD_W-1:0] head_data;
+
+  // Control wires
+  wire cmd_push;
+  wire cmd_valid;
+  wire cmd_accept;
+  wire abort_request;
+  wire queue_pop;
+  wire queue_clear;
+  wire queue_empty;
+  wire queue_full;
+  wire [2:0] queue_level;
+  wire [11:0] md_budget;
+  wire [`JV_QP_W-1:0] rc_qp_min;
+  wire [`JV_QP_W-1:0] rc_qp_max;
+  wire [3:0] rc_qp_step;
+  wire status_busy;
+  wire status_aborting;
+  wire status_ref_valid;
+  wire frame_done;
+  wire abort_done;
+  wire [31:0] pic_done_count;
+  wire [15:0] ctu_done_count;
+  wire aborted_valid;
+  wire [`JV_PIC_INDEX_W-1:0] aborted_pic;
+  wire abort_record;
+  wire abort_record_sent;
+  wire done_sent;
+  wire [`JV_DONE_DATA_W-1:0] done_sent_data;
+  wire done_empty;
+  wire bits_err;
+
+  // Decode the syntax port
+  wire se_fire = se_mon_tvalid && se_mon_tready;
+  wire se_ctu_start = se_fire && se_mon_tuser == `JV_SE_CTU_START;
+  wire se_pic_end = se_fire && se_mon_tuser == `JV_SE_PIC_END && !se_mon_tdata[SE_END_ABORT];
+
+  // Mark the monitor bits and the protection type as unused
+  wire unused_inputs = &{
+    1'b0,
+    s_apb_pprot,
+    se_mon_tdata[`JV_SE_DATA_W-1:SE_CTU_PIC_LSB+`JV_PIC_INDEX_W],
+    se_mon_tdata[SE_CTU_PIC_LSB-1:`JV_CTU_ADDR_W],
+    se_mon_tdata[`JV_CTU_ADDR_W-1:SE_END_ABORT+1],
+    done_sent_data[63:38],
+    done_sent_data[27:0]
+  };
+
+  // Accept a command only if it is valid and the queue can take it
+  assign cmd_accept = cmd_valid && !queue_full && !status_aborting;
+
+  assign push_data = {
+    frame_width,
+    frame_height,
+    frame_inter,
+    frame_ten_bit,
+    frame_ref_complete,
+    frame_refresh,
+    frame_rate_control,
+    frame_refresh_column,
+    frame_refresh_width,
+    frame_qp,
+    frame_bits,
+    frame_src_luma,
+    frame_src_chroma,
+    frame_ref_luma,
+    frame_ref_chroma,
+    frame_rec_luma,
+    frame_rec_chroma,
+    frame_side,
+    frame_src_luma_stride,
+    frame_src_chroma_stride,
+    frame_ref_luma_stride,
+    frame_ref_chroma_stride,
+    frame_rec_luma_stride,
+    frame_rec_chroma_stride
+  };
+
+  assign {cmd_width, cmd_height, cmd_inter, cmd_ten_bit, cmd_ref_complete,
+          cmd_refresh, cmd_rate_control, cmd_refresh_column, cmd_refresh_width,
+          cmd_qp, cmd_bits, cmd_src_luma, cmd_src_chroma, cmd_ref_luma,
+          cmd_ref_chroma, cmd_rec_luma, cmd_rec_chroma, cmd_side,
+          cmd_src_luma_stride, cmd_src_chroma_stride, cmd_ref_luma_stride,
+          cmd_ref_chroma_stride, cmd_rec_luma_stride, cmd_rec_chroma_stride} = head_data;
+
+  jv_ctl_regs #(
+      .STREAM_BUILD(STREAM_BUILD)
+  ) u_regs (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s_apb_psel             (s_apb_psel),
+      .s_apb_penable          (s_apb_penable),
+      .s_apb_pwrite           (s_apb_pwrite),
+      .s_apb_paddr            (s_apb_paddr),
+      .s_apb_pwdata           (s_apb_pwdata),
+      .s_apb_pstrb            (s_apb_pstrb),
+      .s_apb_prdata           (s_apb_prdata),
+      .s_apb_pready           (s_apb_pready),
+      .s_apb_pslverr          (s_apb_pslverr),
+      .irq                    (irq),
+      .cmd_push               (cmd_push),
+      .cmd_accept             (cmd_accept),
+      .abort_request          (abort_request),
+      .status_busy            (status_busy),
+      .status_aborting        (status_aborting),
+      .status_ref_valid       (status_ref_valid),
+      .status_forced_intra    (pic_forced_intra),
+      .status_queue_level     (queue_level),
+      .status_pic_index       (pic_index),
+      .pic_done_count         (pic_done_count),
+      .ctu_done_count         (ctu_done_count),
+      .frame_done             (frame_done),
+      .abort_done             (abort_done),
+      .axi_err_valid          (axi_err_valid),
+      .axi_err_write          (axi_err_write),
+      .axi_err_addr           (axi_err_addr),
+      .stream_err_line        (stream_err_line),
+      .stream_err_sof         (stream_err_sof),
+      .bits_err               (bits_err),
+      .stat_valid             (stat_valid),
+      .stat_cycles            (stat_cycles),
+      .md_passes_valid        (md_passes_valid),
+      .md_passes              (md_passes),
+      .md_budget              (md_budget),
+      .rc_qp_min              (rc_qp_min),
+      .rc_qp_max              (rc_qp_max),
+      .rc_qp_step             (rc_qp_step),
+      .frame_width            (frame_width),
+      .frame_height           (frame_height),
+      .frame_inter            (frame_inter),
+      .frame_ten_bit          (frame_ten_bit),
+      .frame_ref_complete     (frame_ref_complete),
+      .frame_refresh          (frame_refresh),
+      .frame_rate_control     (frame_rate_control),
+      .frame_refresh_column   (frame_refresh_column),
+      .frame_refresh_width    (frame_refresh_width),
+      .frame_qp               (frame_qp),
+      .frame_bits             (frame_bits),
+      .frame_src_luma         (frame_src_luma),
+      .frame_src_chroma       (frame_src_chroma),
+      .frame_ref_luma         (frame_ref_luma),
+      .frame_ref_chroma       (frame_ref_chroma),
+      .frame_rec_luma         (frame_rec_luma),
+      .frame_rec_chroma       (frame_rec_chroma),
+      .frame_side             (frame_side),
+      .frame_src_luma_stride  (frame_src_luma_stride),
+      .frame_src_chroma_stride(frame_src_chroma_stride),
+      .frame_ref_luma_stride  (frame_ref_luma_stride),
+      .frame_ref_chroma_stride(frame_ref_chroma_stride),
+      .frame_rec_luma_stride  (frame_rec_luma_stride),
+      .frame_rec_chroma_stride(frame_rec_chroma_stride)
+  );
+
+  jv_ctl_check u_check (
+      .width            (frame_width),
+      .height           (frame_height),
+      .inter            (frame_inter),
+      .ten_bit          (frame_ten_bit),
+      .refresh          (frame_refresh),
+      .refresh_column   (frame_refresh_column),
+      .refresh_width    (frame_refresh_width),
+      .qp               (frame_qp),
+      .src_luma_low     (frame_src_luma[4:0]),
+      .src_chroma_low   (frame_src_chroma[4:0]),
+      .ref_luma_low     (frame_ref_luma[4:0]),
+      .ref_chroma_low   (frame_ref_chroma[4:0]),
+      .rec_luma_low     (frame_rec_luma[4:0]),
+      .rec_chroma_low   (frame_rec_chroma[4:0]),
+      .side_low         (frame_side[4:0]),
+      .src_luma_stride  (frame_src_luma_stride),
+      .src_chroma_stride(frame_src_chroma_stride),
+      .ref_luma_stride  (frame_ref_luma_stride),
+      .ref_chroma_stride(frame_ref_chroma_stride),
+      .rec_luma_stride  (frame_rec_luma_stride),
+      .rec_chroma_stride(frame_rec_chroma_stride),
+      .valid            (cmd_valid)
+  );
+
+  jv_ctl_queue #(
+      .WIDTH    (CMD_W),
+      .DEPTH    (`JV_QUEUE_DEPTH),
+      .POINTER_W(2),
+      .LEVEL_W  (3)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (cmd_push && cmd_accept),
+      .push_data(push_data),
+      .pop      (queue_pop),
+      .clear    (queue_clear),
+      .head_data(head_data),
+      .level    (queue_level),
+      .empty    (queue_empty),
+      .full     (queue_full)
+  );
+
+  jv_ctl_seq u_seq (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .queue_empty          (queue_empty),
+      .queue_pop            (queue_pop),
+      .queue_clear          (queue_clear),
+      .cmd_width            (cmd_width),
+      .cmd_height           (cmd_height),
+      .cmd_inter            (cmd_inter),
+      .cmd_ten_bit          (cmd_ten_bit),
+      .cmd_ref_complete     (cmd_ref_complete),
+      .cmd_refresh          (cmd_refresh),
+      .cmd_rate_control     (cmd_rate_control),
+      .cmd_refresh_column   (cmd_refresh_column),
+      .cmd_refresh_width    (cmd_refresh_width),
+      .cmd_qp               (cmd_qp),
+      .cmd_bits             (cmd_bits),
+      .cmd_src_luma         (cmd_src_luma),
+      .cmd_src_chroma       (cmd_src_chroma),
+      .cmd_ref_luma         (cmd_ref_luma),
+      .cmd_ref_chroma       (cmd_ref_chroma),
+      .cmd_rec_luma         (cmd_rec_luma),
+      .cmd_rec_chroma       (cmd_rec_chroma),
+      .cmd_side             (cmd_side),
+      .cmd_src_luma_stride  (cmd_src_luma_stride),
+      .cmd_src_chroma_stride(cmd_src_chroma_stride),
+      .cmd_ref_luma_stride  (cmd_ref_luma_stride),
+      .cmd_ref_chroma_stride(cmd_ref_chroma_stride),
+      .cmd_rec_luma_stride  (cmd_rec_luma_stride),
+      .cmd_rec_chroma_stride(cmd_rec_chroma_stride),
+      .md_budget            (md_budget),
+      .rc_qp_min            (rc_qp_min),
+      .rc_qp_max            (rc_qp_max),
+      .rc_qp_step           (rc_qp_step),
+      .abort_request        (abort_request),
+      .units_idle           (units_idle && done_empty),
+      .abort_units          (abort_units),
+      .done_sent            (done_sent),
+      .done_sent_last       (done_sent_data[`JV_DONE_LAST]),
+      .done_sent_abort      (done_sent_data[`JV_DONE_ABORT]),
+      .done_sent_pic        (done_sent_data[`JV_DONE_PIC]),
+      .abort_record         (abort_record),
+      .abort_record_sent    (abort_record_sent),
+      .se_pic_end           (se_pic_end),
+      .se_pic_end_pic       (se_mon_tdata[`JV_PIC_INDEX_W-1:0]),
+      .se_abort_valid       (se_abort_valid),
+      .se_abort_ready       (se_abort_ready),
+      .ctu_valid            (ctu_valid),
+      .ctu_ready            (ctu_ready),
+      .ctu_desc             (ctu_desc),
+      .pic_start            (pic_start),
+      .pic_width            (pic_width),
+      .pic_height           (pic_height),
+      .pic_ten_bit          (pic_ten_bit),
+      .pic_inter            (pic_inter),
+      .pic_forced_intra     (pic_forced_intra),
+      .pic_constrained_intra(pic_constrained_intra),
+      .pic_index            (pic_index),
+      .pic_intra_distance   (pic_intra_distance),
+      .pic_qp               (pic_qp),
+      .pic_md_budget        (pic_md_budget),
+      .pic_qp_min           (pic_qp_min),
+      .pic_qp_max           (pic_qp_max),
+      .pic_qp_step          (pic_qp_step),
+      .pic_rate_control     (pic_rate_control),
+      .pic_bits             (pic_bits),
+      .pic_ref_complete     (pic_ref_complete),
+      .pic_refresh          (pic_refresh),
+      .pic_refresh_column   (pic_refresh_column),
+      .pic_refresh_width    (pic_refresh_width),
+      .pic_src_luma         (pic_src_luma),
+      .pic_src_chroma       (pic_src_chroma),
+      .pic_ref_luma         (pic_ref_luma),
+      .pic_ref_chroma       (pic_ref_chroma),
+      .pic_rec_luma         (pic_rec_luma),
+      .pic_rec_chroma       (pic_rec_chroma),
+      .pic_side             (pic_side),
+      .pic_src_luma_stride  (pic_src_luma_stride),
+      .pic_src_chroma_stride(pic_src_chroma_stride),
+      .pic_ref_luma_stride  (pic_ref_luma_stride),
+      .pic_ref_chroma_stride(pic_ref_chroma_stride),
+      .pic_rec_luma_stride  (pic_rec_luma_stride),
+      .pic_rec_chroma_stride(pic_rec_chroma_stride),
+      .busy                 (status_busy),
+      .aborting             (status_aborting),
+      .ref_valid            (status_ref_valid),
+      .frame_done           (frame_done),
+      .abort_done           (abort_done),
+      .pic_done_count       (pic_done_count),
+      .ctu_done_count       (ctu_done_count),
+      .aborted_valid        (aborted_valid),
+      .aborted_pic          (aborted_pic)
+  );
+
+  jv_ctl_done u_done (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rec_done_valid   (rec_done_valid),
+      .rec_done_ready   (rec_done_ready),
+      .rec_done_data    (rec_done_data),
+      .abort_record     (abort_record),
+      .abort_pic        (pic_index),
+      .abort_record_sent(abort_record_sent),
+      .m_done_tvalid    (m_done_tvalid),
+      .m_done_tready    (m_done_tready),
+      .m_done_tdata     (m_done_tdata),
+      .sent             (done_sent),
+      .sent_data        (done_sent_data),
+      .empty            (done_empty)
+  );
+
+  jv_ctl_bits u_bits (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sent         (se_ctu_start),
+      .sent_pic     (se_mon_tdata[SE_CTU_PIC_LSB+:`JV_PIC_INDEX_W]),
+      .sent_addr    (se_mon_tdata[`JV_CTU_ADDR_W-1:0]),
+      .s_bits_tvalid(s_bits_tvalid),
+      .s_bits_tready(s_bits_tready),
+      .s_bits_tdata (s_bits_tdata),
+      .aborted_valid(aborted_valid),
+      .aborted_pic  (aborted_pic),
+      .purge        (abort_done),
+      .error        (bits_err)
+  );
+
+  jv_ctl_refp u_refp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_ref_tvalid(s_ref_tvalid),
+      .s_ref_tready(s_ref_tready),
+      .s_ref_tdata (s_ref_tdata),
+      .pic_start   (pic_start),
+      .pic_index   (pic_index),
+      .drop        (abort_done),
+      .ref_rows    (ref_rows),
+      .ref_last    (ref_last)
+  );
+
+endmodule
