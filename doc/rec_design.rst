@@ -1,0 +1,327 @@
+Design of the RECON core
+========================
+
+The RECON core (``jv_rec_core``) rebuilds every intra TU of a CTU exactly as a decoder does and hands the
+levels and CU information to the syntax side. It reads the decision words of the CTU, walks its CUs in
+z-order, predicts each TU from reconstructed neighbors, codes the residual on the dedicated 4x4 path
+(``jv_x4``) or on transform engine B (``jv_xfm``) with its quantizer (``jv_quant``), and writes the
+reconstruction into the recon-out slot. The syntax records and the side data are built by ``jv_rec_syntax``
+and the ``jv_rec_side`` inside it, which the RECON top ``jv_rec`` instantiates next to the core. Their design is
+described in the syntax design note.
+
+The arithmetic is that of the encoding specification, section "Reconstruction and syntax", and of the
+transform and quantization path document. This note gives the structure, the schedule and the points the
+specifications leave to the design.
+
+Structure
+---------
+
+.. list-table:: Modules of the core
+   :header-rows: 1
+
+   * - Module
+     - Purpose
+   * - ``jv_rec_ctl``
+     - CTU states, decision reads, CU walk, CU table, CU and CTU events, commit, busy counter
+   * - ``jv_rec_tu``
+     - One per component: the TUs of each CU in z-order, with the availability of their neighbors
+   * - ``jv_rec_src``
+     - Source prefetch through read port 3 into a beat RAM with a region per component
+   * - ``jv_rec_nb``
+     - One per component: neighbor buffers, reference gathering and substitution
+   * - ``jv_rec_line``
+     - Above-line RAMs of the picture, loaded and stored once per CTU
+   * - ``jv_rec_pred``
+     - Job issue, reference smoothing, DC value and the 32-lane prediction (``jv_rec_lane_ctl``,
+       ``jv_rec_lane``)
+   * - ``jv_rec_feed``
+     - Engine B input, quantizer, dequantized-beat queue, prediction queue and reconstruction
+   * - ``jv_rec_level``
+     - Level writes of both paths to the syntax side
+   * - ``jv_rec_out``
+     - Reconstruction writes to the recon-out port
+   * - ``jv_rec_fifo``, ``jv_rec_regfifo``
+     - RAM queue with a visible head, and register queue
+
+Normal operation
+----------------
+
+CTU sequence
+~~~~~~~~~~~~
+
+A CTU is accepted from DECIDE when the core is idle. From the accept on, the core reads the 64 decision
+words (one a cycle, two cycles of latency), loads the above line and lets the TU generators and the source
+prefetch run ahead. It then waits until the recon-out port has a free slot and the level bank of the CTU
+(bit 0 of the CTU address) is free, and sends the CTU start event. Predictions start after that handshake.
+When the last CU event has been taken, every TU is reconstructed and every write has left, the core sends
+the CTU end event, stores the CTU's bottom row into the above line and waits for ``side_done``. It then raises
+``ro_commit`` with the descriptor, releases the source and decision slots in the same cycle, and reports the
+busy count one cycle later.
+
+CU walk
+~~~~~~~
+
+The walker starts at block 0 and steps through the z-order by the size of the CU found in each word. A block
+outside the picture is skipped. Each CU gets an entry in a table of four, which holds its position, size,
+prediction, TU depth, modes, the cumulative TU counts of luma and chroma, and the cbf bits as they arrive. The
+walker also marks the intra flag of every 8x8 block of the CU at once, so the TUs of a large CU see the flags
+of blocks whose words arrive later.
+
+.. list-table:: TUs of a CU
+   :header-rows: 1
+
+   * - CU
+     - Luma TUs
+     - Chroma TUs per component
+   * - NxN (8x8 only)
+     - four 4x4, mode of each PU
+     - one 4x4 after the fourth luma TU
+   * - 2Nx2N, TU split 0
+     - ``min(size, 32)``, one or four
+     - half the luma size, one per luma TU
+   * - 2Nx2N, TU split 1
+     - ``min(size, 32) / 2``, four or sixteen
+     - half the luma size, one per luma TU, or one 4x4 for an 8x8 CU
+
+Chroma uses the mode of PU 0. Every TU list is in z-order, and the cbf bits of the CU event follow that order.
+
+Chains and job issue
+~~~~~~~~~~~~~~~~~~~~
+
+Each component forms a chain: a component has at most one TU in flight, and its next TU is issued in the cycle
+in which the previous one writes its reconstruction into the neighbor buffers. Luma, Cb and Cr run
+independently, so the chroma TUs fill the gaps of the luma chain. A TU is issued when its chain is free, its
+source beats are in the beat RAM, and, for a 4x4 TU, the 4x4 queues have room. Luma has priority over Cb,
+and Cb over Cr. The reference article "Video codec chip design principles, part 07: the reconstruction
+loop", section "Architecture optimization", shows why this chain of intra TUs, not throughput, bounds RECON.
+
+Prediction
+~~~~~~~~~~
+
+The prediction pipeline has three stages:
+
+#. Stage A (the issue cycle): the neighbor buffers of the component return the substituted references, and
+   the pipeline registers them together with their [1 2 1]-smoothed copy.
+#. Stage B, only for DC blocks of 16x16 and up: the DC value. Stage C computes the DC value of 4x4 and 8x8
+   blocks itself, so their chains skip stage B.
+#. Stage C: one beat a cycle of up to 32 samples, in the row order of the forward input. A 4x4 block is
+   registered for ``jv_x4``. A beat of engine B goes straight into the engine, whose input phase takes a beat
+   every second cycle, because one register less here shortens the period of the 8x8 chain from 48 to 46
+   cycles.
+
+Every lane computes ``(wa * a + wb * b + wc * c + wd * d + round) >> shift`` and clips it. ``a`` and ``b``
+are two taps from the reference set (left 0 to 63, corner, top 0 to 63), ``c`` and ``d`` are block constants
+(``top[n]`` and ``left[n]`` for planar, the DC value, ``top[0]`` or ``left[0]`` for the boundary filter of modes
+26 and 10). ``jv_rec_lane_ctl`` derives the taps and weights of each lane one cycle ahead from the mode, size
+and beat, including the projection of the side line by ``invAngle``. The boundary filters apply to luma below
+32x32, and strong intra smoothing is off.
+
+The stage A gather reads the next state of the neighbor buffers, so a TU can be issued in the cycle in which
+the previous TU's reconstruction is written.
+
+Neighbor buffers
+~~~~~~~~~~~~~~~~
+
+Each component keeps three arrays for the CTU, in its own samples:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Luma
+     - Chroma
+     - Contents
+   * - Above
+     - 128
+     - 64
+     - Per column, the last reconstructed sample. Columns 64 to 127 (32 to 63) hold the line above the next
+       CTU and are used only by TUs at the top of the CTU
+   * - Left
+     - 64
+     - 32
+     - Per row, the last reconstructed sample. At the CTU start it holds the right column of the left CTU
+   * - Diagonal
+     - 31
+     - 15
+     - Per diagonal of 4x4 units, the bottom-right sample of the last unit written on it
+
+The z-order is monotonic in both coordinates, so when a TU starts, every available sample above it is the
+last sample written in its column, every available sample on its left is the last one written in its row, and
+its corner is the last unit written on its diagonal. At the CTU start the above array is loaded from the line
+RAMs, and the diagonals are set from the loaded line, from the left array and from the corner sample saved by
+the left CTU.
+
+The above line of the picture is kept in two RAMs of 120 words of 320 bits: one for luma (32 samples a word)
+and one for chroma (16 Cb and 16 Cr samples a word). A CTU reads four words of each at its start and writes two
+of each at its end. The intra flags of the above line are kept per 8x8 column in registers.
+
+Availability
+~~~~~~~~~~~~
+
+The TU generator decides the availability of each 4-sample unit of the neighbors (8 luma samples for chroma)
+from positions alone: inside the picture, inside the CTU row, and before the TU in z-order by a comparison of
+the interleaved 4x4 coordinates. Units in the left CTU and in the CTUs above are available when they are inside
+the picture. With ``pic_constrained_intra``, a unit of a CU that is not intra is unavailable. Substitution
+fills each missing unit with the last sample of the nearest available unit before it in the search order, or
+with the first sample of the first available unit, by two prefix networks of six levels.
+
+Engine B path
+~~~~~~~~~~~~~
+
+TUs of 8x8 and up go to engine B as forward blocks. The forward result is quantized as it leaves the engine,
+and the dequantized beats go back into the engine as an inverse block. The engine input never interleaves the
+beats of two blocks, so a dequantized beat that arrives while a forward block holds the input waits in a
+64-beat RAM queue. At a block boundary a waiting inverse block goes before the next forward block. When that queue is empty
+and the input is free, the beat enters the engine in the cycle it leaves the quantizer. Predictions wait in a
+second 64-beat RAM queue in engine order and are added to the inverse results. With one TU per component in
+flight, neither queue holds more than 48 beats.
+
+4x4 path
+~~~~~~~~
+
+4x4 TUs, luma with the DST and chroma with the DCT, go to ``jv_x4``. With stage A in the issue cycle, stage C
+in the next and eight cycles in ``jv_x4``, the next 4x4 TU of the same component is issued ten cycles after the
+previous one.
+
+Levels and reconstruction writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The quantizer returns the levels as columns of the block. Four columns make a group of up to eight 4x4 blocks,
+which queue whole in a RAM of eight groups and are written one block a cycle. The 4x4 path writes one block
+per TU through a register queue, after the groups. A TU's level at (xC, yC) goes to plane position
+(x + xC, y + yC) of its component. The CU event is sent once every TU of the CU has its levels written and its
+cbf known.
+
+Reconstructed beats and 4x4 blocks are split into row segments of at most 16 samples for the recon-out port.
+Beats of engine B go first, because the engine has no backpressure.
+
+Interfaces
+----------
+
+The core has the ports of ``jv_rec`` that are not driven by the syntax side, and the interface to it.
+
+.. list-table:: Interface to the syntax side
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Description
+   * - ``lv_wr_en``, ``lv_wr_bank``, ``lv_wr_comp``, ``lv_wr_x4``, ``lv_wr_y4``, ``lv_wr_data``
+     - out
+     - One 4x4 block of levels a cycle, lane ``4 * r + c`` for row ``r`` and column ``c``
+   * - ``lv_bank_free``
+     - in
+     - Per bank, the syntax side has finished with the bank's previous CTU
+   * - ``cu_valid``, ``cu_ready`` and the ``cu_*`` fields
+     - out, in
+     - CU event after all levels of the CU are written
+   * - ``ctu_start_valid``, ``ctu_start_ready``, ``ctu_desc``
+     - out, in
+     - Before the CTU's first level write
+   * - ``ctu_end_valid``, ``ctu_end_ready``
+     - out, in
+     - After the CTU's last CU event
+   * - ``side_done``
+     - in
+     - The side data of the CTU is written. Taken as a pulse at any time after the start event
+
+.. list-table:: Other ports of the core
+   :header-rows: 1
+
+   * - Port
+     - Description
+   * - ``aborting``, ``idle``
+     - Abort request, and nothing outstanding
+   * - ``pic_width``, ``pic_height``, ``pic_ten_bit``, ``pic_constrained_intra``
+     - Picture parameters
+   * - ``in_valid``, ``in_ready``, ``in_desc``, ``in_src_slot``, ``in_dec_slot``
+     - CTU from DECIDE
+   * - ``src_rd_*``, ``src_release``
+     - Source read port 3 and the source slot release
+   * - ``dec_rd_*``, ``dec_release``
+     - Decision words and the decision slot release
+   * - ``ro_ready``, ``ro_slot``, ``ro_wr_*``, ``ro_commit``, ``ro_desc``
+     - Recon-out write port
+   * - ``external_stall``, ``stat_valid``, ``stat_cycles``
+     - Busy counter
+
+RECON top
+~~~~~~~~~
+
+``jv_rec`` has the ports of the core except the interface to the syntax side and ``external_stall``, and adds
+``pic_qp`` (the slice QP), the side-data beats ``ro_side_en``, ``ro_side_beat`` and ``ro_side_data`` and the
+syntax port ``se_valid``, ``se_ready``, ``se_data``, ``se_type`` and ``se_last``. It reports ``idle`` when the
+core and the syntax side are both idle.
+
+Busy count
+~~~~~~~~~~
+
+The count starts at the accept. A cycle is not counted while the core waits for the recon-out slot or the
+level bank before the start event, or while ``external_stall`` is high. ``jv_rec`` drives ``external_stall``
+while the syntax port holds a record that the sink does not take.
+
+Abort and reset
+---------------
+
+On ``aborting`` the core drops the CTU and flushes its queues. Engine B has no flush, so a block that is half
+fed is completed with zero beats, and the core reports ``idle`` only when the engine, the quantizer and
+``jv_x4`` are empty. Results that leave them during the abort are dropped. The above line, the neighbor arrays
+and the intra flags are not cleared: a new picture starts at CTU 0, where none of them is available. After
+reset every control register, pointer and counter is cleared.
+
+Verification
+------------
+
+The testbench ``tb_rec`` runs the whole stage, the core with ``jv_rec_syntax``, and stands in for the source
+slots, the decision ring, ``jv_recw`` and the syntax sink, which stalls at random and once for 10,000 cycles.
+It compares with the RECON model (``rec_ctu`` of the model package): the reconstruction of every CTU sample by
+sample, every record in order, the side data, and, at the interface of the core, the levels of each bank and
+every CU event. It also checks the busy count of every CTU. During an abort the sink keeps taking records and
+drops them, as the packer does. The checker ``jv_rec_chk`` asserts the handshakes, the ownership of the
+recon-out slot and the level bank, one TU per component in flight, intra-only CU events and that no queue
+without backpressure overflows. The checkers of ``jv_xfm``, ``jv_tpm``, ``jv_quant``, ``jv_x4``, ``jv_busy``
+and ``jv_rec_syntax`` are bound as well.
+
+.. list-table:: Results of ``make test T=rec``
+   :header-rows: 1
+
+   * - Figure
+     - Run
+     - Measured
+     - Target
+   * - Luma 4x4 TU, issue to reconstruction
+     - ``worst4x4_8``, ``worst4x4_10``
+     - 10 cycles
+     - 10 cycles
+   * - Luma 8x8 TU, issue to reconstruction
+     - ``worst8x8_10``, ``chain8x8_8``
+     - 46 cycles in a chain
+     - 40 cycles, not met
+   * - Busy cycles, every TU an intra 4x4, noise at QP 0
+     - ``worst4x4_8``, ``worst4x4_10``
+     - 2,585
+     - 2,624 (2,560 and 64 of fill and drain)
+   * - Busy cycles, every TU an intra 8x8, noise at QP 0, 10 bits
+     - ``worst8x8_10``
+     - 2,972
+     - 3,000 for the stage, and 2,624 by the schedule table, not met
+   * - Busy cycles, decisions of the mode-decision model, 8 bits, QP 27
+     - ``md_8``
+     - 2,776
+     - 3,000
+
+The 8x8 figure follows from engine B: two 2D passes of 16 cycles each, six cycles of the quantizer and the
+two-cycle beat spacing of each direction already give 42 cycles, before the prediction and the
+reconstruction. A CTU whose TUs are all 8x8 therefore stays below the stage bound of 3,000 cycles by only 28
+cycles and exceeds the RECON figure of the schedule table. The run ``chain8x8_8`` checks both targets and is a
+known failure. The 4x4 figure of 2,585 cycles includes 11 cycles from the start event to the first TU and 12
+cycles from the last TU to the commit.
+
+Limits
+------
+
+Inter CUs are not reconstructed yet. The job descriptor, the queues and the engine path already carry the
+prediction mode of the CU, and a motion-compensated source will take the place of the intra lanes in stage C.
+The longest paths are stage A (next-state neighbor arrays, gather, substitution and smoothing) and stage C
+(two 129-input taps and four small products per lane, and for engine B the residual and the engine's input
+multiplexer). They have not been synthesized for timing yet.
