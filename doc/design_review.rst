@@ -38,23 +38,26 @@ for it.
      - High: deblocking drift and a non-conforming stream
      - Every CU before the first coded residual of the CTU takes the predicted QP, and the side data reports
        QpY per CU. ``cu_qp_delta`` is coded modulo ``52 + QpBdOffsetY``.
-     - Not yet run. Planned: a CTU that starts with skip CUs, and runs of CTUs without residual while the QP
-       moves across -12 to 51 at 10 bits and 0 to 51 at 8 bits, checking the side-data QP and the coded delta
+     - Unit level: the ``rec_syntax`` runs of CTUs without residual, with QPs from -12 to 51, check the coded
+       delta and the side-data QP against the model, whose own tests cover the worked cases. The case with skip
+       CUs waits for inter prediction, and the top level is not yet run
    * - An abort at CTU 998 while bit counts lag to CTU 992. The late counts of CTUs 993 to 998 are booked
        against the next picture, and the filter engine waits for the rest of the aborted picture.
      - Medium-high
      - Bit counts carry the picture index and CTU address, and the counts of an aborted picture are dropped
        without error. ``m_done_*`` sends a record for every acknowledged CTU and then an abort record.
-     - Not yet run. Planned: an abort mid-picture with lagging counts, followed by a new picture compared with
-       the model
+     - Partly: ``top_regs/abort_s7`` aborts with reads outstanding and the sink stalled, drops a bit count of
+       the aborted picture without error and checks the abort record. Lagging counts of finished CTUs wait for
+       the connected pipeline: not yet run
    * - A P picture at 1280x720 after a 1920x1080 picture reads a crop of the old reference, and a width of
        4096 overruns the line buffers.
      - Medium
      - A command with an invalid size, bit depth or QP is refused with PSLVERR. A P command runs as an I
        picture, with a status flag, when its size or bit depth changed or no valid reference exists. Rate
        control restarts from the slice QP at every picture.
-     - Not yet run. Planned: invalid commands, a size change and a bit-depth change between P pictures, and a
-       P command right after reset and after an abort
+     - ``top_regs/commands_s3`` checks every command rule at both boundaries, and ``top_regs/picture_s4`` a P
+       command after reset carried out as I. Size and bit-depth changes between P pictures and a P command after
+       an abort need a completing picture: not yet run
    * - The 48-line last row of a 2160-line picture lands 136,500 cycles after row 32, while row 32 still needs
        about 174,000 cycles, so the last row's last syntax element leaves about 28,000 cycles late.
      - High: the latency target is missed on every 4K60 picture
@@ -73,22 +76,25 @@ for it.
      - Low: pass 2 is cut short on intra content
      - Source slots deliver 64 samples a read, and DECIDE splits the port between jv_fme and jv_md by a fixed
        alternating schedule.
-     - Not yet run. Planned: an intra-only run that reports the evaluations completed per pass (MD_PASSES),
-       compared with the model
+     - Unit level: every ``md`` run compares the evaluations completed per pass with the model, at budgets
+       1,728, 2,300 and 2,900. The top-level MD_PASSES check of ``top_intra`` is known failing until the stages
+       are connected
    * - Two 128-bit records carry a coefficient group's sixteen 16-bit levels exactly, so a record has no room
        for its type and the sink cannot parse the stream.
      - Low
      - ``tuser`` carries the record type. The worst case is about 1,700 beats per CTU.
-     - Not yet run. Planned: the sink model parses by type and checks the worst-case noise picture at QP 0
-       within one stage time
+     - Unit level: ``rec_syntax`` sends the 1,622 records of a noise CTU at QP 0 with every TU 4x4 in 1,628
+       cycles, and ``rc`` checks every record by type through the packer. The top-level noise runs of
+       ``top_intra`` are known failing until the stages are connected
    * - Reference-row reports carry no picture index. A report for the picture being encoded (the next
        reference) or for an aborted picture is credited to the reference in use, so a window column can be
        fetched before its rows are written.
      - High: silent mismatch with every decoder
      - Each ``s_ref_*`` record carries the picture index and the row. Progress is kept separately for the
        reference and for the picture being encoded, and the reports of an aborted picture are dropped.
-     - Not yet run. Planned: a filter-engine model that reports rows of the picture being encoded before
-       those of its reference, and an abort mid-picture, compared with the model
+     - Not yet run: ``jv_ctl`` keeps both progress counts, but nothing fetches the reference yet. Planned: a
+       filter-engine model that reports rows of the picture being encoded before those of its reference, and an
+       abort mid-picture, compared with the model
    * - The stream build starts a row when its last luma line lands, while the CbCr line that follows it is
        still arriving, so LOAD can read chroma that has not been written.
      - High: wrong samples, and decisions depend on input timing
@@ -102,8 +108,9 @@ for it.
      - Pass 1 and the closing decision always complete, and the budget check applies only to passes 2 and 3.
        The scaled budget keeps an unscaled allowance of 192 cycles, and the budget register's legal range is
        1,728 to 2,900 cycles.
-     - Not yet run. Planned: runs at the smallest legal budget on pictures whose last row and column are
-       8 samples high and wide, checking MD_PASSES and the decisions against the model
+     - Unit level: the ``md`` runs at budget 1,728 (``smooth10_qp51_s4``, ``noise8_qp0_s5``, and ``short_s11`` on
+       a 136x72 picture whose last row and column are 8 samples high and wide) complete pass 1 and compare every
+       decision and pass count with the model. The top level is not yet run
    * - With two above-line pairs, the last lines of row ``r + 2`` overwrite the pair of row ``r`` while row
        ``r + 1``, which needs it, is still loading from a back-to-back source.
      - High: wrong above neighbors in the stream build

@@ -568,8 +568,8 @@ The watchdog's failure path is not exercised, because a run that reaches it fail
 Test plan
 ---------
 
-Status is the result of the test's runs through ``dv/run_tests.py``, which ``make test`` calls. Rows marked
-"not yet run" name tests that do not exist yet.
+Status is the result of the test's runs through ``dv/run_tests.py``, which ``make test`` calls, and of
+``make formal`` for the proofs.
 
 .. list-table::
    :header-rows: 1
@@ -579,71 +579,78 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - What it checks
      - Status
    * - Models and checkers
-     - ``bfm_selftest``: ``seed1``, ``seed2``, ``strict_order``, ``slow_memory``
+     - ``bfm_selftest``: 4 runs
      - As listed under Self-test of the models
      - passed
-   * - Registers
-     - not yet written
-     - Reset values, access types, unmapped offsets, partial strobes, W1C races of the concurrent-events table
-     - not yet run
-   * - Command queue
-     - not yet written
-     - Push checks and refusals, full queue with a pop in the same cycle, push never bypassing the queue, forced
-       intra
-     - not yet run
-   * - Reset
-     - not yet written
-     - Outputs low in reset, reset in mid-traffic, an access in the first cycle after reset
-     - not yet run
-   * - Abort
-     - not yet written
-     - Abort under traffic, abort records, late bit counts and reports dropped, queue cleared
-     - not yet run
+   * - Reference model
+     - ``dv/model/tests`` (``make test`` runs them first)
+     - Transforms against NumPy products and the SciPy bounds, quantizer, intra prediction, preselection, mode decision and RECON with an independent record decoder
+     - passed
+   * - Transform engine
+     - ``xfm``: 21 runs
+     - Every output beat against the model, both directions, all sizes, DST, 8 and 10 bits, extreme inputs, block order and the latency rule, 32 1D points per cycle on all-4x4 streams and random mixes, reset in traffic
+     - passed
+   * - Transpose memory
+     - ``tpm``: 8 runs; ``make formal`` (``tpm``)
+     - Transposed reads of every size against the testbench's own transpose; the proof that the mapping is conflict-free and a permutation
+     - passed
+   * - Quantizer
+     - ``quant``: 8 runs
+     - Levels, dequantized values and estimates against the model for every QP, size, component and bit depth, the 16-bit clips, estimate timing
+     - passed
+   * - 4x4 path
+     - ``x4``: 7 runs
+     - Levels, reconstruction and estimates against the model, one block a cycle, fixed latency
+     - passed
+   * - AXI master
+     - ``axi``: 9 runs
+     - Data, order and routing per client, write order, errors reported, reads while writes stall, 500-cycle latency, reset in traffic
+     - passed
    * - Source load
-     - not yet written
-     - Frame build reads and stream build line store against the model, stream faults
-     - not yet run
-   * - Transform units
-     - not yet written
-     - Transform, transpose and quantizer outputs against NumPy products and the stated bounds
-     - not yet run
+     - ``src``: 10 runs
+     - Every slot block, plane, decimated block and neighbor group against the testbench's picture model, partial CTUs, 8 and 10 bits, errors, abort, slow memory
+     - passed
+   * - Slot ownership
+     - ``make formal`` (``ring``)
+     - No slot given twice or before its release, none lost, flush frees all (k-induction)
+     - passed
+   * - Registers, queue, reset, abort
+     - ``top_regs``: 12 runs, 3 of them known failing
+     - Reset values, access types, unmapped offsets, partial strobes, command checks at each boundary, queue full, reset in traffic and an access in the first cycle after reset, abort with reads outstanding and the sink stalled, bit-count errors
+     - passed, 3 known failing (README)
+   * - Intra preselection
+     - ``ipre``: 15 runs
+     - Every candidate word against the model, edges and partial CTUs, abort and reset, busy cycles against the schedule
+     - passed
+   * - Mode decision
+     - ``md``: 15 runs
+     - Decision words, ``R_ctu``, pass counts and engine-A beats against the model, budgets 1,728 to 2,900, partial CTUs, abort and reset, busy cycles
+     - passed
+   * - RECON
+     - ``rec``: 25 runs, 1 of them known failing
+     - Reconstruction, records, side data, levels, CU events and busy cycles of the whole stage against the model,
+       every CU size, NxN, TU split, QP -12 to 51, partial CTUs, sink stalls, abort, reset, constrained intra, the
+       4x4 and 8x8 chain latencies
+     - passed, 1 known failing (README)
+   * - RECON syntax and side data
+     - ``rec_syntax``: 18 runs
+     - Every record and side-data byte against the model, modular QP deltas, NxN, TU splits, sink stalls, worst-case record rate
+     - passed
+   * - Reconstruction writer
+     - ``recw``: 7 runs
+     - Memory contents against the testbench's picture, bytes outside the picture untouched, error bits of done records, abort with writes in flight
+     - passed
+   * - Syntax packer
+     - ``rc``: 6 runs
+     - Records in order with picture start and end, 10,000-cycle stall, aborts
+     - passed
    * - Top-level intra
+     - ``top_intra``: 21 runs
+     - ``jv_frame`` intra pictures against the model: records, reconstruction, side data, done records, busy cycles
+     - known failing until the stages are connected (README)
+   * - Stream build
      - not yet written
-     - ``jv_frame`` intra pictures from memory to syntax elements against the model
+     - Line store, row start rule, above-line ring, stream faults
      - not yet run
-   * - Design review 1
-     - not yet written
-     - Reference read before the filter engine wrote it: delayed reports, back-to-back P pictures
-     - not yet run
-   * - Design review 2
-     - not yet written
-     - Stream above line: back-to-back source and a 12,000-cycle sink stall
-     - not yet run
-   * - Design review 3
-     - not yet written
-     - QpY per CU and wrapped QP delta
-     - not yet run
-   * - Design review 4
-     - not yet written
-     - Abort with lagging bit counts, then a new picture
-     - not yet run
-   * - Design review 5
-     - not yet written
-     - Invalid commands, size and bit-depth changes, P command after reset and after abort
-     - not yet run
-   * - Design review 6
-     - not yet written
-     - 2160-line stream at 4K60 line timing, latency of every row
-     - not yet run
-   * - Design review 7
-     - not yet written
-     - Frame build with long random read latency, CTU period
-     - not yet run
-   * - Design review 8
-     - not yet written
-     - Intra-only run reporting pass 2 and pass 3 evaluations
-     - not yet run
-   * - Design review 9
-     - not yet written
-     - Sink parses records by type; worst-case noise at QP 0 within one stage time
-     - not yet run
+
+The design-review findings and the tests that cover them are listed in the design review document.

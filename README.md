@@ -1,0 +1,143 @@
+# Jacinth-VENC
+
+Jacinth-VENC is the pixel pipeline of a low-latency HEVC Main and Main 10 encoder in Verilog-2005. It takes
+4:2:0 pictures of 8 or 10 bits up to 3840x2160, makes every CU, PU and TU decision within a fixed schedule of at
+most 3,000 cycles per 64x64 CTU, and hands a syntax-element stream to an external CABAC engine and unfiltered
+reconstruction with deblocking side data to an external in-loop filter engine.
+
+```
+            APB4                         AXI4 (256-bit, IDs 0-3)
+             |                                   |
+         +---v---+   descriptors   +-------------v--------------+
+         | jv_ctl|---------------->| jv_axi                     |
+         +---+---+                 +--+--------+--------+-----+-+
+             |                        |ID1     |ID0     |ID2  |ID3
+   +---------v--+  +---------+  +-----v--+ +---v----+ +-v-----v--+
+   | LOAD       |->| SEARCH  |->| REFINE |->| DECIDE |->| RECON    |--> m_se_* (jv_rc)
+   | jv_src     |  | jv_ipre |  | jv_ime |  | jv_fme |  | jv_rec   |--> m_done_*
+   |            |  | jv_ime  |  |        |  | jv_md  |  | jv_recw  |
+   +------------+  +---------+  +--------+  +---+----+  +----+-----+
+                                                 |            |
+                                          engine A (jv_xfm,  engine B (jv_xfm, jv_quant)
+                                          jv_quant)          and the 4x4 path (jv_x4)
+```
+
+The documents in `doc/` are the specification:
+
+| Document | Contents |
+| --- | --- |
+| `doc/interface.rst` | Ports, registers, frame commands, memory formats, records, errors, abort and reset |
+| `doc/encoding.rst` | Coding choices, stage schedules and every decision as integer arithmetic |
+| `doc/transform.rst` | Transform, quantization, the 4x4 path, their interfaces and accuracy |
+| `doc/microarchitecture.rst` | Stages and the interfaces between units |
+| `doc/design_review.rst` | Review findings, their fixes and the tests that cover them |
+| `doc/verification.rst` | Testbench, bus-functional models and test plan |
+| `doc/*_design.rst` | Design notes of the units |
+
+`sw/jv_regs.h` is the register header for software.
+
+## Status
+
+The frame build `jv_frame` elaborates with `jv_ctl` (registers, command queue, picture sequencing, interrupts,
+abort, stage statistics), `jv_axi` (the AXI4 master) and `jv_src` (the LOAD stage). It takes frame commands, loads
+source CTUs into its slots and aborts cleanly, but no picture completes yet, because the stages after LOAD are
+not connected in the top level.
+
+These units are built and pass their own testbenches, and wait to be connected in `jv_frame`:
+
+| Unit | Stage | Contents |
+| --- | --- | --- |
+| `jv_ipre` | SEARCH | 35-mode intra preselection with the NxN phase and the intra-candidate ring |
+| `jv_md` | DECIDE | Mode decision of intra-only CTUs on transform engine A, with the decision ring |
+| `jv_rec` | RECON | Exact intra reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers |
+| `jv_rec_syntax`, `jv_rec_side` | RECON | Syntax records, QpY per CU with the modular QP delta, deblocking side data |
+| `jv_recw` | RECON | Recon-out ring, reconstruction and side-data writes, done records |
+| `jv_rc` | RECON | Syntax-element FIFO and packer with the picture records |
+| `jv_xfm`, `jv_quant`, `jv_x4` | DECIDE, RECON | Transform engines, quantizers and the dedicated 4x4 path |
+
+The reference model in `dv/model` covers transforms, quantization, intra preselection, mode decision of
+intra-only CTUs and RECON, and writes the expected files of the top-level intra test.
+
+Not built yet: `jv_refc`, `jv_ime`, `jv_fme`, rate control, inter candidates, and the stream build `jv_stream`.
+
+## Running the checks
+
+The test command is `make ci`, which runs `make lint`, `make test`, `make elab` and `make mutants` in that order.
+`.ci/run` installs what the checks use (ffmpeg from Debian, NumPy and SciPy from PyPI) and then runs `make ci`.
+
+| Target | What it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang (Verilog-2005, warnings as errors) on every file list `rtl/<top>.f` |
+| `make test` | The reference model's unit tests, then every testbench in `dv/tests/` on its fixed seeds, with assertions on and random initial state. `make test T=name` runs one |
+| `make elab` | Yosys reads each file list and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make formal` | The SymbiYosys proofs in `dv/formal/` (outside CI) |
+| `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, against the test named in its row |
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and SciPy, and
+ffmpeg.
+
+## Measured results
+
+Every figure below was measured by `make test` (the testbench named in parentheses, `make test T=<name>`) or
+`make formal`. Synthesis and timing have not been run with a make target yet.
+
+| Figure | Requirement | Measured |
+| --- | --- | --- |
+| Transform engine throughput, all-4x4 stream (`xfm`) | 32 points per cycle | 32.0 (one 32-lane beat every 2.000 cycles) |
+| Transform engine throughput, random size mixes (`xfm`) | 32 points per cycle | 32.0 |
+| Transform engine latency, last input beat to first output beat, engine idle (`xfm`) | | 16 cycles |
+| 4x4 path latency, one block per cycle (`x4`) | 8 cycles, so 10 from neighbors ready | 8 cycles |
+| Quantizer latency and estimates (`quant`) | estimates within 4 cycles of the last beat | 6 cycles, estimates 4 cycles after |
+| LOAD busy cycles per CTU, frame build (`src`) | 3,000 | 230 at 8 bits, 430 at 10 bits |
+| SEARCH busy cycles, full CTU (`ipre`) | 3,000 (schedule 1,728) | 1,759 |
+| DECIDE busy cycles, worst CTU at budget 2,900 (`md`) | 3,000 | 2,877 |
+| RECON busy cycles, noise at QP 0 with every TU 4x4 (`rec`) | 3,000 (schedule 2,560) | 2,585 |
+| RECON busy cycles, noise at QP 0 with every TU 8x8, 10 bits (`rec`) | 3,000 (schedule 2,560) | 2,972 |
+| Intra 4x4 TU, issue to reconstruction (`rec`) | 10 cycles | 10 cycles |
+| Intra 8x8 TU, issue to reconstruction (`rec`) | 40 cycles | 46 cycles (known issue) |
+| Syntax records of a noise CTU at QP 0 with every TU 4x4 (`rec_syntax`) | one stage time | 1,622 records in 1,628 cycles |
+| Read bandwidth at 500-cycle read latency (`axi`) | 0.47 beats per cycle | 1.00 beats per cycle |
+| Reconstruction writer, commit to done record at 200 to 400 cycles write latency (`recw`) | | at most 1,926 cycles |
+| Forward transform against SciPy's orthonormal DCT (model tests) | epsilon 0.034 | 0.0182 |
+| Transpose mapping conflict-free and a permutation (`make formal`, `tpm`) | proof | pass, bounded at depth 3 with every index free |
+| Ring slot ownership (`make formal`, `ring`) | proof | pass, k-induction |
+
+## Known issues
+
+Each line is a feature not built yet, a missed target, a known failing test run (marked `xfail:` in its
+`runs` file) or a waived mutant, with its reason.
+
+Features not built yet:
+
+- The stages after LOAD are not connected in `jv_frame`. No picture completes, so `m_se_*` never sends a
+  record, no reconstruction, side-data or reference traffic is issued (AXI IDs 0, 2 and 3 stay idle), `m_done_*`
+  carries only abort records, every bit count sets ERR_CAUSE[4], and CTU issue holds after six CTUs because
+  the source slots are never released. STAGE_LAST and STAGE_MAX of SEARCH to RECON and MD_PASSES read zero.
+- `jv_refc`, `jv_ime`, `jv_fme`, inter candidates in `jv_md` and inter reconstruction in RECON are not built, so
+  every CTU is decided and coded as intra. `s_ref_*` records are counted but nothing fetches the reference.
+- Rate control is not built: every CTU takes the slice QP.
+- The stream build `jv_stream` is not built.
+- `make synth`, `make pnr`, coverage, and the formal proofs of reference-row progress and of the stream row halves
+  are not in place.
+
+Missed targets:
+
+- An intra 8x8 TU takes 46 cycles from issue to reconstruction on engine B (`make test T=rec`, run
+  `chain8x8_8`, known failing), against the architecture's 40. A CTU whose TUs are all chained intra 8x8 takes
+  2,972 busy cycles in RECON, inside the 3,000-cycle bound by 28 cycles but over the 2,624 of the schedule table.
+  Engine B's two passes and the quantizer alone take 42 cycles, so this needs a low-latency 8x8 path.
+
+Known failing runs:
+
+- `top_intra`, all 21 runs: the end-to-end intra test of `jv_frame` waits for the connection of the stages.
+- `top_regs/push_pop_s9`: no picture completes, so no pop can be timed against a push.
+- `top_regs/pic_start_record_s10` and `top_regs/abort_pic_end_s11`: the syntax port is not connected.
+- `rec/chain8x8_8`: the 8x8 chain latency above.
+
+Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected outcome is `survived`):
+
+- M006 (`jv_quant_est`): the mutant also loads the estimate outputs in cycles where `m_est_valid` is low, which
+  no consumer can observe.
+- M019 (`jv_rec_side`): the boundary-strength rule for nonzero levels is only reachable with inter CUs, which do
+  not exist yet. It becomes testable with inter prediction.
+- M022 (`jv_ctl_seq`) is not a waiver: `dv/mutants/equivalent/M022.eqy` proves it equivalent with eqy.
