@@ -650,7 +650,26 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - known failing until the stages are connected (README)
    * - Stream build
      - not yet written
-     - Line store, row start rule, above-line ring, stream faults
+     - Line store, stream faults, and the review cases: a source that stalls for 500 cycles before the CbCr line
+       that ends each row (the row must not start before that line is written), and a back-to-back source with a
+       sink stall mid-row on a 4K60 line timing with a 48-line last row (the above-line ring of three pairs must
+       keep every row's neighbors), both compared with the model
      - not yet run
+   * - Reference progress
+     - not yet written
+     - Review case: a filter-engine model that reports rows of the picture being encoded before those of its
+       reference, late reports of an aborted picture, and back-to-back P pictures with delayed reports, compared
+       with the model
+     - not yet run
+   * - Rate control
+     - not yet written
+     - Review case: one clip with rate control on, run with two different bit-count latencies of the sink model,
+       both compared with the model, and a count of CTU n - 8 held back so the pipeline waits
+     - not yet run
+   * - Mode decision budget
+     - ``md`` runs at budget 1,728
+     - Review case: pass 1 and the closing decision complete at the smallest legal budget, on partial CTUs down to
+       8 samples
+     - passed
 
 The design-review findings and the tests that cover them are listed in the design review document.
