@@ -424,7 +424,8 @@ Interrupts
 IRQ_STATUS.FRAME_DONE is set when a picture completes: its picture-end record has been sent on ``m_se_*`` and
 the done record of its last CTU has been sent on ``m_done_*``. IRQ_STATUS.ERROR is set whenever an ERR_CAUSE bit
 is set. IRQ_STATUS.ABORT_DONE is set when an abort completes. ERR_ADDR is loaded by the error that sets
-ERR_CAUSE while ERR_CAUSE is zero, and it holds until ERR_CAUSE is cleared to zero.
+ERR_CAUSE while ERR_CAUSE is zero, and it holds until ERR_CAUSE is cleared to zero. An error without an address
+(a stream or bit-count error) loads zero.
 
 Memory formats
 --------------
@@ -859,7 +860,8 @@ record it presents, then sends a PIC_END record with the abort flag for the abor
 running). ``m_done_*`` sends a record for every CTU whose writes were acknowledged and then an abort record. The
 command queue is cleared, the reference is marked invalid and, in the stream build, input is discarded until the
 next start of frame. IRQ_STATUS.ABORT_DONE is then set and CTRL.ABORT reads 0. An abort with no picture running
-and an empty queue completes with only the abort record on ``m_done_*`` and ABORT_DONE.
+and an empty queue completes with only the abort record on ``m_done_*``, carrying the index of the last started
+picture, and ABORT_DONE.
 
 Reset
 -----

@@ -237,7 +237,8 @@ the largest count per stage for the status registers. A bound checker asserts th
 Abort
 -----
 
-``jv_ctl`` holds ``abort`` high from the write of CTRL.ABORT until every unit reports ``idle``. While ``abort``
+``jv_ctl`` holds its abort level (``abort_units``, an input named ``aborting`` at the units) high from the write
+of CTRL.ABORT until every unit reports ``idle``. While ``abort``
 is high, each stage drops its CTU, each ring is flushed, and each AXI client stops issuing and waits for its
 outstanding bursts to complete, discarding read data. A unit raises ``idle`` when it has nothing outstanding.
 Then ``jv_ctl`` sends the abort records, clears the queue, marks the reference invalid and raises ABORT_DONE.
@@ -307,7 +308,12 @@ Reconstruction output
 
 ``jv_rec`` writes each CTU's reconstruction and side data into the recon-out ring of two slots, and the writer
 ``jv_recw`` sends them to memory with the ``rec_`` and ``side_`` AXI clients, waits for every write response,
-sends the CTU's done record to ``jv_ctl`` on ``rec_done_*`` and frees the slot. ``jv_rec`` sends its syntax
+sends the CTU's done record to ``jv_ctl`` on ``rec_done_*`` and frees the slot. ``jv_ctl`` owns ``m_done_*``: it
+forwards the CTU records and adds the abort record once every unit is idle. It watches the records on ``m_se_*``
+for CTU_START and PIC_END, so a picture completes when its PIC_END and the done record of its last CTU have
+both been sent. ``jv_rc`` takes the picture-start event and the fields of PIC_START from ``jv_ctl``
+(``pic_start``, ``pic_forced_intra``, ``pic_intra_distance`` and the refresh fields) and sends the abort PIC_END
+on the ``se_abort_valid`` and ``se_abort_ready`` handshake. ``jv_rec`` sends its syntax
 records to ``jv_rc`` on ``se_valid``, ``se_ready``, ``se_data``, ``se_type`` and ``se_last``, in the layouts of
 the interface specification, and ``jv_rc`` adds the picture-start and picture-end records and drives
 ``m_se_*``.
