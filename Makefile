@@ -78,3 +78,5 @@ ci:
 
 clean:
 	rm -rf build obj_dir
+
+include syn/synth.mk

@@ -28,8 +28,8 @@ times the netlist at both corners, writes ``summary.txt`` there and prints it. `
    * - 2
      - The WC setup slack or the BC hold slack is negative
    * - 1
-     - The run could not produce its figures (flow error, refused memory, missing netlist, missing tool or an
-       unparsed report)
+     - The run could not produce its figures (flow error, refused memory, missing netlist, missing tool, an
+       unparsed report, or an unconstrained endpoint or loop found by ``check_setup``)
 
 ``make synth`` fails when any unit ends with a status other than 0.
 
@@ -119,7 +119,7 @@ to a macro, so every cell count is standard cells only.
      - 16,954
      - 734.6
      - 19.2
-     - 757
+     - 742
    * - ``jv_x4``
      - 187,273
      - 22,440

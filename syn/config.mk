@@ -1,0 +1,48 @@
+# Unit synthesis on ASAP7
+
+# Select the unit
+export PLATFORM    = asap7
+export DESIGN_NAME = $(TOP)
+export DESIGN_NICKNAME = $(TOP)
+
+JV_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+
+ifeq ($(strip $(TOP)),)
+$(error TOP is not set, give the unit name, e.g. TOP=jv_quant)
+endif
+ifeq ($(wildcard $(JV_ROOT)/rtl/$(TOP).f),)
+$(error file list rtl/$(TOP).f not found)
+endif
+
+# Flatten the file list, following nested -f lists and dropping repeats
+export VERILOG_FILES := $(sort $(shell cd $(JV_ROOT) && \
+  list_files() { while read -r word file; do \
+    case "$$word" in \
+      (-f) list_files < "$$file" ;; \
+      (+incdir+*|''|//*) ;; \
+      (*) echo "$(JV_ROOT)/$$word" ;; \
+    esac; \
+  done; }; list_files < rtl/$(TOP).f))
+export VERILOG_INCLUDE_DIRS = $(JV_ROOT)/rtl/include
+export VERILOG_DEFINES = -DJV_ASAP7_MACROS
+
+export SDC_FILE = $(JV_ROOT)/syn/jv.sdc
+
+# Synthesis options
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# RAM macros behind jv_ram_sp
+JV_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \
+  fakeram7_256x256 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach macro,$(JV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(JV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -1,0 +1,114 @@
+#!/usr/bin/env bash
+# Synthesize and time one unit
+#
+# Usage: syn/synth.sh <top> [--time-only]
+# With --time-only the netlist of the last run is timed again.
+# Exit status 0 when timing is met, 2 when a slack is negative, 1 when the
+# run could not produce its figures.
+
+set -euo pipefail
+
+top=${1:?usage: syn/synth.sh <top> [--time-only]}
+time_only=${2:-}
+root=$(cd "$(dirname "$0")/.." && pwd)
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+build=$root/build/synth/$top
+jobs=${SYNTH_JOBS:-3}
+
+[ -f "$root/rtl/$top.f" ] || { echo "synth: $top: rtl/$top.f not found"; exit 1; }
+command -v sta > /dev/null || { echo "synth: $top: sta not found"; exit 1; }
+[ -f "$flow_home/Makefile" ] || { echo "synth: $top: no flow in $flow_home"; exit 1; }
+
+flow() {
+  nice make --no-print-directory -f "$flow_home/Makefile" \
+    DESIGN_CONFIG="$root/syn/config.mk" TOP="$top" FLOW_HOME="$flow_home" \
+    NUM_CORES="$jobs" "$@"
+}
+
+start=$SECONDS
+if [ "$time_only" = "--time-only" ]; then
+  cd "$build"
+  synth_seconds=$(cat synth_seconds.txt 2>/dev/null || echo unknown)
+else
+  # Start from a clean build folder
+  rm -rf "$build"
+  mkdir -p "$build"
+  cd "$build"
+
+  # Run the flow's synthesis
+  echo "synth: $top: flow synthesis started $(date +%T), log $build/flow.log"
+  if ! TMPDIR=/tmp flow synth > flow.log 2>&1; then
+    echo "synth: $top: flow synthesis FAILED after $((SECONDS - start)) s"
+    grep -E "ERROR|Error|error:" flow.log | head -20 || tail -20 flow.log
+    exit 1
+  fi
+  synth_seconds=$((SECONDS - start))
+  echo "$synth_seconds" > synth_seconds.txt
+  echo "synth: $top: flow synthesis done in $synth_seconds s"
+fi
+
+results=$build/results/asap7/$top/base
+netlist=$results/1_2_yosys.v
+sdc=$results/1_synth.sdc
+[ -s "$netlist" ] && [ -s "$sdc" ] || { echo "synth: $top: netlist or SDC missing"; exit 1; }
+
+# Collect the Liberty files of both corners
+eval "$(flow print-WC_LIB_FILES print-BC_LIB_FILES |
+  sed -nE 's/^(WC|BC)_LIB_FILES: *(.*)$/\1_libs="\2"/p')"
+[ -n "${WC_libs:-}" ] && [ -n "${BC_libs:-}" ] || { echo "synth: $top: corner libraries unknown"; exit 1; }
+
+# Time the netlist at both corners
+cat > sta.tcl <<TCL
+define_corners WC BC
+foreach lib {$WC_libs} { read_liberty -corner WC \$lib }
+foreach lib {$BC_libs} { read_liberty -corner BC \$lib }
+read_verilog $netlist
+link_design $top
+read_sdc $sdc
+source $root/syn/report.tcl
+TCL
+echo "synth: $top: static timing at WC and BC"
+if ! sta -no_init -no_splash -exit sta.tcl > sta.log 2>&1; then
+  echo "synth: $top: static timing FAILED, log $build/sta.log"
+  tail -20 sta.log
+  exit 1
+fi
+
+# Refuse a result with unconstrained endpoints or loops
+if grep -qiE "unconstrained endpoint|combinational loop" sta.log; then
+  echo "synth: $top: constraints incomplete, see $build/sta.log"
+  grep -iE "unconstrained endpoint|combinational loop" sta.log | head -5
+  exit 1
+fi
+
+# Summarize
+figure() { sed -nE "s/^jv_$1 (.*)$/\1/p" sta.log | head -1; }
+cells=$(figure cells)
+setup=$(figure setup_slack)
+hold=$(figure hold_slack)
+for value in "$cells" "$setup" "$hold"; do
+  [[ "$value" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || { echo "synth: $top: figure missing in $build/sta.log"; exit 1; }
+done
+{
+  echo "top $top"
+  echo "cells $cells"
+  echo "macros $(figure macros)"
+  echo "area_um2 $(sed -nE "s/^ *Chip area for module .*: *([0-9.]+).*$/\1/p" "$build/reports/asap7/$top/base/synth_stat.txt" | head -1)"
+  echo "wc_setup_slack_ps $setup"
+  echo "wc_setup_start $(figure setup_start)"
+  echo "wc_setup_end $(figure setup_end)"
+  echo "wc_setup_levels $(figure setup_levels)"
+  echo "bc_hold_slack_ps $hold"
+  echo "bc_hold_start $(figure hold_start)"
+  echo "bc_hold_end $(figure hold_end)"
+  echo "wc_reset_setup_slack_ps $(figure reset_setup_slack)"
+  echo "synth_seconds $synth_seconds"
+  echo "total_seconds $((SECONDS - start))"
+} > summary.txt
+sed "s/^/synth: $top: /" summary.txt
+
+if awk -v s="$setup" -v h="$hold" 'BEGIN { exit !(s < 0 || h < 0) }'; then
+  echo "synth: $top: timing NOT met"
+  exit 2
+fi
+echo "synth: $top: timing met"
