@@ -78,8 +78,9 @@ ffmpeg.
 
 ## Measured results
 
-Every figure below was measured by `make test` (the testbench named in parentheses, `make test T=<name>`) or
-`make formal`. Synthesis and timing have not been run with a make target yet.
+Every figure below was measured by `make test` (the testbench named in parentheses, `make test T=<name>`),
+`make formal` or `make synth` (`make synth TOP=<unit>`, synthesis and pre-placement timing on ASAP7 at 2.6 ns,
+slow corner for setup and fast corner for hold).
 
 | Figure | Requirement | Measured |
 | --- | --- | --- |
@@ -101,6 +102,8 @@ Every figure below was measured by `make test` (the testbench named in parenthes
 | Forward transform against SciPy's orthonormal DCT (model tests) | epsilon 0.034 | 0.0182 |
 | Transpose mapping conflict-free and a permutation (`make formal`, `tpm`) | proof | pass, bounded at depth 3 with every index free |
 | Ring slot ownership (`make formal`, `ring`) | proof | pass, k-induction |
+| Worst setup and hold slack of `jv_quant` (`make synth`) | 0 ps or more | +734.6 ps, +19.2 ps (138,553 cells) |
+| Worst setup and hold slack of `jv_x4` (`make synth`) | 0 ps or more | +107.9 ps, +19.2 ps (187,273 cells) |
 
 ## Known issues
 
@@ -117,8 +120,11 @@ Features not built yet:
   every CTU is decided and coded as intra. `s_ref_*` records are counted but nothing fetches the reference.
 - Rate control is not built: every CTU takes the slice QP.
 - The stream build `jv_stream` is not built.
-- `make synth`, `make pnr`, coverage, and the formal proofs of reference-row progress and of the stream row halves
-  are not in place.
+- `make pnr`, coverage, and the formal proofs of reference-row progress and of the stream row halves are not in
+  place.
+- `make synth` refuses `jv_xfm` and `jv_md`, and every build that contains them, because the flow counts register
+  arrays over 4,096 bits as memories: `node_reg` in `jv_xfm_r` and `best_j_reg` in `jv_md_eval`, and the
+  `jv_ram_1r1w` arrays of `jv_md`, whose wrapper has no macro mapping yet. They have no timing figure.
 
 Missed targets:
 
