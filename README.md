@@ -71,6 +71,7 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab` 
 | `make test` | The reference model's unit tests, then every testbench in `dv/tests/` on its fixed seeds, with assertions on and random initial state. `make test T=name` runs one |
 | `make elab` | Yosys reads each file list and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make formal` | The SymbiYosys proofs in `dv/formal/` (outside CI) |
+| `make synth` | Synthesis and pre-placement timing of each unit with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc` (outside CI, `TOP=<unit>` for one) |
 | `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, against the test named in its row |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and SciPy, and
