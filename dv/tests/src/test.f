@@ -8,4 +8,7 @@ dv/bfm/jv_axi_mem.sv
 dv/bfm/jv_watchdog.sv
 dv/checkers/jv_axi4_chk.sv
 dv/checkers/jv_busy_chk.sv
+dv/checkers/jv_axi_chk.sv
+dv/checkers/jv_src_chk.sv
+dv/checkers/jv_ring_chk.sv
 dv/tests/src/tb_src.sv

@@ -8,4 +8,6 @@ dv/bfm/jv_filter_model.sv
 dv/checkers/jv_apb_chk.sv
 dv/checkers/jv_axi4_chk.sv
 dv/checkers/jv_axis_chk.sv
+dv/checkers/jv_ctl_chk.sv
+dv/tests/top_regs/ctl_bind.sv
 dv/tests/top_regs/tb_top_regs.sv
