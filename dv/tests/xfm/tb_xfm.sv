@@ -69,7 +69,6 @@ module tb_xfm;
   int seed;
   int gap;
   int reset_at;
-  bit latency_free;
 
   // Progress
   longint cycle;
@@ -151,7 +150,6 @@ module tb_xfm;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("gap=%d", gap)) gap = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
-    latency_free = $test$plusargs("latency_free");
     block_last_out = -1;
     void'($urandom(seed));
     load("xfm_stim.hex", stim_ctrl, stim_data);
@@ -253,7 +251,7 @@ module tb_xfm;
         latency = int'(cycle - last_in_cycle[0]);
         expected_first = last_in_cycle.pop_front() + BASE_LATENCY;
         if (block_last_out >= 0 && block_last_out + 2 > expected_first) expected_first = block_last_out + 2;
-        if (!latency_free && cycle != expected_first)
+        if (cycle != expected_first)
           error($sformatf("block %0d first output beat at cycle %0d, expected %0d", block_of[out_index], cycle,
                           expected_first));
         code = last_in_size.pop_front();
