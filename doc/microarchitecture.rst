@@ -226,6 +226,177 @@ A slot is written only by LOAD, while the source ring gives it to LOAD, and it i
 work on different CTUs, so two read ports never address the same slot in one cycle. If they do, only the
 lowest-numbered port gets the data.
 
+Reference window
+----------------
+
+``jv_refc`` keeps ten column slots of the reference picture. A slot holds one CTU column ``c`` of the
+reference for one CTU row ``r`` (``y0 = 64 * r``) in three planes. Every stored sample is a sample of the
+padded reference, the nearest sample inside the picture for any position outside it, and decimated samples
+are the decimation of the padded luma as the encoding specification defines it. Samples are stored with 10
+bits, zero-extended at 8 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plane
+     - Window row ``k``
+     - Picture row of window row ``k``
+     - Samples of a row
+   * - Luma
+     - 0 to 165
+     - ``y0 - 51 + k``
+     - 64, at ``x = 64 * c`` to ``64 * c + 63``
+   * - Chroma
+     - 0 to 81
+     - chroma row ``y0 / 2 - 25 + k``
+     - 32 Cb and Cr pairs at chroma ``x = 32 * c`` to ``32 * c + 31``, Cb in the even sample and Cr in the odd
+   * - Decimated
+     - 0 to 39
+     - decimated row ``16 * r - 12 + k``
+     - 16, at decimated ``i = 16 * c`` to ``16 * c + 15``
+
+In a P picture, ``jv_refc`` fills slots with the columns that lie in the picture, in raster order of
+``(r, c)``, starting at every ``pic_start``. It fetches each column over AXI ID 0 once, and only when the
+reference rows that it covers are reported: ``ref_rows >= min(r + 2, R)``, with ``R`` the picture's CTU rows,
+or ``ref_last``, or ``pic_ref_complete``. In an I picture it fetches nothing.
+
+Four consumer ports use the window, each working on one CTU at a time in raster order and taking every CTU of
+a P picture, intra-only CTUs included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Consumer
+     - Planes
+     - Columns of CTU ``(r, n)``
+   * - 0
+     - SEARCH, ``jv_ime`` coarse search
+     - decimated
+     - ``n - 2`` to ``n + 2``
+   * - 1
+     - REFINE, ``jv_ime`` refinement
+     - luma
+     - ``n - 2`` to ``n + 2``
+   * - 2
+     - DECIDE, ``jv_fme``
+     - luma, chroma
+     - ``n - 3`` to ``n + 3``
+   * - 3
+     - RECON, ``jv_rec``
+     - luma, chroma
+     - ``n - 3`` to ``n + 3``
+
+A port names its CTU on ``win_req`` with ``win_req_col`` and ``win_req_row`` and holds the request until
+``win_grant`` rises, which happens once every column of its range that lies in the picture is filled. The port
+may read the window from the grant until it pulses ``win_free``, which ends its use of that CTU. A slot is
+free again when every port has freed every CTU whose range contains its column. The waits for a grant are
+waits on an external port and are not counted as busy.
+
+.. list-table:: Window ports, port ``p`` in bits ``p`` times the field width upward
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``win_req[p]``, ``win_grant[p]``, ``win_free[p]``
+     - in, out, in
+     - CTU handshake as above
+   * - ``win_req_col``, ``win_req_row``
+     - in
+     - CTU column and row, 6 bits each per port
+   * - ``win_rd_en[p]``
+     - in
+     - Read request
+   * - ``win_rd_plane``
+     - in
+     - 0 luma, 1 chroma, 1 bit per port (port 0 reads the decimated plane and ignores it)
+   * - ``win_rd_col``
+     - in
+     - Middle column of the read, signed, 8 bits per port
+   * - ``win_rd_row``
+     - in
+     - Window row, 8 bits per port
+   * - ``win_rd_data``
+     - out
+     - 1,920 bits per port, two cycles after the request, held until the port's next read
+   * - ``win_phase``
+     - out
+     - Bank phase, 2 bits, counting up by one every cycle from 0 after reset
+
+A read of ports 1 to 3 returns the columns ``col - 1``, ``col`` and ``col + 1`` of the row, 192 samples of 10
+bits, sample ``j`` at luma ``x = 64 * (col - 1) + j`` or, for chroma, pair ``j / 2`` at chroma
+``x = 32 * (col - 1) + j / 2``. A read of port 0 returns the five columns ``col - 2`` to ``col + 2`` of the
+decimated row, 80 samples in the low 800 bits, sample ``j`` at ``i = 16 * (col - 2) + j``. Columns outside the
+picture read as the padded reference of row ``r``, so a port never needs a slot for them. A read names only
+columns of its CTU's range, or columns outside the picture.
+
+The luma and chroma of each slot are held in four banks, window row ``k`` in bank ``k mod 4``, and in every
+cycle bank ``b`` serves only port ``(b + win_phase) mod 4``. A port ``p`` of 1 to 3 may therefore request window
+row ``k`` only in a cycle where ``(k + win_phase) mod 4 = p``. A port that reads consecutive rows one a cycle
+keeps to this rule once it starts on the right phase, and waits at most three cycles at the start of a run.
+Port 0 has a store of its own and no phase rule. The checker asserts both rules.
+
+``jv_refc`` issues bursts of whole 32-byte beats (INCR, at most 16 beats, never across 4 KB) and pads the
+samples outside the picture as they arrive. AXI error responses are handled by ``jv_axi`` and ``jv_ctl``, and
+the data is used as returned. While ``aborting`` is high, ``jv_refc`` drops every grant and slot, issues no
+burst and discards the data of bursts still outstanding. ``idle`` is high when nothing is outstanding.
+
+Motion search results
+---------------------
+
+``jv_ime`` runs in two stages. In SEARCH it accepts each CTU together with ``jv_ipre`` and reads the CTU's
+decimated luma on block port 0 in the cycles 64 to 67 after the accept, which ``jv_ipre`` leaves free after its
+copy. In REFINE it owns block port 1 and reads the CTU's luma there. The coarse result goes from SEARCH to
+REFINE in a ring of two slots inside ``jv_ime``. The refinement writes the integer-motion ring of two slots
+(REFINE to DECIDE), one word of ``JV_IMV_W`` bits per PU index of ``JV_PU_*``, and one more word, index 85,
+that holds the search predictor ``c2`` of the CTU (before it is moved into the range) with its valid bit set.
+A PU without an allowed position, a PU outside the picture, and every PU of an intra-only CTU have a zero
+word.
+
+.. list-table:: Integer-motion word
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Description
+   * - ``JV_IMV_VALID``
+     - 0
+     - The PU has a vector
+   * - ``JV_IMV_X``, ``JV_IMV_Y``
+     - 9:1, 16:10
+     - Vector in full samples, signed
+   * - ``JV_IMV_SAD``
+     - 38:17
+     - SAD at the vector
+
+DECIDE reads the words on ``imv_rd_en``, ``imv_rd_slot`` and ``imv_rd_pu`` and gets ``imv_rd_data`` two cycles
+later, and frees the slot with ``imv_release``.
+
+``jv_fme`` refines the PUs of the DECIDE CTU in post-order (four 8x8 PUs, then their 16x16 PU, four 16x16
+groups, then their 32x32 PU, and the 64x64 PU last) and writes one word of ``JV_FMV_W`` bits per PU into a
+result store of its own, which ``jv_md`` reads on ``fmv_rd_en`` and ``fmv_rd_pu`` (data two cycles later).
+``fmv_count`` counts the PUs finished for the CTU in that order, so a PU's word is final once the count has
+passed it. ``jv_fme`` reads the source on block port 2 only in cycles where ``fme_rd_grant`` is high. The top
+level raises it on alternate cycles and gives the others to ``jv_md``.
+
+.. list-table:: Fractional-motion word
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Description
+   * - ``JV_FMV_VALID``
+     - 0
+     - The PU has a vector
+   * - ``JV_FMV_X``, ``JV_FMV_Y``
+     - 11:1, 20:12
+     - Vector ``mv_p`` in quarter samples, signed
+   * - ``JV_FMV_SATD``
+     - 48:21
+     - ``SATD_p(mv_p)``
+
+
 Stage statistics and bounds
 ---------------------------
 
@@ -294,8 +465,10 @@ Stage handshakes
      - descriptor
    * - LOAD to SEARCH
      - descriptor, source slot
-   * - SEARCH to REFINE, REFINE to DECIDE
-     - descriptor, source slot, intra-candidate slot (and later the motion slots)
+   * - SEARCH to REFINE
+     - descriptor, source slot, intra-candidate slot
+   * - REFINE to DECIDE
+     - descriptor, source slot, intra-candidate slot, integer-motion slot
    * - DECIDE to RECON
      - descriptor, source slot, decision slot
 

@@ -214,4 +214,39 @@
 // Estimated CTU rate
 `define JV_RCTU_W          24
 
+// Reference window
+`define JV_WIN_SLOTS        10
+`define JV_WIN_PORTS        4
+`define JV_WIN_LUMA_ROWS    166
+`define JV_WIN_CHROMA_ROWS  82
+`define JV_WIN_DEC_ROWS     40
+`define JV_WIN_LUMA_TOP     51
+`define JV_WIN_CHROMA_TOP   25
+`define JV_WIN_DEC_TOP      12
+`define JV_WIN_ROW_W        8
+`define JV_WIN_COL_W        8
+`define JV_WIN_DATA_W       1920
+`define JV_WIN_DEC_DATA_W   800
+`define JV_WIN_PORT_SEARCH  0
+`define JV_WIN_PORT_REFINE  1
+`define JV_WIN_PORT_DECIDE  2
+`define JV_WIN_PORT_RECON   3
+
+// Integer motion, one word per PU and one for the CTU
+`define JV_IMV_W           39
+`define JV_IMV_VALID       0
+`define JV_IMV_X           9:1
+`define JV_IMV_Y           16:10
+`define JV_IMV_SAD         38:17
+`define JV_IMV_CTU         7'd85
+`define JV_IMV_SLOTS       2
+`define JV_IME_SEARCH_READ 64
+
+// Fractional motion, one word per PU
+`define JV_FMV_W           49
+`define JV_FMV_VALID       0
+`define JV_FMV_X           11:1
+`define JV_FMV_Y           20:12
+`define JV_FMV_SATD        48:21
+
 `endif
