@@ -517,7 +517,8 @@ Full-pel refinement
 The refinement searches two windows of 17 by 17 full-pel positions:
 
 * Center 1 is ``c1 = 4 * d``, the coarse result in full samples.
-* Center 2, ``c2``, is the result of the CTU to the left in the same row for its 64x64 partition. When that
+* Center 2, ``c2``, is the full-pel refinement result of the CTU to the left in the same row for its 64x64
+  partition (its integer-motion word, not its FME result). When that
   partition has no vector, the left CTU's 32x32, 16x16 and 8x8 partitions at its top-left corner are tried in
   that order. ``c2`` is (0, 0) for the first CTU of a row, when the left CTU is intra-only, or when none of
   these partitions has a vector.

@@ -338,7 +338,13 @@ keeps to this rule once it starts on the right phase, and waits at most three cy
 Port 0 has a store of its own and no phase rule. The checker asserts both rules.
 
 ``jv_refc`` issues bursts of whole 32-byte beats (INCR, at most 16 beats, never across 4 KB) and pads the
-samples outside the picture as they arrive. AXI error responses are handled by ``jv_axi`` and ``jv_ctl``, and
+samples outside the picture as they arrive. For each slot it requests every luma and CbCr row of the slot that
+lies in the picture exactly once, from the row's first byte of the column (``64 * c`` samples in) to the end of
+the beat that holds the column's last sample in the picture. Rows above and below the picture are not
+requested, and the bytes of a last beat that lie right of the picture are dropped. With ``S`` bytes a sample,
+a column of ``w`` samples in the picture therefore takes ``ceil(S * w / 32)`` beats a row. A P picture then
+reads 2.547 times the size of its reference at 3840x2160 and 2.501 times at 1920x1080, at both bit depths
+(``make test``, reference model test of the read ratio). AXI error responses are handled by ``jv_axi`` and ``jv_ctl``, and
 the data is used as returned. While ``aborting`` is high, ``jv_refc`` drops every grant and slot, issues no
 burst and discards the data of bursts still outstanding. ``idle`` is high when nothing is outstanding.
 
@@ -352,7 +358,7 @@ REFINE in a ring of two slots inside ``jv_ime``. The refinement writes the integ
 (REFINE to DECIDE), one word of ``JV_IMV_W`` bits per PU index of ``JV_PU_*``, and one more word, index 85,
 that holds the search predictor ``c2`` of the CTU (before it is moved into the range) with its valid bit set.
 A PU without an allowed position, a PU outside the picture, and every PU of an intra-only CTU have a zero
-word.
+word. Word 85 of an intra-only CTU is zero too, because such a CTU has no search predictor.
 
 .. list-table:: Integer-motion word
    :header-rows: 1

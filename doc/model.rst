@@ -51,6 +51,12 @@ Modules
        modular ``cu_qp_delta``, the syntax records and the side data
      - Encoding specification, section Reconstruction and syntax. Interface specification, sections
        Syntax-element records and Side data
+   * - ``motion``
+     - jv_refc, jv_ime and jv_fme: the padded reference, the window slots and port reads, the fetched bytes,
+       the coarse search, the full-pel refinement, luma and chroma interpolation, the fractional refinement
+       and the integer- and fractional-motion words
+     - Encoding specification, section Motion search. Microarchitecture specification, sections Reference
+       window and Motion search results. H.265 clauses 8.5.3.3.3.2, 8.5.3.3.3.3 and 8.5.3.3.4.2
    * - ``encoder``
      - The picture driver: the record stream, reconstruction planes, side data and done records of a picture,
        and a command line that writes them as the testbench's expected files
@@ -108,6 +114,60 @@ decisions into it.
 candidate list, evaluation and closing steps take candidates by index, so merge, AMVP and skip options join the
 same lists. Until they exist, an ``inter`` argument other than ``None`` raises ``NotImplementedError``.
 
+Motion search
+-------------
+
+``motion.Reference`` holds the reference planes and answers reads at any position with the padded picture, so
+you never pad a picture yourself. A P picture runs through ``motion.picture_motion``, which takes the CTUs in
+raster order, passes each CTU's refinement to its right neighbor for ``c2`` and returns, per CTU, the words that
+jv_ime and jv_fme write. The stage functions take the CTU row ``r`` and column ``n`` and can be called alone.
+
+.. code-block:: python
+
+   from jvmodel import motion
+
+   ref = motion.Reference(ref_y, ref_cb, ref_cr, bitdepth)
+   ctus = motion.picture_motion((src_y, src_cb, src_cr), ref, qps, bitdepth, refresh=(first, width))
+   words = ctus[address]["imv_words"]
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Arguments
+     - Result
+   * - ``window_slot``
+     - Reference, CTU row, column of the slot
+     - Luma (166 x 64), interleaved CbCr (82 x 64) and decimated luma (40 x 16) of the slot
+   * - ``window_read``
+     - Reference, CTU row, port, plane, middle column, window row
+     - The samples of the read (80 decimated or 192 luma or CbCr samples), columns outside the picture included
+   * - ``window_fetch_bytes``, ``reference_read_ratio``
+     - Width, height, bit depth
+     - Bytes that jv_refc requests for one P picture, and their ratio to the reference picture size
+   * - ``coarse_search``
+     - Source planes or luma, reference, CTU row and column, ``QP_n``
+     - ``(dx, dy, cost)`` in decimated samples
+   * - ``left_center``
+     - The left CTU's refinement (tuples or words), or ``None`` at a row start or after an intra-only CTU
+     - ``c2`` in full samples
+   * - ``refine``
+     - Source, reference, CTU row and column, ``QP_n``, ``c1 = 4 * d`` and ``c2`` in full samples, ``clean_x``
+       (``Xc`` of a clean CTU, ``None`` otherwise)
+     - 85 tuples ``(valid, vx, vy, sad, cost)`` in PU order
+   * - ``fme``
+     - Source, reference, CTU row and column, ``QP_n``, the refinement (tuples or words), ``c2``, bit depth,
+       ``clean_x``
+     - 85 tuples ``(valid, mvx, mvy, satd)`` in PU order
+   * - ``luma_pred``, ``chroma_pred``
+     - Reference, block position and size (chroma samples for chroma), vector in quarter luma samples, bit depth
+     - The prediction after default weighting, or the Cb and Cr predictions
+   * - ``picture_motion``
+     - Source planes, reference, ``QP_n`` per CTU address or one QP, bit depth, refresh ``(R0, Rw)`` or ``None``
+     - Per CTU: ``kind`` (open, clean or intra), ``coarse``, ``c2``, ``imv_words`` (86) and ``fmv_words`` (85)
+
+An intra-only CTU has no coarse result and no ``c2``, and every word of it is zero.
+
 Word conventions
 ----------------
 
@@ -144,3 +204,13 @@ angular equations, substitution, filtering, z-scan availability, the MPM rules, 
 noise CTU against a brute-force sweep with an independent z-order, the budget arithmetic with its pass counts
 on flat CTUs, the tie rules of the closing decision, the forced splits of a 56-line CTU and consistency checks
 of noise pictures at 8 and 10 bits.
+
+The motion tests check the interpolation of every luma and chroma phase at 8 and 10 bits against the equations
+of the clauses written out one sample at a time, including blocks that reach into the padding past each corner,
+and against values derived by hand from the filter taps on a step edge. They compare ``SATD8`` with the product
+of a Hadamard matrix of the Sylvester construction, ``R_mvd`` with the Exp-Golomb binarization, the coarse
+search, the refinement and the fractional refinement with brute-force loops over the positions (clean CTUs,
+cut CTUs, overlapping windows and flat pictures, where the tie rules decide), the window slots and reads with
+the padded picture, and the fetched bytes with a count of legal bursts at several strides. Two-picture pan and
+scroll clips from ``clips`` run through ``picture_motion``. The read-ratio test prints the ratio for 3840x2160
+and 1920x1080 at both bit depths.

@@ -1,11 +1,13 @@
 """Model tests of motion search."""
 
+import os
 import re
+import tempfile
 import unittest
 
 import numpy as np
 
-from jvmodel import cost, ipre, motion, tables
+from jvmodel import clips, cost, ipre, motion, tables
 from tests.test_ipre import DEFS, define_fields
 
 
@@ -557,6 +559,7 @@ class Search(unittest.TestCase):
             (shifted_source(ref, 5, 5), 2, 1, 22, (4, 4), (3, 3), 128),
             (noise_reference(200, 184, 10, 14).luma, 1, 2, 12, (-130, 60), (200, -3), 192),
             (shifted_source(ref, 0, 0), 0, 1, 51, (0, 0), (0, 0), 128),
+            (shifted_source(ref, -20, -9), 0, 0, 30, (-20, -8), (0, 0), None),
         ]
         for src, r, n, qp, c1, c2, clean_x in cases:
             self.assertEqual(motion.refine(src, ref, r, n, qp, c1, c2, clean_x),
@@ -663,6 +666,50 @@ class Picture(unittest.TestCase):
                     self.assertTrue(footprint_allowed(64 * entry["column"] + dx, size, mvx, mvy, 128))
         self.assertEqual(results[1]["c2"], (-9, 6))
         self.assertEqual(results[3]["c2"], (0, 0))
+
+
+class Clips(unittest.TestCase):
+    def two_pictures(self, kind, bit_depth):
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, f"{kind}.yuv")
+            clips.make_clip(kind, 192, 120, bit_depth, 2, path)
+            return (motion.Reference(*clips.read_frame(path, 192, 120, bit_depth, 0), bit_depth),
+                    clips.read_frame(path, 192, 120, bit_depth, 1))
+
+    def check_words(self, results):
+        for entry in results:
+            self.assertEqual(len(entry["imv_words"]), 86)
+            self.assertEqual(len(entry["fmv_words"]), 85)
+            self.assertEqual(motion.imv_fields(entry["imv_words"][85])[:3], (True,) + entry["c2"])
+            for index in range(85):
+                size, dx, dy = ipre.pu_offset(index)
+                inside = 64 * entry["column"] + dx + size <= 192 and 64 * entry["row"] + dy + size <= 120
+                imv = motion.imv_fields(entry["imv_words"][index])
+                fmv = motion.fmv_fields(entry["fmv_words"][index])
+                self.assertEqual(imv[0], inside)
+                self.assertEqual(fmv[0], inside)
+                if inside:
+                    self.assertLessEqual(abs(fmv[1] - 4 * imv[1]), 3)
+                    self.assertLessEqual(abs(fmv[2] - 4 * imv[2]), 3)
+
+    def test_pan(self):
+        print("Picture motion of a two-picture pan clip, 8 bits")
+        ref, src = self.two_pictures("pan", 8)
+        results = motion.picture_motion(src, ref, 30, 8)
+        self.check_words(results)
+        # The pan moves the content by (-6, -2) a picture
+        for entry in results:
+            self.assertEqual(motion.fmv_fields(entry["fmv_words"][1])[:3], (True, 24, 8), entry["address"])
+        self.assertEqual([entry["c2"] for entry in results], [(0, 0), (6, 2), (6, 2)] * 2)
+
+    def test_scroll(self):
+        print("Picture motion of a two-picture scroll clip, 10 bits")
+        ref, src = self.two_pictures("scroll", 10)
+        results = motion.picture_motion(src, ref, list(range(20, 26)), 10)
+        self.check_words(results)
+        horizontal = [motion.fmv_fields(entry["fmv_words"][1])[1] for entry in results]
+        self.assertTrue(all(20 <= value <= 24 for value in horizontal), horizontal)
+
 
 if __name__ == "__main__":
     unittest.main()
