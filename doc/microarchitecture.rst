@@ -356,7 +356,8 @@ decimated luma on block port 0 in the cycles 64 to 67 after the accept, which ``
 copy. In REFINE it owns block port 1 and reads the CTU's luma there. The coarse result goes from SEARCH to
 REFINE in a ring of two slots inside ``jv_ime``. The refinement writes the integer-motion ring of two slots
 (REFINE to DECIDE), one word of ``JV_IMV_W`` bits per PU index of ``JV_PU_*``, and one more word, index 85,
-that holds the search predictor ``c2`` of the CTU (before it is moved into the range) with its valid bit set.
+that holds the search predictor ``c2`` of the CTU (before it is moved into the range) with its valid bit set
+and a zero SAD field.
 A PU without an allowed position, a PU outside the picture, and every PU of an intra-only CTU have a zero
 word. Word 85 of an intra-only CTU is zero too, because such a CTU has no search predictor.
 
