@@ -196,12 +196,13 @@ figure, so no stage needs more than 2,964 cycles and every stage meets the 3,000
      - 416 at 10 bits, 224 at 8 bits
    * - SEARCH
      - jv_ipre sweep and NxN phase, with the jv_ime coarse search in parallel
-     - ``max(35 * (4 * n32 + n16 + g) + 3 * g, 1625)``, and the jv_ipre term alone for intra-only CTUs
+     - ``max(35 * (4 * n32 + n16 + g) + 3 * g, 1625 + 69)``, and the jv_ipre term alone for intra-only
+       CTUs. The coarse search starts after its source reads in cycles 65 to 68
      - 1,728
    * - REFINE
-     - 578 positions, ``ceil(h / 16)`` cycles each
-     - ``578 * ceil(h / 16)``, and 0 for intra-only CTUs
-     - 2,312
+     - The source load, then 578 positions, ``ceil(h / 16)`` cycles each
+     - ``64 + 578 * ceil(h / 16)``, and 0 for intra-only CTUs
+     - 2,376
    * - DECIDE
      - jv_fme (22 cycles per 16x16 group and PU size) ahead of jv_md, whose time counter ends within its
        effective budget

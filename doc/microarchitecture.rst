@@ -287,8 +287,9 @@ a P picture, intra-only CTUs included.
      - luma, chroma
      - ``n - 3`` to ``n + 3``
 
-A port names its CTU on ``win_req`` with ``win_req_col`` and ``win_req_row`` and holds the request until
-``win_grant`` rises, which happens once every column of its range that lies in the picture is filled. The port
+In an I picture no port requests the window. Otherwise a port names its CTU on ``win_req`` with ``win_req_col`` and ``win_req_row`` and holds the request until
+``win_grant`` rises, which happens once every column of its range that lies in the picture is filled.
+``jv_refc`` takes reference progress for a new picture from the cycle after ``pic_start``. The port
 may read the window from the grant until it pulses ``win_free``, which ends its use of that CTU. A slot is
 free again when every port has freed every CTU whose range contains its column. The waits for a grant are
 waits on an external port and are not counted as busy.
@@ -320,6 +321,10 @@ waits on an external port and are not counted as busy.
    * - ``win_rd_data``
      - out
      - 1,920 bits per port, two cycles after the request, held until the port's next read
+   * - ``win_rd_row_b``, ``win_rd_data_b``
+     - in, out
+     - Port 2 only: the window row of its second lane (8 bits), read with the same enable, plane and column,
+       and its 1,920 bits of data
    * - ``win_phase``
      - out
      - Bank phase, 2 bits, counting up by one every cycle from 0 after reset
@@ -328,14 +333,23 @@ A read of ports 1 to 3 returns the columns ``col - 1``, ``col`` and ``col + 1`` 
 bits, sample ``j`` at luma ``x = 64 * (col - 1) + j`` or, for chroma, pair ``j / 2`` at chroma
 ``x = 32 * (col - 1) + j / 2``. A read of port 0 returns the five columns ``col - 2`` to ``col + 2`` of the
 decimated row, 80 samples in the low 800 bits, sample ``j`` at ``i = 16 * (col - 2) + j``. Columns outside the
-picture read as the padded reference of row ``r``, so a port never needs a slot for them. A read names only
-columns of its CTU's range, or columns outside the picture.
+picture read as the padded reference of row ``r``, so a port never needs a slot for them. Every column that a
+read returns lies in its CTU's range or outside the picture, so the middle column of port 0 is ``n`` and that
+of ports 1 to 3 lies between ``n - k + 1`` and ``n + k - 1``. The decimated samples left and right of the
+picture are the decimation of the padded luma, which differs from the nearest stored decimated sample, so the
+slots of the first and the last column of a row also keep, for every decimated row, the decimated value of
+the luma column ``x = 0`` and ``x = W - 1`` repeated four times (``(4 * (p[y][x] + p[y+1][x] + p[y+2][x] +
+p[y+3][x]) + 8) >> 4``).
 
 The luma and chroma of each slot are held in four banks, window row ``k`` in bank ``k mod 4``, and in every
-cycle bank ``b`` serves only port ``(b + win_phase) mod 4``. A port ``p`` of 1 to 3 may therefore request window
-row ``k`` only in a cycle where ``(k + win_phase) mod 4 = p``. A port that reads consecutive rows one a cycle
-keeps to this rule once it starts on the right phase, and waits at most three cycles at the start of a run.
-Port 0 has a store of its own and no phase rule. The checker asserts both rules.
+cycle bank ``b`` serves only the port, or the lane, whose number is ``(b - win_phase) mod 4``. Port ``p`` of 1
+to 3 may therefore request window row ``k`` only in a cycle where ``(k - win_phase) mod 4 = p``, and the second
+lane of port 2 row ``k_b`` only where ``(k_b - win_phase) mod 4 = 0``. A port that reads ascending rows one a
+cycle keeps to this rule once it starts on the right phase, and waits at most three cycles at the start of a
+run. Port 2 reads two rows a cycle, for example rows ``k`` and ``k + 2`` and then ``k + 1`` and ``k + 3``,
+because jv_fme needs ``S + 8`` rows for each PU of size ``S``, 1,640 rows for a full CTU. Port 0 has a store of
+its own and no phase rule. A slot is filled only while no port holds it, so fill writes never meet a read in a
+bank. The checker asserts these rules.
 
 ``jv_refc`` issues bursts of whole 32-byte beats (INCR, at most 16 beats, never across 4 KB) and pads the
 samples outside the picture as they arrive. For each slot it requests every luma and CbCr row of the slot that
@@ -352,14 +366,15 @@ Motion search results
 ---------------------
 
 ``jv_ime`` runs in two stages. In SEARCH it accepts each CTU together with ``jv_ipre`` and reads the CTU's
-decimated luma on block port 0 in the cycles 64 to 67 after the accept, which ``jv_ipre`` leaves free after its
-copy. In REFINE it owns block port 1 and reads the CTU's luma there. The coarse result goes from SEARCH to
+decimated luma on block port 0 in the cycles 65 to 68 after the accept (the accept cycle is cycle 0), which
+``jv_ipre`` leaves free after its copy in cycles 1 to 64. In REFINE it owns block port 1 and reads the CTU's luma there. The coarse result goes from SEARCH to
 REFINE in a ring of two slots inside ``jv_ime``. The refinement writes the integer-motion ring of two slots
 (REFINE to DECIDE), one word of ``JV_IMV_W`` bits per PU index of ``JV_PU_*``, and one more word, index 85,
 that holds the search predictor ``c2`` of the CTU (before it is moved into the range) with its valid bit set
 and a zero SAD field.
 A PU without an allowed position, a PU outside the picture, and every PU of an intra-only CTU have a zero
-word. Word 85 of an intra-only CTU is zero too, because such a CTU has no search predictor.
+word. Word 85 of an intra-only CTU is zero too, because such a CTU has no search predictor. For an
+intra-only CTU REFINE only clears its output slot, within the stage's allowance of 64 cycles.
 
 .. list-table:: Integer-motion word
    :header-rows: 1
@@ -383,9 +398,12 @@ later, and frees the slot with ``imv_release``.
 ``jv_fme`` refines the PUs of the DECIDE CTU in post-order (four 8x8 PUs, then their 16x16 PU, four 16x16
 groups, then their 32x32 PU, and the 64x64 PU last) and writes one word of ``JV_FMV_W`` bits per PU into a
 result store of its own, which ``jv_md`` reads on ``fmv_rd_en`` and ``fmv_rd_pu`` (data two cycles later).
-``fmv_count`` counts the PUs finished for the CTU in that order, so a PU's word is final once the count has
-passed it. ``jv_fme`` reads the source on block port 2 only in cycles where ``fme_rd_grant`` is high. The top
-level raises it on alternate cycles and gives the others to ``jv_md``.
+``fmv_count`` counts the PU indices finished for the CTU in that order, all 85 of them, so a PU's word is
+final once the count has passed it. The word of a PU outside the picture or without an integer vector, and
+every word of an intra-only CTU, is zero, and such PUs are counted as they are passed. ``jv_fme`` reads the
+source on block port 2 only in cycles where ``fme_rd_grant`` is high. The top level raises it in the odd
+cycles counted from the cycle in which DECIDE accepts the CTU (cycle 0) and gives the even cycles to
+``jv_md``.
 
 .. list-table:: Fractional-motion word
    :header-rows: 1
