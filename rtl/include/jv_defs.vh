@@ -205,6 +205,109 @@
 `define JV_PRED_INTRA      3'd3
 `define JV_PRED_INTRA_NXN  3'd4
 
+// Mode decision: ranking of one CU, rank table to pass sequencer
+`define JV_MD_RANK_W            14
+`define JV_MD_RANK_FIRST        1:0
+`define JV_MD_RANK_SECOND       3:2
+`define JV_MD_RANK_HDR_FIRST    8:4
+`define JV_MD_RANK_HDR_SECOND   13:9
+
+// Mode decision: CUs per size in the pass lists
+`define JV_MD_SIZES_W           16
+`define JV_MD_SIZES_8           6:0
+`define JV_MD_SIZES_16          11:7
+`define JV_MD_SIZES_32          14:12
+`define JV_MD_SIZES_64          15
+
+// Mode decision: evaluations done in passes 1 to 3
+`define JV_MD_PASSES_W          30
+`define JV_MD_PASSES_1          9:0
+`define JV_MD_PASSES_2          19:10
+`define JV_MD_PASSES_3          29:20
+
+// Mode decision: candidate number, 4 to 7 for the intra ranks
+`define JV_MD_CAND_W            3
+
+// Mode decision: one evaluation, pass sequencer to TU generator
+`define JV_MD_EVAL_W            53
+`define JV_MD_EVAL_PU           6:0
+`define JV_MD_EVAL_LEVEL        8:7
+`define JV_MD_EVAL_X8           11:9
+`define JV_MD_EVAL_Y8           14:12
+`define JV_MD_EVAL_NXN          15
+`define JV_MD_EVAL_SPLIT        16
+`define JV_MD_EVAL_CHROMA       17
+`define JV_MD_EVAL_MODES        41:18
+`define JV_MD_EVAL_CAND         44:42
+`define JV_MD_EVAL_HEADER       50:45
+`define JV_MD_EVAL_PASS         52:51
+
+// Mode decision: what the results need of one evaluation
+`define JV_MD_INFO_W            19
+`define JV_MD_INFO_PU           6:0
+`define JV_MD_INFO_PASS         8:7
+`define JV_MD_INFO_CAND         11:9
+`define JV_MD_INFO_SPLIT        12
+`define JV_MD_INFO_HEADER       18:13
+
+// Mode decision: best option key of a CU, candidate and variant
+`define JV_MD_KEY_W             5
+`define JV_MD_KEY_VARIANT       1:0
+`define JV_MD_KEY_CAND          4:2
+`define JV_MD_VARIANT_WHOLE     2'd1
+`define JV_MD_VARIANT_SPLIT     2'd2
+`define JV_MD_CAND_NXN          3'd7
+
+// Mode decision: neighbor lines loaded per plane, counts of 8-sample groups
+`define JV_MD_LINES_PLANE_W     10
+`define JV_MD_LINES_ABOVE       4:0
+`define JV_MD_LINES_LEFT        9:5
+
+// Mode decision: one transform unit, TU generator to reference and prediction
+`define JV_MD_TU_W              25
+`define JV_MD_TU_PLANE          1:0
+`define JV_MD_TU_X              7:2
+`define JV_MD_TU_Y              13:8
+`define JV_MD_TU_SIZE           15:14
+`define JV_MD_TU_MODE           21:16
+`define JV_MD_TU_DST            22
+`define JV_MD_TU_SECOND         23
+`define JV_MD_TU_EVAL_LAST      24
+
+// Mode decision: reference values of one TU, with four partial DC sums
+`define JV_MD_SCALARS_W         76
+`define JV_MD_SCALARS_TOP_N     9:0
+`define JV_MD_SCALARS_LEFT_N    19:10
+`define JV_MD_SCALARS_DC        75:20
+`define JV_MD_DC_PART_W         14
+
+// Mode decision: engine A user bits of a block
+`define JV_MD_USER_W            3
+`define JV_MD_USER_CHROMA       0
+`define JV_MD_USER_LAST         1
+`define JV_MD_USER_PAIR         2
+
+// Mode decision: intra modes of a leaf CU, ranks 1 to 3 and the four NxN modes
+`define JV_MD_WORD_W            42
+`define JV_MD_WORD_RANKS        17:0
+`define JV_MD_WORD_NXN          41:18
+
+// Mode decision: final decision of a left 4-row unit and of an above 8-column entry
+`define JV_MD_LEFT_W            40
+`define JV_MD_LEFT_MODE         5:0
+`define JV_MD_LEFT_KIND         7:6
+`define JV_MD_LEFT_MV           39:8
+`define JV_MD_ABOVE_W           46
+`define JV_MD_ABOVE_MODE_RIGHT  5:0
+`define JV_MD_ABOVE_MODE_LEFT   11:6
+`define JV_MD_ABOVE_KIND        13:12
+`define JV_MD_ABOVE_MV          45:14
+
+// Mode decision: {kind, mode} of a left unit for the MPM estimate
+`define JV_MD_MPM_W             8
+`define JV_MD_MPM_MODE          5:0
+`define JV_MD_MPM_KIND          7:6
+
 // Ring sizes
 `define JV_SRC_SLOTS       6
 `define JV_CAND_SLOTS      3

@@ -91,15 +91,15 @@ module jv_md (
   reg  [29:0]            passes_reg;
   reg  [6:0]             blocks_reg;
 
-  wire                   ring_ready;
-  wire                   ring_slot;
-  wire                   seq_done;
-  wire [8:0]             evals_issued;
-  wire [8:0]             evals_done;
-  wire                   close_done;
-  wire                   pred_idle;
-  wire [`JV_RCTU_W-1:0]  close_rctu;
-  wire [29:0]            pass_counts;
+  wire                       ring_ready;
+  wire                       ring_slot;
+  wire                       seq_done;
+  wire [8:0]                 evals_issued;
+  wire [8:0]                 evals_done;
+  wire                       close_done;
+  wire                       pred_idle;
+  wire [`JV_RCTU_W-1:0]      close_rctu;
+  wire [`JV_MD_PASSES_W-1:0] pass_counts;
 
   // CTU geometry
   wire [5:0]  ctu_col     = desc_reg[`JV_DESC_COL];
@@ -219,32 +219,32 @@ module jv_md (
   end
 
   // Source and lines
-  wire [3:0]    store_wr_en;
-  wire [6:0]    store_wr_addr;
-  wire [639:0]  store_wr_data;
-  wire          store_rd_en;
-  wire [6:0]    store_rd_addr;
-  wire [639:0]  store_rd_data;
-  wire [7:0]    row_wr_en;
-  wire [4:0]    row_wr_addr;
-  wire [79:0]   row_wr_data;
-  wire [7:0]    column_wr_en;
-  wire [4:0]    column_wr_addr;
-  wire [79:0]   column_wr_data;
-  wire          line_rd_en;
-  wire [4:0]    row_rd_addr;
-  wire [4:0]    column_rd_addr;
-  wire [639:0]  row_rd_data;
-  wire [639:0]  column_rd_data;
-  wire [1289:0] above_luma;
-  wire [649:0]  above_cb;
-  wire [649:0]  above_cr;
-  wire [639:0]  left_luma;
-  wire [319:0]  left_cb;
-  wire [319:0]  left_cr;
-  wire [4:0]    groups_loaded;
-  wire [29:0]   lines_loaded;
-  wire [29:0]   lines_last;
+  wire [3:0]                        store_wr_en;
+  wire [6:0]                        store_wr_addr;
+  wire [639:0]                      store_wr_data;
+  wire                              store_rd_en;
+  wire [6:0]                        store_rd_addr;
+  wire [639:0]                      store_rd_data;
+  wire [7:0]                        row_wr_en;
+  wire [4:0]                        row_wr_addr;
+  wire [79:0]                       row_wr_data;
+  wire [7:0]                        column_wr_en;
+  wire [4:0]                        column_wr_addr;
+  wire [79:0]                       column_wr_data;
+  wire                              line_rd_en;
+  wire [4:0]                        row_rd_addr;
+  wire [4:0]                        column_rd_addr;
+  wire [639:0]                      row_rd_data;
+  wire [639:0]                      column_rd_data;
+  wire [1289:0]                     above_luma;
+  wire [649:0]                      above_cb;
+  wire [649:0]                      above_cr;
+  wire [639:0]                      left_luma;
+  wire [319:0]                      left_cb;
+  wire [319:0]                      left_cr;
+  wire [4:0]                        groups_loaded;
+  wire [3*`JV_MD_LINES_PLANE_W-1:0] lines_loaded;
+  wire [3*`JV_MD_LINES_PLANE_W-1:0] lines_last;
 
   jv_md_load u_load (
       .clk           (clk),
@@ -312,14 +312,14 @@ module jv_md (
   );
 
   // Neighbor decisions of earlier CTUs
-  wire         left_wr_en;
-  wire [3:0]   left_wr_unit;
-  wire [159:0] left_wr_data;
-  wire [639:0] left_units;
-  wire         above_wr_en;
-  wire [1:0]   above_wr_group;
-  wire [91:0]  above_wr_data;
-  wire [91:0]  above_rd_data;
+  wire                        left_wr_en;
+  wire [3:0]                  left_wr_unit;
+  wire [4*`JV_MD_LEFT_W-1:0]  left_wr_data;
+  wire [16*`JV_MD_LEFT_W-1:0] left_units;
+  wire                        above_wr_en;
+  wire [1:0]                  above_wr_group;
+  wire [2*`JV_MD_ABOVE_W-1:0] above_wr_data;
+  wire [2*`JV_MD_ABOVE_W-1:0] above_rd_data;
 
   jv_md_nbr u_nbr (
       .clk          (clk),
@@ -336,32 +336,39 @@ module jv_md (
   );
 
   // The MPM estimate uses the {kind, mode} part of each left unit
-  wire [127:0] left_modes;
+  wire [16*`JV_MD_MPM_W-1:0] left_modes;
 
   genvar unit;
   generate
     for (unit = 0; unit < 16; unit = unit + 1) begin : g_left_modes
-      assign left_modes[8*unit+:8] = left_units[40*unit+:8];
+      wire [`JV_MD_LEFT_W-1:0] left_unit = left_units[`JV_MD_LEFT_W*unit+:`JV_MD_LEFT_W];
+      wire [`JV_MD_MPM_W-1:0]  left_mode;
+
+      assign left_mode[`JV_MD_MPM_MODE] = left_unit[`JV_MD_LEFT_MODE];
+      assign left_mode[`JV_MD_MPM_KIND] = left_unit[`JV_MD_LEFT_KIND];
+      assign left_modes[`JV_MD_MPM_W*unit+:`JV_MD_MPM_W] = left_mode;
+
+      wire unused_mv = &{1'b0, left_unit[`JV_MD_LEFT_MV]};
     end
   endgenerate
 
   // Candidate ranking
-  wire          rank_done;
-  wire [6:0]    post_count;
-  wire [6:0]    split_count;
-  wire [15:0]   size_counts;
-  wire [6:0]    post_index;
-  wire [6:0]    post_pu;
-  wire [6:0]    split_index;
-  wire [6:0]    split_pu;
-  wire [6:0]    size_index;
-  wire [6:0]    size_pu;
-  wire [6:0]    walk_pu;
-  wire [13:0]   walk_info;
-  wire [17:0]   walk_modes;
-  wire [23:0]   walk_nxn;
-  wire [27:0]   word_pu;
-  wire [167:0]  word_modes;
+  wire                       rank_done;
+  wire [6:0]                 post_count;
+  wire [6:0]                 split_count;
+  wire [`JV_MD_SIZES_W-1:0]  size_counts;
+  wire [6:0]                 post_index;
+  wire [6:0]                 post_pu;
+  wire [6:0]                 split_index;
+  wire [6:0]                 split_pu;
+  wire [6:0]                 size_index;
+  wire [6:0]                 size_pu;
+  wire [6:0]                 walk_pu;
+  wire [`JV_MD_RANK_W-1:0]   walk_info;
+  wire [17:0]                walk_modes;
+  wire [23:0]                walk_nxn;
+  wire [27:0]                word_pu;
+  wire [4*`JV_MD_WORD_W-1:0] word_modes;
 
   jv_md_rank u_rank (
       .clk          (clk),
@@ -398,14 +405,14 @@ module jv_md (
   );
 
   // Passes and the time counter
-  wire        eval_push;
-  wire [52:0] eval_data;
-  wire        eval_full;
-  wire        eval_empty;
-  wire        eval_pop;
-  wire [52:0] eval_head;
-  wire [2:0]  eval_count;
-  wire [12:0] time_count;
+  wire                     eval_push;
+  wire [`JV_MD_EVAL_W-1:0] eval_data;
+  wire                     eval_full;
+  wire                     eval_empty;
+  wire                     eval_pop;
+  wire [`JV_MD_EVAL_W-1:0] eval_head;
+  wire [2:0]               eval_count;
+  wire [12:0]              time_count;
 
   jv_md_seq u_seq (
       .clk         (clk),
@@ -437,7 +444,7 @@ module jv_md (
   );
 
   jv_md_fifo #(
-      .WIDTH(53),
+      .WIDTH(`JV_MD_EVAL_W),
       .DEPTH(4)
   ) u_evals (
       .clk      (clk),
@@ -453,13 +460,13 @@ module jv_md (
   );
 
   // Transform units, references and residual beats
-  wire        tu_valid;
-  wire        tu_ready;
-  wire [24:0] tu_data;
-  wire        info_push;
-  wire [18:0] info_data;
-  wire        info_full;
-  wire        tugen_idle;
+  wire                     tu_valid;
+  wire                     tu_ready;
+  wire [`JV_MD_TU_W-1:0]   tu_data;
+  wire                     info_push;
+  wire [`JV_MD_INFO_W-1:0] info_data;
+  wire                     info_full;
+  wire                     tugen_idle;
 
   jv_md_tugen u_tugen (
       .clk          (clk),
@@ -480,11 +487,11 @@ module jv_md (
       .idle         (tugen_idle)
   );
 
-  wire         ref_valid;
-  wire         ref_ready;
-  wire [969:0] ref_array;
-  wire [75:0]  ref_scalars;
-  wire [24:0]  ref_tu;
+  wire                        ref_valid;
+  wire                        ref_ready;
+  wire [969:0]                ref_array;
+  wire [`JV_MD_SCALARS_W-1:0] ref_scalars;
+  wire [`JV_MD_TU_W-1:0]      ref_tu;
 
   jv_md_ref u_ref (
       .clk           (clk),
@@ -522,7 +529,7 @@ module jv_md (
   wire [`JV_XFM_SIZE_W-1:0] xfm_in_size;
   wire                      xfm_in_dst;
   wire                      xfm_in_last;
-  wire [2:0]                xfm_in_user;
+  wire [`JV_MD_USER_W-1:0]  xfm_in_user;
 
   jv_md_pred u_pred (
       .clk          (clk),
@@ -555,10 +562,10 @@ module jv_md (
   wire                      xfm_out_dst;
   wire                      xfm_out_ten_bit;
   wire                      xfm_out_last;
-  wire [2:0]                xfm_out_user;
+  wire [`JV_MD_USER_W-1:0]  xfm_out_user;
 
   jv_xfm #(
-      .USER_W(3)
+      .USER_W(`JV_MD_USER_W)
   ) u_xfm (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -586,15 +593,15 @@ module jv_md (
   wire [`JV_XFM_BEAT_W-1:0] quant_dequant;
   wire                      quant_last;
   wire [`JV_XFM_SIZE_W-1:0] quant_size;
-  wire [2:0]                quant_user;
+  wire [`JV_MD_USER_W-1:0]  quant_user;
   wire                      est_valid;
   wire [2*`JV_RATE_W-1:0]   est_rate;
   wire [2*`JV_DIST_W-1:0]   est_dist;
   wire [1:0]                est_nonzero;
-  wire [2:0]                est_user;
+  wire [`JV_MD_USER_W-1:0]  est_user;
 
   jv_quant #(
-      .USER_W(3)
+      .USER_W(`JV_MD_USER_W)
   ) u_quant (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -604,7 +611,7 @@ module jv_md (
       .s_last       (xfm_out_last),
       .s_user       (xfm_out_user),
       .s_qp         (ctu_qp),
-      .s_chroma     (xfm_out_user[0]),
+      .s_chroma     (xfm_out_user[`JV_MD_USER_CHROMA]),
       .s_ten_bit    (xfm_out_ten_bit),
       .s_intra      (1'b1),
       .m_valid      (quant_valid),
@@ -634,10 +641,10 @@ module jv_md (
   end
 
   // Results, best options and the closing decision
-  wire [85*40-1:0] best_j;
-  wire [85*5-1:0]  best_key;
-  wire [85*20-1:0] best_rate;
-  wire             eval_idle;
+  wire [85*40-1:0]           best_j;
+  wire [85*`JV_MD_KEY_W-1:0] best_key;
+  wire [85*20-1:0]           best_rate;
+  wire                       eval_idle;
 
   jv_md_eval u_eval (
       .clk       (clk),

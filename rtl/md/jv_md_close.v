@@ -3,38 +3,38 @@
 `include "jv_defs.vh"
 
 module jv_md_close (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  flush,
-    input  wire                  start,
-    input  wire [3:0]            ctu_width8,
-    input  wire [3:0]            ctu_height8,
-    input  wire [28:0]           lambda_sse,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        flush,
+    input  wire                        start,
+    input  wire [3:0]                  ctu_width8,
+    input  wire [3:0]                  ctu_height8,
+    input  wire [28:0]                 lambda_sse,
 
     // Best option of every CU
-    input  wire [85*40-1:0]      best_j,
-    input  wire [85*5-1:0]       best_key,
-    input  wire [85*20-1:0]      best_rate,
+    input  wire [85*40-1:0]            best_j,
+    input  wire [85*`JV_MD_KEY_W-1:0]  best_key,
+    input  wire [85*20-1:0]            best_rate,
 
     // Modes of the leaf CUs
-    output wire [4*`JV_PU_W-1:0] word_pu,
-    input  wire [4*42-1:0]       word_modes,
+    output wire [4*`JV_PU_W-1:0]       word_pu,
+    input  wire [4*`JV_MD_WORD_W-1:0]  word_modes,
 
     // Decision words, four 8x8 blocks a row
-    output wire                  dec_wr_en,
-    output wire [3:0]            dec_wr_row,
-    output wire [4*`JV_DEC_W-1:0] dec_wr_data,
+    output wire                        dec_wr_en,
+    output wire [3:0]                  dec_wr_row,
+    output wire [4*`JV_DEC_W-1:0]      dec_wr_data,
 
-    // Final decisions for the next CTUs: {mv_y, mv_x, kind, mode} per unit
-    output wire                  left_wr_en,
-    output wire [3:0]            left_wr_unit,
-    output wire [4*40-1:0]       left_wr_data,
-    output wire                  above_wr_en,
-    output wire [1:0]            above_wr_group,
-    output wire [91:0]           above_wr_data,
+    // Final decisions for the next CTUs
+    output wire                        left_wr_en,
+    output wire [3:0]                  left_wr_unit,
+    output wire [4*`JV_MD_LEFT_W-1:0]  left_wr_data,
+    output wire                        above_wr_en,
+    output wire [1:0]                  above_wr_group,
+    output wire [2*`JV_MD_ABOVE_W-1:0] above_wr_data,
 
-    output wire                  done,
-    output wire [`JV_RCTU_W-1:0] rctu
+    output wire                        done,
+    output wire [`JV_RCTU_W-1:0]       rctu
 );
 
   localparam [39:0] SAT40 = 40'hFF_FFFF_FFFF;
@@ -219,12 +219,12 @@ module jv_md_close (
     end
   end
 
-  wire [1:0] quad = group_reg[3:2];
-  wire [63:0] words[0:3];
-  wire [39:0] unit_top[0:3];
-  wire [39:0] unit_bottom[0:3];
-  wire [45:0] above_entry[0:3];
-  wire [21:0] rate_term[0:3];
+  wire [1:0]                quad = group_reg[3:2];
+  wire [`JV_DEC_W-1:0]      words[0:3];
+  wire [`JV_MD_LEFT_W-1:0]  unit_top[0:3];
+  wire [`JV_MD_LEFT_W-1:0]  unit_bottom[0:3];
+  wire [`JV_MD_ABOVE_W-1:0] above_entry[0:3];
+  wire [21:0]               rate_term[0:3];
 
   genvar block;
   generate
@@ -254,25 +254,48 @@ module jv_md_close (
         end
       end
 
-      wire [4:0]  key       = best_key[5*leaf+:5];
-      wire        nxn       = (key[4:2] == 3'd7);
-      wire [41:0] modes     = word_modes[42*block+:42];
-      wire [5:0]  mode_2nx2n = modes[6*(key[3:2])+:6];
-      wire [23:0] pu_modes  = nxn ? modes[41:18] : {18'd0, mode_2nx2n};
-      wire [2:0]  prediction = nxn ? `JV_PRED_INTRA_NXN : `JV_PRED_INTRA;
+      wire [`JV_MD_KEY_W-1:0]  key        = best_key[`JV_MD_KEY_W*leaf+:`JV_MD_KEY_W];
+      wire [`JV_MD_CAND_W-1:0] candidate  = key[`JV_MD_KEY_CAND];
+      wire                     nxn        = (candidate == `JV_MD_CAND_NXN);
+      wire [`JV_MD_WORD_W-1:0] modes      = word_modes[`JV_MD_WORD_W*block+:`JV_MD_WORD_W];
+      wire [17:0]              rank_modes = modes[`JV_MD_WORD_RANKS];
+      wire [23:0]              nxn_modes  = modes[`JV_MD_WORD_NXN];
+      wire [5:0]               mode_2nx2n = rank_modes[`JV_MODE_W*candidate[1:0]+:`JV_MODE_W];
+      wire [23:0]              pu_modes   = nxn ? nxn_modes : {18'd0, mode_2nx2n};
+      wire [2:0]               prediction = nxn ? `JV_PRED_INTRA_NXN : `JV_PRED_INTRA;
+      wire [`JV_DEC_W-1:0]     word;
 
-      assign word_pu[7*block+:7] = leaf;
-      assign words[block] = present ? {pu_modes, 16'd0, 16'd0, 2'd0, key[1:0] == 2'd2, prediction, level} : 64'd0;
+      assign word[`JV_DEC_SIZE]      = level;
+      assign word[`JV_DEC_PRED]      = prediction;
+      assign word[`JV_DEC_TU_SPLIT]  = (key[`JV_MD_KEY_VARIANT] == `JV_MD_VARIANT_SPLIT);
+      assign word[`JV_DEC_MERGE_IDX] = 2'd0;
+      assign word[`JV_DEC_MV_X]      = 16'd0;
+      assign word[`JV_DEC_MV_Y]      = 16'd0;
+      assign word[`JV_DEC_MODE0]     = pu_modes[0+:`JV_MODE_W];
+      assign word[`JV_DEC_MODE1]     = pu_modes[`JV_MODE_W+:`JV_MODE_W];
+      assign word[`JV_DEC_MODE2]     = pu_modes[2*`JV_MODE_W+:`JV_MODE_W];
+      assign word[`JV_DEC_MODE3]     = pu_modes[3*`JV_MODE_W+:`JV_MODE_W];
+
+      assign word_pu[`JV_PU_W*block+:`JV_PU_W] = leaf;
+      assign words[block] = present ? word : {`JV_DEC_W{1'b0}};
 
       // Modes along the right column and the bottom row, for the neighbor buffers
-      wire [5:0] mode_top_right    = nxn ? modes[29:24] : mode_2nx2n;
-      wire [5:0] mode_bottom_left  = nxn ? modes[35:30] : mode_2nx2n;
-      wire [5:0] mode_bottom_right = nxn ? modes[41:36] : mode_2nx2n;
+      wire [5:0] mode_top_right = nxn ? nxn_modes[`JV_MODE_W+:`JV_MODE_W] : mode_2nx2n;
+      wire [5:0] mode_bottom_left = nxn ? nxn_modes[2*`JV_MODE_W+:`JV_MODE_W] : mode_2nx2n;
+      wire [5:0] mode_bottom_right = nxn ? nxn_modes[3*`JV_MODE_W+:`JV_MODE_W] : mode_2nx2n;
       wire [1:0] kind = present ? KIND_INTRA : KIND_NONE;
 
-      assign unit_top[block]    = {32'd0, kind, mode_top_right};
-      assign unit_bottom[block] = {32'd0, kind, mode_bottom_right};
-      assign above_entry[block] = {32'd0, kind, mode_bottom_left, mode_bottom_right};
+      assign unit_top[block][`JV_MD_LEFT_MODE]    = mode_top_right;
+      assign unit_top[block][`JV_MD_LEFT_KIND]    = kind;
+      assign unit_top[block][`JV_MD_LEFT_MV]      = 32'd0;
+      assign unit_bottom[block][`JV_MD_LEFT_MODE] = mode_bottom_right;
+      assign unit_bottom[block][`JV_MD_LEFT_KIND] = kind;
+      assign unit_bottom[block][`JV_MD_LEFT_MV]   = 32'd0;
+
+      assign above_entry[block][`JV_MD_ABOVE_MODE_RIGHT] = mode_bottom_right;
+      assign above_entry[block][`JV_MD_ABOVE_MODE_LEFT]  = mode_bottom_left;
+      assign above_entry[block][`JV_MD_ABOVE_KIND]       = kind;
+      assign above_entry[block][`JV_MD_ABOVE_MV]         = 32'd0;
 
       // Rate of the leaf, counted at its first block, and the coded split_cu_flag of each node reached
       wire [5:0] leaf_blocks = (level == 2'd3) ? 6'd63 : (level == 2'd2) ? 6'd15 : (level == 2'd1) ? 6'd3 : 6'd0;
@@ -288,13 +311,13 @@ module jv_md_close (
   endgenerate
 
   // Write the row, then add its rates
-  reg                    w1_valid_reg;
-  reg                    w1_last_reg;
-  reg [3:0]              w1_group_reg;
-  reg [255:0]            w1_words_reg;
-  reg [87:0]             w1_rates_reg;
-  reg [`JV_RCTU_W-1:0]   rctu_reg;
-  reg                    done_reg;
+  reg                   w1_valid_reg;
+  reg                   w1_last_reg;
+  reg [3:0]             w1_group_reg;
+  reg [4*`JV_DEC_W-1:0] w1_words_reg;
+  reg [87:0]            w1_rates_reg;
+  reg [`JV_RCTU_W-1:0]  rctu_reg;
+  reg                   done_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -3,29 +3,29 @@
 `include "jv_defs.vh"
 
 module jv_md_eval (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      flush,
-    input  wire                      start,
-    input  wire [28:0]               lambda_sse,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       flush,
+    input  wire                       start,
+    input  wire [28:0]                lambda_sse,
 
-    // One entry per issued evaluation: {header_tree, split, candidate, pass, pu}
-    input  wire                      info_push,
-    input  wire [18:0]               info_data,
-    output wire                      info_full,
+    // One entry per issued evaluation
+    input  wire                       info_push,
+    input  wire [`JV_MD_INFO_W-1:0]   info_data,
+    output wire                       info_full,
 
     // Estimates of engine A's quantizer, one per block
-    input  wire                      est_valid,
-    input  wire [2*`JV_RATE_W-1:0]   est_rate,
-    input  wire [2*`JV_DIST_W-1:0]   est_dist,
-    input  wire [2:0]                est_user,
+    input  wire                       est_valid,
+    input  wire [2*`JV_RATE_W-1:0]    est_rate,
+    input  wire [2*`JV_DIST_W-1:0]    est_dist,
+    input  wire [`JV_MD_USER_W-1:0]   est_user,
 
-    // Best option of every CU: J, {candidate, variant} and its rate
-    output wire [85*40-1:0]          best_j,
-    output wire [85*5-1:0]           best_key,
-    output wire [85*20-1:0]          best_rate,
-    output wire [8:0]                evals_done,
-    output wire                      idle
+    // Best option of every CU: J, key and its rate
+    output wire [85*40-1:0]           best_j,
+    output wire [85*`JV_MD_KEY_W-1:0] best_key,
+    output wire [85*20-1:0]           best_rate,
+    output wire [8:0]                 evals_done,
+    output wire                       idle
 );
 
   localparam [39:0] SAT40 = 40'hFF_FFFF_FFFF;
@@ -36,13 +36,13 @@ module jv_md_eval (
     end
   endfunction
 
-  wire [18:0] info_head;
-  wire [5:0]  info_count;
-  wire        info_empty;
-  wire        info_pop;
+  wire [`JV_MD_INFO_W-1:0] info_head;
+  wire [5:0]               info_count;
+  wire                     info_empty;
+  wire                     info_pop;
 
   jv_md_fifo #(
-      .WIDTH(19),
+      .WIDTH(`JV_MD_INFO_W),
       .DEPTH(32)
   ) u_info (
       .clk      (clk),
@@ -58,9 +58,9 @@ module jv_md_eval (
   );
 
   // Stage 0: add each block to the luma or chroma sums of the evaluation
-  wire        block_pair   = est_user[2];
-  wire        block_last   = est_user[1];
-  wire        block_chroma = est_user[0];
+  wire        block_pair   = est_user[`JV_MD_USER_PAIR];
+  wire        block_last   = est_user[`JV_MD_USER_LAST];
+  wire        block_chroma = est_user[`JV_MD_USER_CHROMA];
   wire        take         = est_valid && !flush;
   wire [32:0] block_dist   = {1'b0, est_dist[31:0]} + (block_pair ? {1'b0, est_dist[63:32]} : 33'd0);
   wire [16:0] block_rate   = {1'b0, est_rate[15:0]} + (block_pair ? {1'b0, est_rate[31:16]} : 17'd0);
@@ -94,15 +94,19 @@ module jv_md_eval (
   assign info_pop = finish;
 
   // Pass 1 keeps its chroma terms for the pass 2 evaluation of the same CU
-  wire [6:0]  info_pu = info_head[6:0];
-  wire [59:0] chroma_saved;
+  localparam SAVED_DIST = 0;
+  localparam SAVED_RATE = SAVED_DIST + 40;
+  localparam SAVED_W    = SAVED_RATE + 20;
 
-  reg         e1_valid_reg;
-  reg [18:0]  e1_info_reg;
-  reg [39:0]  e1_luma_dist_reg;
-  reg [19:0]  e1_luma_rate_reg;
-  reg [39:0]  e1_chroma_dist_reg;
-  reg [19:0]  e1_chroma_rate_reg;
+  wire [6:0]         info_pu = info_head[`JV_MD_INFO_PU];
+  wire [SAVED_W-1:0] chroma_saved;
+
+  reg                     e1_valid_reg;
+  reg [`JV_MD_INFO_W-1:0] e1_info_reg;
+  reg [39:0]              e1_luma_dist_reg;
+  reg [19:0]              e1_luma_rate_reg;
+  reg [39:0]              e1_chroma_dist_reg;
+  reg [19:0]              e1_chroma_rate_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -119,32 +123,42 @@ module jv_md_eval (
     end
   end
 
-  wire [6:0] e1_pu     = e1_info_reg[6:0];
-  wire [1:0] e1_pass   = e1_info_reg[8:7];
-  wire [5:0] e1_header = e1_info_reg[18:13];
+  wire [6:0] e1_pu     = e1_info_reg[`JV_MD_INFO_PU];
+  wire [1:0] e1_pass   = e1_info_reg[`JV_MD_INFO_PASS];
+  wire [5:0] e1_header = e1_info_reg[`JV_MD_INFO_HEADER];
   wire       e1_reuse  = (e1_pass == 2'd2);
 
+  wire [SAVED_W-1:0] chroma_terms;
+
+  assign chroma_terms[SAVED_DIST+:40] = e1_chroma_dist_reg;
+  assign chroma_terms[SAVED_RATE+:20] = e1_chroma_rate_reg;
+
   jv_ram_1r1w #(
-      .WIDTH(60),
+      .WIDTH(SAVED_W),
       .DEPTH(85)
   ) u_chroma (
       .clk  (clk),
       .we   (e1_valid_reg && e1_pass == 2'd1),
       .waddr(e1_pu),
-      .wdata({e1_chroma_rate_reg, e1_chroma_dist_reg}),
+      .wdata(chroma_terms),
       .re   (finish),
       .raddr(info_pu),
       .rdata(chroma_saved)
   );
 
-  // Stage 1: total rate and distortion
-  wire [39:0] used_chroma_dist = e1_reuse ? chroma_saved[39:0] : e1_chroma_dist_reg;
-  wire [19:0] used_chroma_rate = e1_reuse ? chroma_saved[59:40] : e1_chroma_rate_reg;
+  // Stage 1: total rate and distortion, carrying the PU, split and candidate of the evaluation
+  localparam ITEM_PU    = 0;
+  localparam ITEM_SPLIT = ITEM_PU + `JV_PU_W;
+  localparam ITEM_CAND  = ITEM_SPLIT + 1;
+  localparam ITEM_W     = ITEM_CAND + `JV_MD_CAND_W;
 
-  reg        e2_valid_reg;
-  reg [10:0] e2_info_reg;
-  reg [19:0] e2_rate_reg;
-  reg [39:0] e2_dist_reg;
+  wire [39:0] used_chroma_dist = e1_reuse ? chroma_saved[SAVED_DIST+:40] : e1_chroma_dist_reg;
+  wire [19:0] used_chroma_rate = e1_reuse ? chroma_saved[SAVED_RATE+:20] : e1_chroma_rate_reg;
+
+  reg              e2_valid_reg;
+  reg [ITEM_W-1:0] e2_info_reg;
+  reg [19:0]       e2_rate_reg;
+  reg [39:0]       e2_dist_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -152,18 +166,20 @@ module jv_md_eval (
     end else begin
       e2_valid_reg <= e1_valid_reg;
     end
-    e2_info_reg <= {e1_info_reg[11:9], e1_info_reg[12], e1_info_reg[6:0]};
+    e2_info_reg[ITEM_PU+:`JV_PU_W]        <= e1_info_reg[`JV_MD_INFO_PU];
+    e2_info_reg[ITEM_SPLIT]               <= e1_info_reg[`JV_MD_INFO_SPLIT];
+    e2_info_reg[ITEM_CAND+:`JV_MD_CAND_W] <= e1_info_reg[`JV_MD_INFO_CAND];
     e2_rate_reg <= {14'd0, e1_header} + e1_luma_rate_reg + used_chroma_rate;
     e2_dist_reg <= sat40({2'b00, e1_luma_dist_reg} + {2'b00, used_chroma_dist});
   end
 
   // Stage 2: lambda_sse times the rate, in two 10-bit halves
-  reg        e3_valid_reg;
-  reg [10:0] e3_info_reg;
-  reg [19:0] e3_rate_reg;
-  reg [39:0] e3_dist_reg;
-  reg [38:0] e3_low_reg;
-  reg [38:0] e3_high_reg;
+  reg              e3_valid_reg;
+  reg [ITEM_W-1:0] e3_info_reg;
+  reg [19:0]       e3_rate_reg;
+  reg [39:0]       e3_dist_reg;
+  reg [38:0]       e3_low_reg;
+  reg [38:0]       e3_high_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -182,11 +198,11 @@ module jv_md_eval (
   wire [48:0] product = {10'd0, e3_low_reg} + {e3_high_reg, 10'd0};
   wire        unused_ok = &{1'b0, product[14:0], info_count};
 
-  reg        e4_valid_reg;
-  reg [10:0] e4_info_reg;
-  reg [19:0] e4_rate_reg;
-  reg [39:0] e4_dist_reg;
-  reg [33:0] e4_rounded_reg;
+  reg              e4_valid_reg;
+  reg [ITEM_W-1:0] e4_info_reg;
+  reg [19:0]       e4_rate_reg;
+  reg [39:0]       e4_dist_reg;
+  reg [33:0]       e4_rounded_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -201,10 +217,10 @@ module jv_md_eval (
   end
 
   // Stage 4: J = sat40(D + rnd(lambda_sse, R))
-  reg        e5_valid_reg;
-  reg [10:0] e5_info_reg;
-  reg [19:0] e5_rate_reg;
-  reg [39:0] e5_j_reg;
+  reg              e5_valid_reg;
+  reg [ITEM_W-1:0] e5_info_reg;
+  reg [19:0]       e5_rate_reg;
+  reg [39:0]       e5_j_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -218,8 +234,11 @@ module jv_md_eval (
   end
 
   // Stage 5: keep the option with the lowest J, ties to the smaller (candidate, variant)
-  wire [6:0] e5_pu  = e5_info_reg[6:0];
-  wire [4:0] e5_key = {e5_info_reg[10:8], e5_info_reg[7] ? 2'd2 : 2'd1};
+  wire [6:0]              e5_pu = e5_info_reg[ITEM_PU+:`JV_PU_W];
+  wire [`JV_MD_KEY_W-1:0] e5_key;
+
+  assign e5_key[`JV_MD_KEY_CAND]    = e5_info_reg[ITEM_CAND+:`JV_MD_CAND_W];
+  assign e5_key[`JV_MD_KEY_VARIANT] = e5_info_reg[ITEM_SPLIT] ? `JV_MD_VARIANT_SPLIT : `JV_MD_VARIANT_WHOLE;
 
   reg [39:0] best_j_reg[0:84];
   reg [4:0]  best_key_reg[0:84];

@@ -1,55 +1,57 @@
 // Source and neighbor-line loader
 
+`include "jv_defs.vh"
+
 module jv_md_load (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          flush,
-    input  wire          start,
-    input  wire [2:0]    slot,
-    input  wire [3:0]    ctu_width8,
-    input  wire [3:0]    ctu_height8,
-    input  wire [4:0]    width_rest8,
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              flush,
+    input  wire                              start,
+    input  wire [2:0]                        slot,
+    input  wire [3:0]                        ctu_width8,
+    input  wire [3:0]                        ctu_height8,
+    input  wire [4:0]                        width_rest8,
 
     // Source slot read port
-    output wire          rd_en,
-    output wire [2:0]    rd_slot,
-    output wire [1:0]    rd_plane,
-    output wire [2:0]    rd_block_x,
-    output wire [2:0]    rd_block_y,
-    input  wire [639:0]  rd_data,
+    output wire                              rd_en,
+    output wire [2:0]                        rd_slot,
+    output wire [1:0]                        rd_plane,
+    output wire [2:0]                        rd_block_x,
+    output wire [2:0]                        rd_block_y,
+    input  wire [639:0]                      rd_data,
 
     // Source slot neighbor port
-    output wire          nb_en,
-    output wire [2:0]    nb_slot,
-    output wire [2:0]    nb_line,
-    output wire [4:0]    nb_group,
-    input  wire [79:0]   nb_data,
+    output wire                              nb_en,
+    output wire [2:0]                        nb_slot,
+    output wire [2:0]                        nb_line,
+    output wire [4:0]                        nb_group,
+    input  wire [79:0]                       nb_data,
 
     // Source copy writes
-    output wire [3:0]    store_wr_en,
-    output wire [6:0]    store_wr_addr,
-    output wire [639:0]  store_wr_data,
+    output wire [3:0]                        store_wr_en,
+    output wire [6:0]                        store_wr_addr,
+    output wire [639:0]                      store_wr_data,
 
     // Line store writes
-    output wire [7:0]    row_wr_en,
-    output wire [4:0]    row_wr_addr,
-    output wire [79:0]   row_wr_data,
-    output wire [7:0]    column_wr_en,
-    output wire [4:0]    column_wr_addr,
-    output wire [79:0]   column_wr_data,
+    output wire [7:0]                        row_wr_en,
+    output wire [4:0]                        row_wr_addr,
+    output wire [79:0]                       row_wr_data,
+    output wire [7:0]                        column_wr_en,
+    output wire [4:0]                        column_wr_addr,
+    output wire [79:0]                       column_wr_data,
 
     // Lines around the CTU, index 0 of an above line is x = -1
-    output wire [1289:0] above_luma,
-    output wire [649:0]  above_cb,
-    output wire [649:0]  above_cr,
-    output wire [639:0]  left_luma,
-    output wire [319:0]  left_cb,
-    output wire [319:0]  left_cr,
+    output wire [1289:0]                     above_luma,
+    output wire [649:0]                      above_cb,
+    output wire [649:0]                      above_cr,
+    output wire [639:0]                      left_luma,
+    output wire [319:0]                      left_cb,
+    output wire [319:0]                      left_cr,
 
     // Progress: 16x16 groups whose luma, Cb and Cr are stored, and groups written of each neighbor line
-    output wire [4:0]    groups_loaded,
-    output wire [29:0]   lines_loaded,
-    output wire [29:0]   lines_last
+    output wire [4:0]                        groups_loaded,
+    output wire [3*`JV_MD_LINES_PLANE_W-1:0] lines_loaded,
+    output wire [3*`JV_MD_LINES_PLANE_W-1:0] lines_last
 );
 
   localparam [1:0] PLANE_LUMA = 2'd0;
@@ -306,7 +308,6 @@ module jv_md_load (
   assign nb_slot    = slot;
   assign nb_line    = pick_line;
   assign nb_group   = pick_group;
-  assign lines_last = line_last;
 
   // Write the returned group two cycles later and count the groups of each line
   reg       line1_valid_reg;
@@ -333,7 +334,22 @@ module jv_md_load (
     line2_reg <= line1_reg;
   end
 
-  assign lines_loaded = {lines_reg[5], lines_reg[4], lines_reg[3], lines_reg[2], lines_reg[1], lines_reg[0]};
+  // Pack the counts of each plane, lines 2p (above) and 2p + 1 (left)
+  genvar plane;
+  generate
+    for (plane = 0; plane < 3; plane = plane + 1) begin : g_plane_lines
+      wire [`JV_MD_LINES_PLANE_W-1:0] last;
+      wire [`JV_MD_LINES_PLANE_W-1:0] loaded;
+
+      assign last[`JV_MD_LINES_ABOVE]   = line_last[5*(2*plane)+:5];
+      assign last[`JV_MD_LINES_LEFT]    = line_last[5*(2*plane+1)+:5];
+      assign loaded[`JV_MD_LINES_ABOVE] = lines_reg[2*plane];
+      assign loaded[`JV_MD_LINES_LEFT]  = lines_reg[2*plane+1];
+
+      assign lines_last[`JV_MD_LINES_PLANE_W*plane+:`JV_MD_LINES_PLANE_W]   = last;
+      assign lines_loaded[`JV_MD_LINES_PLANE_W*plane+:`JV_MD_LINES_PLANE_W] = loaded;
+    end
+  endgenerate
 
   wire [2:0] return_line  = line2_reg[7:5];
   wire [4:0] return_group = line2_reg[4:0];

@@ -3,48 +3,62 @@
 `include "jv_defs.vh"
 
 module jv_md_pred (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      flush,
-    input  wire                      ten_bit,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        flush,
+    input  wire                        ten_bit,
 
     // Transform units with their references
-    input  wire                      ref_valid,
-    output wire                      ref_ready,
-    input  wire [969:0]              ref_array,
-    input  wire [75:0]               ref_scalars,
-    input  wire [24:0]               ref_tu,
+    input  wire                        ref_valid,
+    output wire                        ref_ready,
+    input  wire [969:0]                ref_array,
+    input  wire [`JV_MD_SCALARS_W-1:0] ref_scalars,
+    input  wire [`JV_MD_TU_W-1:0]      ref_tu,
 
     // Source copy
-    output wire                      store_rd_en,
-    output wire [6:0]                store_rd_addr,
-    input  wire [639:0]              store_rd_data,
+    output wire                        store_rd_en,
+    output wire [6:0]                  store_rd_addr,
+    input  wire [639:0]                store_rd_data,
 
     // Residual beats to engine A
-    output wire                      xfm_valid,
-    input  wire                      xfm_ready,
-    output wire [`JV_XFM_BEAT_W-1:0] xfm_data,
-    output wire [`JV_XFM_SIZE_W-1:0] xfm_size,
-    output wire                      xfm_dst,
-    output wire                      xfm_last,
-    output wire [2:0]                xfm_user,
+    output wire                        xfm_valid,
+    input  wire                        xfm_ready,
+    output wire [`JV_XFM_BEAT_W-1:0]   xfm_data,
+    output wire [`JV_XFM_SIZE_W-1:0]   xfm_size,
+    output wire                        xfm_dst,
+    output wire                        xfm_last,
+    output wire [`JV_MD_USER_W-1:0]    xfm_user,
 
-    output wire                      idle
+    output wire                        idle
 );
 
   localparam DEPTH = 6;
-  localparam BEAT_W = `JV_XFM_BEAT_W + 7;
   localparam LATENCY = 5;
 
+  // Beat FIFO entry
+  localparam BEAT_SIZE = `JV_XFM_BEAT_W;
+  localparam BEAT_DST  = BEAT_SIZE + `JV_XFM_SIZE_W;
+  localparam BEAT_LAST = BEAT_DST + 1;
+  localparam BEAT_USER = BEAT_LAST + 1;
+  localparam BEAT_W    = BEAT_USER + `JV_MD_USER_W;
+
+  // Attributes of a half-beat
+  localparam META_PAIR      = 0;
+  localparam META_HALF      = 1;
+  localparam META_LAST      = 2;
+  localparam META_DST       = 3;
+  localparam META_EVAL_LAST = 4;
+  localparam META_CHROMA    = 5;
+
   // Issue one half-beat of 16 samples a cycle; a beat needs a FIFO entry reserved by its first half
-  wire [1:0] tu_plane = ref_tu[1:0];
-  wire [5:0] tu_x     = ref_tu[7:2];
-  wire [5:0] tu_y     = ref_tu[13:8];
-  wire [1:0] tu_size  = ref_tu[15:14];
-  wire [5:0] tu_mode  = ref_tu[21:16];
-  wire       tu_dst   = ref_tu[22];
-  wire       tu_second = ref_tu[23];
-  wire       tu_eval_last = ref_tu[24];
+  wire [1:0] tu_plane = ref_tu[`JV_MD_TU_PLANE];
+  wire [5:0] tu_x = ref_tu[`JV_MD_TU_X];
+  wire [5:0] tu_y = ref_tu[`JV_MD_TU_Y];
+  wire [1:0] tu_size = ref_tu[`JV_MD_TU_SIZE];
+  wire [5:0] tu_mode = ref_tu[`JV_MD_TU_MODE];
+  wire       tu_dst = ref_tu[`JV_MD_TU_DST];
+  wire       tu_second = ref_tu[`JV_MD_TU_SECOND];
+  wire       tu_eval_last = ref_tu[`JV_MD_TU_EVAL_LAST];
 
   reg  [5:0] half_reg;
   reg  [2:0] inflight_reg;
@@ -91,13 +105,22 @@ module jv_md_pred (
   assign store_rd_addr = plane_base + row_base + {5'd0, column[5:4]};
 
   // Stage 1: keep the TU's reference and values with the half
-  reg         s1_valid_reg;
-  reg [969:0] s1_ref_reg;
-  reg [75:0]  s1_scalars_reg;
-  reg [1:0]   s1_size_reg;
-  reg [5:0]   s1_half_reg;
-  reg [5:0]   s1_x_reg;
-  reg [5:0]   s1_meta_reg;
+  wire [5:0] meta;
+
+  assign meta[META_PAIR]      = (tu_size == 2'd0);
+  assign meta[META_HALF]      = beat_half;
+  assign meta[META_LAST]      = beat_end;
+  assign meta[META_DST]       = tu_dst;
+  assign meta[META_EVAL_LAST] = tu_eval_last;
+  assign meta[META_CHROMA]    = (tu_plane != 2'd0);
+
+  reg                        s1_valid_reg;
+  reg [969:0]                s1_ref_reg;
+  reg [`JV_MD_SCALARS_W-1:0] s1_scalars_reg;
+  reg [1:0]                  s1_size_reg;
+  reg [5:0]                  s1_half_reg;
+  reg [5:0]                  s1_x_reg;
+  reg [5:0]                  s1_meta_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -111,7 +134,7 @@ module jv_md_pred (
       s1_size_reg    <= tu_size;
       s1_half_reg    <= half_reg;
       s1_x_reg       <= tu_x;
-      s1_meta_reg    <= {tu_plane != 2'd0, tu_eval_last, tu_dst, beat_end, beat_half, tu_size == 2'd0};
+      s1_meta_reg    <= meta;
     end
   end
 
@@ -151,15 +174,21 @@ module jv_md_pred (
   endgenerate
 
   // Finish the DC value, (sum of N top and N left samples + N) >> (log2(N) + 1)
-  wire [15:0] dc_sum = {2'd0, s1_scalars_reg[33:20]} + {2'd0, s1_scalars_reg[47:34]} + {2'd0, s1_scalars_reg[61:48]}
-                       + {2'd0, s1_scalars_reg[75:62]} + {9'd0, 7'd4 << s1_size_reg};
+  localparam PART_W = `JV_MD_DC_PART_W;
+
+  wire [4*PART_W-1:0] dc_parts = s1_scalars_reg[`JV_MD_SCALARS_DC];
+  wire [15:0] dc_sum = {2'd0, dc_parts[0+:PART_W]} + {2'd0, dc_parts[PART_W+:PART_W]}
+                       + {2'd0, dc_parts[2*PART_W+:PART_W]} + {2'd0, dc_parts[3*PART_W+:PART_W]}
+                       + {9'd0, 7'd4 << s1_size_reg};
   wire [15:0] dc_value = dc_sum >> ({1'b0, s1_size_reg} + 3'd3);
   wire        unused_dc = &{1'b0, dc_value[15:10]};
 
-  reg        s2_valid_reg;
-  reg [29:0] s2_scalars_reg;
-  reg [9:0]  s2_corner_reg;
-  reg [5:0]  s2_meta_reg;
+  reg         s2_valid_reg;
+  reg [9:0]   s2_dc_reg;
+  reg [9:0]   s2_top_n_reg;
+  reg [9:0]   s2_left_n_reg;
+  reg [9:0]   s2_corner_reg;
+  reg [5:0]   s2_meta_reg;
   reg [159:0] s2_source_reg;
 
   always @(posedge clk) begin
@@ -168,7 +197,9 @@ module jv_md_pred (
     end else begin
       s2_valid_reg <= s1_valid_reg;
     end
-    s2_scalars_reg <= {s1_scalars_reg[19:0], dc_value[9:0]};
+    s2_dc_reg      <= dc_value[9:0];
+    s2_top_n_reg   <= s1_scalars_reg[`JV_MD_SCALARS_TOP_N];
+    s2_left_n_reg  <= s1_scalars_reg[`JV_MD_SCALARS_LEFT_N];
     s2_corner_reg  <= s1_ref_reg[329:320];
     s2_meta_reg    <= s1_meta_reg;
     s2_source_reg  <= lane_source;
@@ -188,9 +219,9 @@ module jv_md_pred (
           .issue_luma(tu_plane == 2'd0),
           .issue_half(half_reg),
           .ref_array (s1_ref_reg),
-          .dc_value  (s2_scalars_reg[9:0]),
-          .top_n     (s2_scalars_reg[19:10]),
-          .left_n    (s2_scalars_reg[29:20]),
+          .dc_value  (s2_dc_reg),
+          .top_n     (s2_top_n_reg),
+          .left_n    (s2_left_n_reg),
           .corner    (s2_corner_reg),
           .source    (s2_source_reg[10*lane+:10]),
           .ten_bit   (ten_bit),
@@ -223,12 +254,15 @@ module jv_md_pred (
   wire       out_valid = valid_pipe_reg[LATENCY-3];
   wire [5:0] out_meta  = meta_pipe_reg[LATENCY-3];
   wire [1:0] out_size  = size_pipe_reg[LATENCY-2];
-  wire       out_pair  = out_meta[0];
-  wire       out_half  = out_meta[1];
-  wire       out_last  = out_meta[2];
-  wire       out_dst   = out_meta[3];
-  wire       out_eval_last = out_meta[4];
-  wire       out_chroma = out_meta[5];
+  wire       out_half  = out_meta[META_HALF];
+  wire       out_last  = out_meta[META_LAST];
+  wire       out_dst   = out_meta[META_DST];
+
+  wire [`JV_MD_USER_W-1:0] out_user;
+
+  assign out_user[`JV_MD_USER_PAIR]   = out_meta[META_PAIR];
+  assign out_user[`JV_MD_USER_LAST]   = out_meta[META_EVAL_LAST];
+  assign out_user[`JV_MD_USER_CHROMA] = out_meta[META_CHROMA];
 
   // Pair the halves into beats
   reg [255:0] first_half_reg;
@@ -240,6 +274,14 @@ module jv_md_pred (
   end
 
   assign push = out_valid && out_half;
+
+  wire [BEAT_W-1:0] beat;
+
+  assign beat[BEAT_SIZE-1:0]             = {lane_residual, first_half_reg};
+  assign beat[BEAT_SIZE+:`JV_XFM_SIZE_W] = out_size;
+  assign beat[BEAT_DST]                  = out_dst;
+  assign beat[BEAT_LAST]                 = out_last;
+  assign beat[BEAT_USER+:`JV_MD_USER_W]  = out_user;
 
   wire [BEAT_W-1:0] fifo_head;
   wire              fifo_full;
@@ -253,7 +295,7 @@ module jv_md_pred (
       .rst_n    (rst_n),
       .flush    (flush),
       .push     (push),
-      .push_data({out_pair, out_eval_last, out_chroma, out_last, out_dst, out_size, lane_residual, first_half_reg}),
+      .push_data(beat),
       .pop      (fifo_pop),
       .head     (fifo_head),
       .empty    (fifo_empty),
@@ -262,22 +304,22 @@ module jv_md_pred (
   );
 
   // Track the block at the engine input; on abort, finish an open block with zero beats
-  reg       open_reg;
-  reg [4:0] beat_reg;
-  reg [1:0] open_size_reg;
-  reg       open_dst_reg;
-  reg [2:0] open_user_reg;
+  reg                     open_reg;
+  reg [4:0]               beat_reg;
+  reg [1:0]               open_size_reg;
+  reg                     open_dst_reg;
+  reg [`JV_MD_USER_W-1:0] open_user_reg;
 
   wire [4:0] open_last_beat = (open_size_reg == 2'd3) ? 5'd31 : (open_size_reg == 2'd2) ? 5'd7 :
                               (open_size_reg == 2'd1) ? 5'd1 : 5'd0;
   wire       filler = flush && open_reg;
 
   assign xfm_valid = filler || (!flush && !fifo_empty);
-  assign xfm_data  = filler ? {`JV_XFM_BEAT_W{1'b0}} : fifo_head[`JV_XFM_BEAT_W-1:0];
-  assign xfm_size  = filler ? open_size_reg : fifo_head[513:512];
-  assign xfm_dst   = filler ? open_dst_reg : fifo_head[514];
-  assign xfm_last  = filler ? (beat_reg == open_last_beat) : fifo_head[515];
-  assign xfm_user  = filler ? open_user_reg : {fifo_head[518], fifo_head[517], fifo_head[516]};
+  assign xfm_data  = filler ? {`JV_XFM_BEAT_W{1'b0}} : fifo_head[BEAT_SIZE-1:0];
+  assign xfm_size  = filler ? open_size_reg : fifo_head[BEAT_SIZE+:`JV_XFM_SIZE_W];
+  assign xfm_dst   = filler ? open_dst_reg : fifo_head[BEAT_DST];
+  assign xfm_last  = filler ? (beat_reg == open_last_beat) : fifo_head[BEAT_LAST];
+  assign xfm_user  = filler ? open_user_reg : fifo_head[BEAT_USER+:`JV_MD_USER_W];
   assign fifo_pop  = !flush && xfm_valid && xfm_ready;
 
   wire accepted = xfm_valid && xfm_ready;

@@ -3,48 +3,48 @@
 `include "jv_defs.vh"
 
 module jv_md_rank (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   flush,
-    input  wire                   start,
-    input  wire [1:0]             cand_slot,
-    input  wire [3:0]             ctu_width8,
-    input  wire [3:0]             ctu_height8,
-    input  wire                   ctu_left_edge,
-    input  wire                   inter_picture,
-    input  wire [22:0]            lambda_satd,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       flush,
+    input  wire                       start,
+    input  wire [1:0]                 cand_slot,
+    input  wire [3:0]                 ctu_width8,
+    input  wire [3:0]                 ctu_height8,
+    input  wire                       ctu_left_edge,
+    input  wire                       inter_picture,
+    input  wire [22:0]                lambda_satd,
 
-    // Final decisions of the left CTU, {kind, mode} per 4-row unit
-    input  wire [127:0]           left_units,
+    // Final decisions of the left CTU per 4-row unit
+    input  wire [16*`JV_MD_MPM_W-1:0] left_units,
 
     // Candidate read port
-    output wire                   cand_rd_en,
-    output wire [1:0]             cand_rd_slot,
-    output wire [`JV_PU_W-1:0]    cand_rd_pu,
-    input  wire [`JV_CAND_W-1:0]  cand_rd_data,
+    output wire                       cand_rd_en,
+    output wire [1:0]                 cand_rd_slot,
+    output wire [`JV_PU_W-1:0]        cand_rd_pu,
+    input  wire [`JV_CAND_W-1:0]      cand_rd_data,
 
     // CUs in the picture as they are ranked: in post-order, in post-order without the CUs whose rank 1 is
     // NxN, and by size in z-order (8x8 from entry 0, 16x16 from 64, 32x32 from 80, 64x64 at 84)
-    output wire                   rank_done,
-    output wire [6:0]             post_count,
-    output wire [6:0]             split_count,
-    output wire [15:0]            size_counts,
-    input  wire [6:0]             post_index,
-    output wire [`JV_PU_W-1:0]    post_pu,
-    input  wire [6:0]             split_index,
-    output wire [`JV_PU_W-1:0]    split_pu,
-    input  wire [6:0]             size_index,
-    output wire [`JV_PU_W-1:0]    size_pu,
+    output wire                       rank_done,
+    output wire [6:0]                 post_count,
+    output wire [6:0]                 split_count,
+    output wire [`JV_MD_SIZES_W-1:0]  size_counts,
+    input  wire [6:0]                 post_index,
+    output wire [`JV_PU_W-1:0]        post_pu,
+    input  wire [6:0]                 split_index,
+    output wire [`JV_PU_W-1:0]        split_pu,
+    input  wire [6:0]                 size_index,
+    output wire [`JV_PU_W-1:0]        size_pu,
 
-    // Ranking of one CU for the pass sequencer: {rank 2 R_hdr, rank 1 R_hdr, rank 2, rank 1}
-    input  wire [`JV_PU_W-1:0]    walk_pu,
-    output wire [13:0]            walk_info,
-    output wire [17:0]            walk_modes,
-    output wire [23:0]            walk_nxn,
+    // Ranking of one CU for the pass sequencer
+    input  wire [`JV_PU_W-1:0]        walk_pu,
+    output wire [`JV_MD_RANK_W-1:0]   walk_info,
+    output wire [17:0]                walk_modes,
+    output wire [23:0]                walk_nxn,
 
-    // Modes of four CUs for the decision words: {NxN modes, modes of ranks 3 to 1}
-    input  wire [4*`JV_PU_W-1:0]  word_pu,
-    output wire [4*42-1:0]        word_modes
+    // Modes of four CUs for the decision words
+    input  wire [4*`JV_PU_W-1:0]      word_pu,
+    output wire [4*`JV_MD_WORD_W-1:0] word_modes
 );
 
   localparam [1:0] KIND_INTRA = 2'd1;
@@ -224,10 +224,12 @@ module jv_md_rank (
 
   // Estimate the neighbor modes: the left CTU's decision, the same-size CU inside the CTU, or DC
   wire [4:0] left_unit   = {1'b0, cu_y8, 1'b0};
-  wire [7:0] left_entry0 = left_units[8*left_unit+:8];
-  wire [7:0] left_entry2 = left_units[8*(left_unit+5'd1)+:8];
-  wire [5:0] left_ctu0   = (!ctu_left_edge && left_entry0[7:6] == KIND_INTRA) ? left_entry0[5:0] : MODE_DC;
-  wire [5:0] left_ctu2   = (!ctu_left_edge && left_entry2[7:6] == KIND_INTRA) ? left_entry2[5:0] : MODE_DC;
+  wire [7:0] left_entry0 = left_units[`JV_MD_MPM_W*left_unit+:`JV_MD_MPM_W];
+  wire [7:0] left_entry2 = left_units[`JV_MD_MPM_W*(left_unit+5'd1)+:`JV_MD_MPM_W];
+  wire [5:0] left_ctu0   = (!ctu_left_edge && left_entry0[`JV_MD_MPM_KIND] == KIND_INTRA) ?
+                           left_entry0[`JV_MD_MPM_MODE] : MODE_DC;
+  wire [5:0] left_ctu2   = (!ctu_left_edge && left_entry2[`JV_MD_MPM_KIND] == KIND_INTRA) ?
+                           left_entry2[`JV_MD_MPM_MODE] : MODE_DC;
   wire [5:0] left_inside = rank1_mode_reg[pu_index(cu_level, cu_x8 - cu_span, cu_y8)];
   wire [5:0] above_inside = rank1_mode_reg[pu_index(cu_level, cu_x8, cu_y8 - cu_span)];
   wire [5:0] left_mode   = (cu_x8 == 3'd0) ? left_ctu0 : left_inside;
@@ -398,9 +400,16 @@ module jv_md_rank (
 
   wire [6:0] nxn_index = r4_pu_reg - 7'd21;
 
+  wire [`JV_MD_RANK_W-1:0] ranking;
+
+  assign ranking[`JV_MD_RANK_FIRST]      = first;
+  assign ranking[`JV_MD_RANK_SECOND]     = second;
+  assign ranking[`JV_MD_RANK_HDR_FIRST]  = r4_headers_reg[5*first+:5];
+  assign ranking[`JV_MD_RANK_HDR_SECOND] = r4_headers_reg[5*second+:5];
+
   always @(posedge clk) begin
     if (r4_valid_reg) begin
-      info_reg[r4_pu_reg]  <= {r4_headers_reg[5*second+:5], r4_headers_reg[5*first+:5], second, first};
+      info_reg[r4_pu_reg]  <= ranking;
       modes_reg[r4_pu_reg] <= r4_modes_reg;
       if (has_nxn) begin
         nxn_reg[nxn_index[5:0]] <= r4_nxn_reg;
@@ -465,7 +474,11 @@ module jv_md_rank (
   assign rank_done   = done_reg;
   assign post_count  = post_count_reg;
   assign split_count = split_count_reg;
-  assign size_counts = {count64_reg, count32_reg, count16_reg, count8_reg};
+
+  assign size_counts[`JV_MD_SIZES_8]  = count8_reg;
+  assign size_counts[`JV_MD_SIZES_16] = count16_reg;
+  assign size_counts[`JV_MD_SIZES_32] = count32_reg;
+  assign size_counts[`JV_MD_SIZES_64] = count64_reg;
   assign post_pu     = post_list_reg[post_index];
   assign split_pu    = split_list_reg[split_index];
   assign size_pu     = size_list_reg[size_index];
@@ -480,9 +493,13 @@ module jv_md_rank (
   genvar port;
   generate
     for (port = 0; port < 4; port = port + 1) begin : g_word
-      wire [6:0] pu = word_pu[7*port+:7];
-      wire [6:0] index = pu - 7'd21;
-      assign word_modes[42*port+:42] = {nxn_reg[index[5:0]], modes_reg[pu]};
+      wire [6:0]               pu = word_pu[`JV_PU_W*port+:`JV_PU_W];
+      wire [6:0]               index = pu - 7'd21;
+      wire [`JV_MD_WORD_W-1:0] word;
+
+      assign word[`JV_MD_WORD_RANKS] = modes_reg[pu];
+      assign word[`JV_MD_WORD_NXN]   = nxn_reg[index[5:0]];
+      assign word_modes[`JV_MD_WORD_W*port+:`JV_MD_WORD_W] = word;
       wire   unused_index = &{1'b0, index[6]};
     end
   endgenerate

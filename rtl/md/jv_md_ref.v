@@ -3,42 +3,42 @@
 `include "jv_defs.vh"
 
 module jv_md_ref (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 flush,
-    input  wire [`JV_DIM_W-1:0] pic_width,
-    input  wire [`JV_DIM_W-1:0] pic_height,
-    input  wire [`JV_DIM_W-1:0] ctu_x0,
-    input  wire [`JV_DIM_W-1:0] ctu_y0,
-    input  wire                 ten_bit,
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        flush,
+    input  wire [`JV_DIM_W-1:0]        pic_width,
+    input  wire [`JV_DIM_W-1:0]        pic_height,
+    input  wire [`JV_DIM_W-1:0]        ctu_x0,
+    input  wire [`JV_DIM_W-1:0]        ctu_y0,
+    input  wire                        ten_bit,
 
     // Transform units
-    input  wire                 tu_valid,
-    output wire                 tu_ready,
-    input  wire [24:0]          tu_data,
+    input  wire                        tu_valid,
+    output wire                        tu_ready,
+    input  wire [`JV_MD_TU_W-1:0]      tu_data,
 
     // Line store
-    output wire                 line_rd_en,
-    output wire [4:0]           row_rd_addr,
-    output wire [4:0]           column_rd_addr,
-    input  wire [639:0]         row_rd_data,
-    input  wire [639:0]         column_rd_data,
+    output wire                        line_rd_en,
+    output wire [4:0]                  row_rd_addr,
+    output wire [4:0]                  column_rd_addr,
+    input  wire [639:0]                row_rd_data,
+    input  wire [639:0]                column_rd_data,
 
     // Lines around the CTU
-    input  wire [1289:0]        above_luma,
-    input  wire [649:0]         above_cb,
-    input  wire [649:0]         above_cr,
-    input  wire [639:0]         left_luma,
-    input  wire [319:0]         left_cb,
-    input  wire [319:0]         left_cr,
+    input  wire [1289:0]               above_luma,
+    input  wire [649:0]                above_cb,
+    input  wire [649:0]                above_cr,
+    input  wire [639:0]                left_luma,
+    input  wire [319:0]                left_cb,
+    input  wire [319:0]                left_cr,
 
     // Extended main reference E[-32..64] at E index k + 32, with top[N], left[N], four partial DC sums and
     // the TU
-    output wire                 out_valid,
-    input  wire                 out_ready,
-    output wire [969:0]         out_ref,
-    output wire [75:0]          out_scalars,
-    output wire [24:0]          out_tu
+    output wire                        out_valid,
+    input  wire                        out_ready,
+    output wire [969:0]                out_ref,
+    output wire [`JV_MD_SCALARS_W-1:0] out_scalars,
+    output wire [`JV_MD_TU_W-1:0]      out_tu
 );
 
   localparam [5:0] MODE_DC = 6'd1;
@@ -51,12 +51,12 @@ module jv_md_ref (
   wire p1_advance;
 
   // Stage 0: availability of the left column, the corner and the top row
-  wire [1:0]  in_plane = tu_data[1:0];
-  wire [5:0]  in_x     = tu_data[7:2];
-  wire [5:0]  in_y     = tu_data[13:8];
-  wire [1:0]  in_size  = tu_data[15:14];
-  wire        in_chroma = (in_plane != 2'd0);
-  wire [6:0]  in_n     = 7'd4 << in_size;
+  wire [1:0] in_plane = tu_data[`JV_MD_TU_PLANE];
+  wire [5:0] in_x = tu_data[`JV_MD_TU_X];
+  wire [5:0] in_y = tu_data[`JV_MD_TU_Y];
+  wire [1:0] in_size = tu_data[`JV_MD_TU_SIZE];
+  wire       in_chroma = (in_plane != 2'd0);
+  wire [6:0] in_n = 7'd4 << in_size;
 
   wire [12:0] plane_width  = in_chroma ? {2'b00, pic_width[11:1]} : {1'b0, pic_width};
   wire [12:0] plane_height = in_chroma ? {2'b00, pic_height[11:1]} : {1'b0, pic_height};
@@ -117,11 +117,11 @@ module jv_md_ref (
   assign column_rd_addr = line_base + {1'b0, in_x[5:2]} - 5'd1;
   assign tu_ready       = p1_advance;
 
-  reg        p1_valid_reg;
-  reg [24:0] p1_tu_reg;
-  reg [6:0]  p1_left_avail_reg;
-  reg [6:0]  p1_top_avail_reg;
-  reg        p1_corner_reg;
+  reg                   p1_valid_reg;
+  reg [`JV_MD_TU_W-1:0] p1_tu_reg;
+  reg [6:0]             p1_left_avail_reg;
+  reg [6:0]             p1_top_avail_reg;
+  reg                   p1_corner_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -138,9 +138,9 @@ module jv_md_ref (
   end
 
   // Stage 1: raw top row T[0..64] from x - 1 and left column L[0..63] from y
-  wire [1:0] p1_plane = p1_tu_reg[1:0];
-  wire [5:0] p1_x     = p1_tu_reg[7:2];
-  wire [5:0] p1_y     = p1_tu_reg[13:8];
+  wire [1:0] p1_plane = p1_tu_reg[`JV_MD_TU_PLANE];
+  wire [5:0] p1_x     = p1_tu_reg[`JV_MD_TU_X];
+  wire [5:0] p1_y     = p1_tu_reg[`JV_MD_TU_Y];
 
   wire [1289:0] above_line = (p1_plane == 2'd0) ? above_luma :
                              (p1_plane == 2'd1) ? {640'd0, above_cb} : {640'd0, above_cr};
@@ -166,13 +166,13 @@ module jv_md_ref (
     end
   endgenerate
 
-  reg        p2_valid_reg;
-  reg [24:0] p2_tu_reg;
-  reg [6:0]  p2_left_avail_reg;
-  reg [6:0]  p2_top_avail_reg;
-  reg        p2_corner_reg;
-  reg [649:0] p2_top_reg;
-  reg [639:0] p2_left_reg;
+  reg                   p2_valid_reg;
+  reg [`JV_MD_TU_W-1:0] p2_tu_reg;
+  reg [6:0]             p2_left_avail_reg;
+  reg [6:0]             p2_top_avail_reg;
+  reg                   p2_corner_reg;
+  reg [649:0]           p2_top_reg;
+  reg [639:0]           p2_left_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -215,11 +215,11 @@ module jv_md_ref (
     end
   endgenerate
 
-  reg         p3_valid_reg;
-  reg [24:0]  p3_tu_reg;
-  reg [639:0] p3_left_reg;
-  reg [639:0] p3_top_reg;
-  reg [9:0]   p3_corner_reg;
+  reg                   p3_valid_reg;
+  reg [`JV_MD_TU_W-1:0] p3_tu_reg;
+  reg [639:0]           p3_left_reg;
+  reg [639:0]           p3_top_reg;
+  reg [9:0]             p3_corner_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -236,10 +236,10 @@ module jv_md_ref (
   end
 
   // Stage 3: [1 2 1] filter of clause 8.4.4.2.3, DC partial sums and the projection indices
-  wire [1:0] p3_plane = p3_tu_reg[1:0];
-  wire [1:0] p3_size  = p3_tu_reg[15:14];
-  wire [5:0] p3_mode  = p3_tu_reg[21:16];
-  wire [5:0] distance_vertical   = (p3_mode > 6'd26) ? p3_mode - 6'd26 : 6'd26 - p3_mode;
+  wire [1:0] p3_plane = p3_tu_reg[`JV_MD_TU_PLANE];
+  wire [1:0] p3_size = p3_tu_reg[`JV_MD_TU_SIZE];
+  wire [5:0] p3_mode = p3_tu_reg[`JV_MD_TU_MODE];
+  wire [5:0] distance_vertical = (p3_mode > 6'd26) ? p3_mode - 6'd26 : 6'd26 - p3_mode;
   wire [5:0] distance_horizontal = (p3_mode > 6'd10) ? p3_mode - 6'd10 : 6'd10 - p3_mode;
   wire [5:0] distance = (distance_vertical < distance_horizontal) ? distance_vertical : distance_horizontal;
   wire [5:0] threshold = (p3_size == 2'd1) ? 6'd7 : (p3_size == 2'd2) ? 6'd1 : 6'd0;
@@ -308,13 +308,13 @@ module jv_md_ref (
     end
   endgenerate
 
-  reg         p4_valid_reg;
-  reg [24:0]  p4_tu_reg;
-  reg [639:0] p4_left_reg;
-  reg [639:0] p4_top_reg;
-  reg [9:0]   p4_corner_reg;
-  reg [191:0] p4_partial_reg;
-  reg [159:0] p4_project_reg;
+  reg                   p4_valid_reg;
+  reg [`JV_MD_TU_W-1:0] p4_tu_reg;
+  reg [639:0]           p4_left_reg;
+  reg [639:0]           p4_top_reg;
+  reg [9:0]             p4_corner_reg;
+  reg [191:0]           p4_partial_reg;
+  reg [159:0]           p4_project_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -333,10 +333,10 @@ module jv_md_ref (
   end
 
   // Stage 4: extended main reference, DC value and the planar corners
-  wire [1:0] p4_size  = p4_tu_reg[15:14];
-  wire [5:0] p4_mode  = p4_tu_reg[21:16];
-  wire       vertical = (p4_mode >= 6'd18) || (p4_mode < 6'd2);
-  wire       project  = (p4_mode >= 6'd11) && (p4_mode <= 6'd25);
+  wire [1:0]   p4_size = p4_tu_reg[`JV_MD_TU_SIZE];
+  wire [5:0]   p4_mode = p4_tu_reg[`JV_MD_TU_MODE];
+  wire         vertical = (p4_mode >= 6'd18) || (p4_mode < 6'd2);
+  wire         project = (p4_mode >= 6'd11) && (p4_mode <= 6'd25);
   wire [639:0] main_line = vertical ? p4_top_reg : p4_left_reg;
   wire [639:0] side_line = vertical ? p4_left_reg : p4_top_reg;
 
@@ -376,10 +376,17 @@ module jv_md_ref (
   wire [9:0]  top_n     = p4_top_reg[10*n_index+:10];
   wire [9:0]  left_n    = p4_left_reg[10*n_index+:10];
 
-  reg         out_valid_reg;
-  reg [24:0]  out_tu_reg;
-  reg [969:0] out_ref_reg;
-  reg [75:0]  out_scalars_reg;
+  // Pack top[N], left[N] and the partial DC sums
+  wire [`JV_MD_SCALARS_W-1:0] scalars;
+
+  assign scalars[`JV_MD_SCALARS_TOP_N]  = top_n;
+  assign scalars[`JV_MD_SCALARS_LEFT_N] = left_n;
+  assign scalars[`JV_MD_SCALARS_DC]     = {dc_level2[3], dc_level2[2], dc_level2[1], dc_level2[0]};
+
+  reg                        out_valid_reg;
+  reg [`JV_MD_TU_W-1:0]      out_tu_reg;
+  reg [969:0]                out_ref_reg;
+  reg [`JV_MD_SCALARS_W-1:0] out_scalars_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -390,7 +397,7 @@ module jv_md_ref (
     if (out_advance) begin
       out_tu_reg      <= p4_tu_reg;
       out_ref_reg     <= extended;
-      out_scalars_reg <= {dc_level2[3], dc_level2[2], dc_level2[1], dc_level2[0], left_n, top_n};
+      out_scalars_reg <= scalars;
     end
   end
 

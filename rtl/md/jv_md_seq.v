@@ -1,39 +1,41 @@
 // Pass sequencer and time counter
 
+`include "jv_defs.vh"
+
 module jv_md_seq (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        flush,
-    input  wire        start,
-    input  wire [11:0] budget_eff,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       flush,
+    input  wire                       start,
+    input  wire [11:0]                budget_eff,
 
     // Pass lists of the ranking
-    input  wire        rank_done,
-    input  wire [6:0]  post_count,
-    input  wire [6:0]  split_count,
-    input  wire [15:0] size_counts,
-    output wire [6:0]  post_index,
-    input  wire [6:0]  post_pu,
-    output wire [6:0]  split_index,
-    input  wire [6:0]  split_pu,
-    output wire [6:0]  size_index,
-    input  wire [6:0]  size_pu,
+    input  wire                       rank_done,
+    input  wire [6:0]                 post_count,
+    input  wire [6:0]                 split_count,
+    input  wire [`JV_MD_SIZES_W-1:0]  size_counts,
+    output wire [6:0]                 post_index,
+    input  wire [6:0]                 post_pu,
+    output wire [6:0]                 split_index,
+    input  wire [6:0]                 split_pu,
+    output wire [6:0]                 size_index,
+    input  wire [6:0]                 size_pu,
 
     // Rank table
-    output wire [6:0]  walk_pu,
-    input  wire [13:0] walk_info,
-    input  wire [17:0] walk_modes,
-    input  wire [23:0] walk_nxn,
+    output wire [6:0]                 walk_pu,
+    input  wire [`JV_MD_RANK_W-1:0]   walk_info,
+    input  wire [17:0]                walk_modes,
+    input  wire [23:0]                walk_nxn,
 
     // Evaluations in issue order
-    output wire        eval_push,
-    output wire [52:0] eval_data,
-    input  wire        eval_full,
+    output wire                       eval_push,
+    output wire [`JV_MD_EVAL_W-1:0]   eval_data,
+    input  wire                       eval_full,
 
-    output wire        done,
-    output wire [29:0] pass_counts,
-    output wire [12:0] time_count,
-    output wire [8:0]  evals_issued
+    output wire                       done,
+    output wire [`JV_MD_PASSES_W-1:0] pass_counts,
+    output wire [12:0]                time_count,
+    output wire [8:0]                 evals_issued
 );
 
   localparam [12:0] T_LEAD  = 13'd96;
@@ -77,9 +79,10 @@ module jv_md_seq (
   reg [8:0]  issued_reg;
 
   // Fetch: the next entry of the pass list with its ranking
-  wire [6:0] level_count = (level_reg == 2'd0) ? size_counts[6:0] :
-                           (level_reg == 2'd1) ? {2'd0, size_counts[11:7]} :
-                           (level_reg == 2'd2) ? {4'd0, size_counts[14:12]} : {6'd0, size_counts[15]};
+  wire [6:0] level_count = (level_reg == 2'd0) ? size_counts[`JV_MD_SIZES_8] :
+                           (level_reg == 2'd1) ? {2'd0, size_counts[`JV_MD_SIZES_16]} :
+                           (level_reg == 2'd2) ? {4'd0, size_counts[`JV_MD_SIZES_32]} :
+                           {6'd0, size_counts[`JV_MD_SIZES_64]};
   wire [6:0] level_base  = (level_reg == 2'd0) ? 7'd0 : (level_reg == 2'd1) ? 7'd64 :
                            (level_reg == 2'd2) ? 7'd80 : 7'd84;
   wire [6:0] list_count  = (pass_reg == PASS_1) ? post_count : (pass_reg == PASS_2) ? split_count : level_count;
@@ -90,11 +93,11 @@ module jv_md_seq (
   assign split_index = index_reg;
   assign size_index  = level_base + index_reg;
 
-  reg        entry_valid_reg;
-  reg [6:0]  entry_pu_reg;
-  reg [13:0] entry_info_reg;
-  reg [17:0] entry_modes_reg;
-  reg [23:0] entry_nxn_reg;
+  reg                     entry_valid_reg;
+  reg [6:0]               entry_pu_reg;
+  reg [`JV_MD_RANK_W-1:0] entry_info_reg;
+  reg [17:0]              entry_modes_reg;
+  reg [23:0]              entry_nxn_reg;
 
   wire consume;
   wire stop;
@@ -128,10 +131,11 @@ module jv_md_seq (
   wire       unused_ok = &{1'b0, z[6]};
 
   // Candidate of this pass: rank 2 in pass 3, rank 1 otherwise
-  wire [1:0]  rank1  = entry_info_reg[1:0];
-  wire [1:0]  rank2  = entry_info_reg[3:2];
+  wire [1:0]  rank1  = entry_info_reg[`JV_MD_RANK_FIRST];
+  wire [1:0]  rank2  = entry_info_reg[`JV_MD_RANK_SECOND];
   wire [1:0]  choice = (pass_reg == PASS_3) ? rank2 : rank1;
-  wire [4:0]  header = (pass_reg == PASS_3) ? entry_info_reg[13:9] : entry_info_reg[8:4];
+  wire [4:0]  header = (pass_reg == PASS_3) ? entry_info_reg[`JV_MD_RANK_HDR_SECOND] :
+                                              entry_info_reg[`JV_MD_RANK_HDR_FIRST];
   wire        nxn    = (choice == 2'd3);
   wire        split  = (pass_reg == PASS_2);
   wire [5:0]  mode   = entry_modes_reg[6*choice+:6];
@@ -198,10 +202,25 @@ module jv_md_seq (
 
   assign walk_pu      = list_pu;
   assign eval_push    = issue;
-  assign eval_data    = {pass_reg, header_tree, 1'b1, choice, modes, !split, split, nxn, y8, x8, level, pu};
   assign done         = !active_reg;
-  assign pass_counts  = {count3_reg, count2_reg, count1_reg};
   assign time_count   = time_reg;
   assign evals_issued = issued_reg;
+
+  // Pack the evaluation, intra candidates numbered 4 to 7 by rank
+  assign eval_data[`JV_MD_EVAL_PU]     = pu;
+  assign eval_data[`JV_MD_EVAL_LEVEL]  = level;
+  assign eval_data[`JV_MD_EVAL_X8]     = x8;
+  assign eval_data[`JV_MD_EVAL_Y8]     = y8;
+  assign eval_data[`JV_MD_EVAL_NXN]    = nxn;
+  assign eval_data[`JV_MD_EVAL_SPLIT]  = split;
+  assign eval_data[`JV_MD_EVAL_CHROMA] = !split;
+  assign eval_data[`JV_MD_EVAL_MODES]  = modes;
+  assign eval_data[`JV_MD_EVAL_CAND]   = {1'b1, choice};
+  assign eval_data[`JV_MD_EVAL_HEADER] = header_tree;
+  assign eval_data[`JV_MD_EVAL_PASS]   = pass_reg;
+
+  assign pass_counts[`JV_MD_PASSES_1] = count1_reg;
+  assign pass_counts[`JV_MD_PASSES_2] = count2_reg;
+  assign pass_counts[`JV_MD_PASSES_3] = count3_reg;
 
 endmodule

@@ -1,48 +1,50 @@
 // Transform units of each evaluation
 
+`include "jv_defs.vh"
+
 module jv_md_tugen (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        flush,
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              flush,
 
     // Evaluations from the pass sequencer
-    input  wire        eval_valid,
-    input  wire [52:0] eval_data,
-    output wire        eval_pop,
+    input  wire                              eval_valid,
+    input  wire [`JV_MD_EVAL_W-1:0]          eval_data,
+    output wire                              eval_pop,
 
     // Loader progress
-    input  wire [4:0]  groups_loaded,
-    input  wire [29:0] lines_loaded,
-    input  wire [29:0] lines_last,
+    input  wire [4:0]                        groups_loaded,
+    input  wire [3*`JV_MD_LINES_PLANE_W-1:0] lines_loaded,
+    input  wire [3*`JV_MD_LINES_PLANE_W-1:0] lines_last,
 
-    // Transform units: {eval_last, pair_second, dst, mode, tsize, y, x, plane}
-    output wire        tu_valid,
-    input  wire        tu_ready,
-    output wire [24:0] tu_data,
+    // Transform units
+    output wire                              tu_valid,
+    input  wire                              tu_ready,
+    output wire [`JV_MD_TU_W-1:0]            tu_data,
 
-    // What the results need of each evaluation: {header_tree, split, candidate, pass, pu}
-    output wire        info_push,
-    output wire [18:0] info_data,
-    input  wire        info_full,
+    // What the results need of each evaluation
+    output wire                              info_push,
+    output wire [`JV_MD_INFO_W-1:0]          info_data,
+    input  wire                              info_full,
 
-    output wire        idle
+    output wire                              idle
 );
 
   localparam [1:0] PLANE_LUMA = 2'd0;
   localparam [1:0] PLANE_CR   = 2'd2;
 
-  reg        active_reg;
-  reg [52:0] eval_reg;
-  reg [1:0]  plane_reg;
-  reg [3:0]  index_reg;
+  reg                     active_reg;
+  reg [`JV_MD_EVAL_W-1:0] eval_reg;
+  reg [1:0]               plane_reg;
+  reg [3:0]               index_reg;
 
-  wire [1:0]  level  = eval_reg[8:7];
-  wire [2:0]  x8     = eval_reg[11:9];
-  wire [2:0]  y8     = eval_reg[14:12];
-  wire        nxn    = eval_reg[15];
-  wire        split  = eval_reg[16];
-  wire        chroma = eval_reg[17];
-  wire [23:0] modes  = eval_reg[41:18];
+  wire [1:0]  level  = eval_reg[`JV_MD_EVAL_LEVEL];
+  wire [2:0]  x8     = eval_reg[`JV_MD_EVAL_X8];
+  wire [2:0]  y8     = eval_reg[`JV_MD_EVAL_Y8];
+  wire        nxn    = eval_reg[`JV_MD_EVAL_NXN];
+  wire        split  = eval_reg[`JV_MD_EVAL_SPLIT];
+  wire        chroma = eval_reg[`JV_MD_EVAL_CHROMA];
+  wire [23:0] modes  = eval_reg[`JV_MD_EVAL_MODES];
   wire        luma   = (plane_reg == PLANE_LUMA);
 
   // Size code (0 for 4x4 to 3 for 32x32) and last index of the TUs of each component
@@ -68,24 +70,26 @@ module jv_md_tugen (
 
   // Wait for the 16x16 group holding the TU's last sample, and for the groups of the neighbor lines that
   // its top row (y = 0) or left column (x = 0) reaches inside the picture
-  wire [5:0] span_last = (6'd4 << size) - 6'd1;
-  wire [5:0] end_x     = tu_x + span_last;
-  wire [5:0] end_y     = tu_y + span_last;
-  wire [1:0] group_x   = luma ? end_x[5:4] : end_x[4:3];
-  wire [1:0] group_y   = luma ? end_y[5:4] : end_y[4:3];
-  wire [4:0] need      = {1'b0, group_y[1], group_x[1], group_y[0], group_x[0]};
-  wire [6:0] above_end   = {1'b0, tu_x} + (7'd8 << size);
-  wire [6:0] left_end    = {1'b0, tu_y} + (7'd8 << size) - 7'd1;
-  wire [4:0] above_cap   = lines_last[10*plane_reg+:5];
-  wire [4:0] left_cap    = lines_last[10*plane_reg+5+:5];
-  wire [4:0] above_group = {1'b0, above_end[6:3]};
-  wire [4:0] left_group  = {1'b0, left_end[6:3]};
-  wire [4:0] above_need  = (above_group > above_cap) ? above_cap : above_group;
-  wire [4:0] left_need   = (left_group > left_cap) ? left_cap : left_group;
-  wire [4:0] above_done  = lines_loaded[10*plane_reg+:5];
-  wire [4:0] left_done   = lines_loaded[10*plane_reg+5+:5];
-  wire       lines_ready = ((tu_y != 6'd0) || (above_done > above_need)) && ((tu_x != 6'd0) || (left_done > left_need));
-  wire       loaded      = lines_ready && (groups_loaded > need);
+  wire [5:0]                      span_last = (6'd4 << size) - 6'd1;
+  wire [5:0]                      end_x = tu_x + span_last;
+  wire [5:0]                      end_y = tu_y + span_last;
+  wire [1:0]                      group_x = luma ? end_x[5:4] : end_x[4:3];
+  wire [1:0]                      group_y = luma ? end_y[5:4] : end_y[4:3];
+  wire [4:0]                      need = {1'b0, group_y[1], group_x[1], group_y[0], group_x[0]};
+  wire [6:0]                      above_end = {1'b0, tu_x} + (7'd8 << size);
+  wire [6:0]                      left_end = {1'b0, tu_y} + (7'd8 << size) - 7'd1;
+  wire [`JV_MD_LINES_PLANE_W-1:0] plane_last = lines_last[`JV_MD_LINES_PLANE_W*plane_reg+:`JV_MD_LINES_PLANE_W];
+  wire [`JV_MD_LINES_PLANE_W-1:0] plane_done = lines_loaded[`JV_MD_LINES_PLANE_W*plane_reg+:`JV_MD_LINES_PLANE_W];
+  wire [4:0]                      above_cap = plane_last[`JV_MD_LINES_ABOVE];
+  wire [4:0]                      left_cap = plane_last[`JV_MD_LINES_LEFT];
+  wire [4:0]                      above_group = {1'b0, above_end[6:3]};
+  wire [4:0]                      left_group = {1'b0, left_end[6:3]};
+  wire [4:0]                      above_need = (above_group > above_cap) ? above_cap : above_group;
+  wire [4:0]                      left_need = (left_group > left_cap) ? left_cap : left_group;
+  wire [4:0]                      above_done = plane_done[`JV_MD_LINES_ABOVE];
+  wire [4:0]                      left_done = plane_done[`JV_MD_LINES_LEFT];
+  wire                            lines_ready = ((tu_y != 6'd0) || (above_done > above_need)) && ((tu_x != 6'd0) || (left_done > left_need));
+  wire                            loaded = lines_ready && (groups_loaded > need);
 
   wire emit = active_reg && loaded && tu_ready;
   wire finish = emit && eval_last;
@@ -120,11 +124,26 @@ module jv_md_tugen (
 
   assign eval_pop  = load;
   assign info_push = load;
-  assign info_data = {eval_data[50:45], eval_data[16], eval_data[44:42], eval_data[52:51], eval_data[6:0]};
   assign tu_valid  = active_reg && loaded;
-  assign tu_data   = {eval_last, pair_second, luma && (size == 2'd0), mode, size, tu_y, tu_x, plane_reg};
   assign idle      = !active_reg;
 
-  wire unused_ok = &{1'b0, eval_reg[52:42], eval_reg[6:0], end_x[2:0], end_y[2:0], above_end[2:0], left_end[2:0]};
+  // Pack the result info and the TU
+  assign info_data[`JV_MD_INFO_PU]     = eval_data[`JV_MD_EVAL_PU];
+  assign info_data[`JV_MD_INFO_PASS]   = eval_data[`JV_MD_EVAL_PASS];
+  assign info_data[`JV_MD_INFO_CAND]   = eval_data[`JV_MD_EVAL_CAND];
+  assign info_data[`JV_MD_INFO_SPLIT]  = eval_data[`JV_MD_EVAL_SPLIT];
+  assign info_data[`JV_MD_INFO_HEADER] = eval_data[`JV_MD_EVAL_HEADER];
+
+  assign tu_data[`JV_MD_TU_PLANE]     = plane_reg;
+  assign tu_data[`JV_MD_TU_X]         = tu_x;
+  assign tu_data[`JV_MD_TU_Y]         = tu_y;
+  assign tu_data[`JV_MD_TU_SIZE]      = size;
+  assign tu_data[`JV_MD_TU_MODE]      = mode;
+  assign tu_data[`JV_MD_TU_DST]       = luma && (size == 2'd0);
+  assign tu_data[`JV_MD_TU_SECOND]    = pair_second;
+  assign tu_data[`JV_MD_TU_EVAL_LAST] = eval_last;
+
+  wire unused_ok = &{1'b0, eval_reg[`JV_MD_EVAL_PU], eval_reg[`JV_MD_EVAL_CAND], eval_reg[`JV_MD_EVAL_HEADER],
+                     eval_reg[`JV_MD_EVAL_PASS], end_x[2:0], end_y[2:0], above_end[2:0], left_end[2:0]};
 
 endmodule
