@@ -112,9 +112,6 @@ module jv_ctl #(
   localparam DW = `JV_DIM_W;
   localparam AW = `JV_ADDR_W;
   localparam SW = `JV_STRIDE_W;
-  // Record fields read from the syntax port
-  localparam SE_CTU_PIC_LSB = 44;
-  localparam SE_END_ABORT = 8;
   localparam CMD_W = 2 * DW + 5 + 6 + 4 + `JV_QP_W + 32 + 7 * AW + 6 * SW;
 
   // Frame registers
@@ -205,17 +202,17 @@ module jv_ctl #(
   // Decode the syntax port
   wire se_fire = se_mon_tvalid && se_mon_tready;
   wire se_ctu_start = se_fire && se_mon_tuser == `JV_SE_CTU_START;
-  wire se_pic_end = se_fire && se_mon_tuser == `JV_SE_PIC_END && !se_mon_tdata[SE_END_ABORT];
+  wire se_pic_end = se_fire && se_mon_tuser == `JV_SE_PIC_END && !se_mon_tdata[`JV_SE_END_ABORT];
 
   // Mark the monitor bits and the protection type as unused
   wire unused_inputs = &{
     1'b0,
     s_apb_pprot,
-    se_mon_tdata[`JV_SE_DATA_W-1:SE_CTU_PIC_LSB+`JV_PIC_INDEX_W],
-    se_mon_tdata[SE_CTU_PIC_LSB-1:`JV_CTU_ADDR_W],
-    se_mon_tdata[`JV_CTU_ADDR_W-1:SE_END_ABORT+1],
-    done_sent_data[63:38],
-    done_sent_data[27:0]
+    se_mon_tdata,
+    done_sent_data[`JV_DONE_DATA_W-1:`JV_DONE_ERROR],
+    done_sent_data[`JV_DONE_ROW],
+    done_sent_data[`JV_DONE_COL],
+    done_sent_data[`JV_DONE_ADDR]
   };
 
   // Accept a command only if it is valid and the queue can take it
@@ -410,7 +407,7 @@ module jv_ctl #(
       .abort_record         (abort_record),
       .abort_record_sent    (abort_record_sent),
       .se_pic_end           (se_pic_end),
-      .se_pic_end_pic       (se_mon_tdata[`JV_PIC_INDEX_W-1:0]),
+      .se_pic_end_pic       (se_mon_tdata[`JV_SE_END_PIC]),
       .se_abort_valid       (se_abort_valid),
       .se_abort_ready       (se_abort_ready),
       .ctu_valid            (ctu_valid),
@@ -481,8 +478,8 @@ module jv_ctl #(
       .clk          (clk),
       .rst_n        (rst_n),
       .sent         (se_ctu_start),
-      .sent_pic     (se_mon_tdata[SE_CTU_PIC_LSB+:`JV_PIC_INDEX_W]),
-      .sent_addr    (se_mon_tdata[`JV_CTU_ADDR_W-1:0]),
+      .sent_pic     (se_mon_tdata[`JV_SE_CTU_PIC]),
+      .sent_addr    (se_mon_tdata[`JV_SE_CTU_ADDR]),
       .s_bits_tvalid(s_bits_tvalid),
       .s_bits_tready(s_bits_tready),
       .s_bits_tdata (s_bits_tdata),

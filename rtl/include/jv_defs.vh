@@ -142,6 +142,35 @@
 `define JV_SE_CG_ZERO      4'd8
 `define JV_SE_PIC_END      4'd9
 
+// Syntax-element record fields: PIC_START
+`define JV_SE_START_WIDTH       11:0
+`define JV_SE_START_HEIGHT      23:12
+`define JV_SE_START_TEN_BIT     24
+`define JV_SE_START_INTER       25
+`define JV_SE_START_FORCED      26
+`define JV_SE_START_CONSTRAINED 27
+`define JV_SE_START_PIC         35:28
+`define JV_SE_START_QP          42:36
+`define JV_SE_START_REFRESH     43
+`define JV_SE_START_REF_COLUMN  49:44
+`define JV_SE_START_REF_WIDTH   53:50
+`define JV_SE_START_DISTANCE    61:54
+
+// Syntax-element record fields: CTU_START
+`define JV_SE_CTU_ADDR          15:0
+`define JV_SE_CTU_COL           21:16
+`define JV_SE_CTU_ROW           27:22
+`define JV_SE_CTU_QP            34:28
+`define JV_SE_CTU_QP_PRED       41:35
+`define JV_SE_CTU_REFRESH       42
+`define JV_SE_CTU_LAST          43
+`define JV_SE_CTU_PIC           51:44
+
+// Syntax-element record fields: PIC_END
+`define JV_SE_END_PIC           7:0
+`define JV_SE_END_ABORT         8
+`define JV_SE_END_PACKETS       24:9
+
 // Side-band records
 `define JV_BITS_DATA_W     64
 `define JV_BITS_COUNT      31:0
@@ -307,6 +336,33 @@
 `define JV_MD_MPM_W             8
 `define JV_MD_MPM_MODE          5:0
 `define JV_MD_MPM_KIND          7:6
+
+// RECON: CU table entry, control to TU generators
+`define JV_REC_CU_W             40
+`define JV_REC_CU_X8            2:0
+`define JV_REC_CU_Y8            5:3
+`define JV_REC_CU_LOG2          8:6
+`define JV_REC_CU_PRED          11:9
+`define JV_REC_CU_SPLIT         12
+`define JV_REC_CU_TU            15:13
+`define JV_REC_CU_MODES         39:16
+
+// RECON: prediction job of one TU, with the availability of its neighbors
+`define JV_REC_JOB_W            55
+`define JV_REC_JOB_X            5:0
+`define JV_REC_JOB_Y            11:6
+`define JV_REC_JOB_LOG2         14:12
+`define JV_REC_JOB_MODE         20:15
+`define JV_REC_JOB_INTRA        21
+`define JV_REC_JOB_LEFT         37:22
+`define JV_REC_JOB_CORNER       38
+`define JV_REC_JOB_TOP          54:39
+
+// RECON: source fetch of one TU
+`define JV_REC_FETCH_W          15
+`define JV_REC_FETCH_X          5:0
+`define JV_REC_FETCH_Y          11:6
+`define JV_REC_FETCH_LOG2       14:12
 
 // Ring sizes
 `define JV_SRC_SLOTS       6

@@ -137,25 +137,25 @@ module jv_rc (
 
   always @(*) begin
     start_record        = {`JV_SE_DATA_W{1'b0}};
-    start_record[11:0]  = pic_width;
-    start_record[23:12] = pic_height;
-    start_record[24]    = pic_ten_bit;
-    start_record[25]    = pic_inter;
-    start_record[26]    = pic_forced_intra;
-    start_record[27]    = pic_constrained_intra;
-    start_record[35:28] = pic_index;
-    start_record[42:36] = pic_qp;
-    start_record[43]    = pic_refresh;
-    start_record[49:44] = pic_refresh_column;
-    start_record[53:50] = pic_refresh_width;
-    start_record[61:54] = pic_intra_distance;
+    start_record[`JV_SE_START_WIDTH]       = pic_width;
+    start_record[`JV_SE_START_HEIGHT]      = pic_height;
+    start_record[`JV_SE_START_TEN_BIT]     = pic_ten_bit;
+    start_record[`JV_SE_START_INTER]       = pic_inter;
+    start_record[`JV_SE_START_FORCED]      = pic_forced_intra;
+    start_record[`JV_SE_START_CONSTRAINED] = pic_constrained_intra;
+    start_record[`JV_SE_START_PIC]         = pic_index;
+    start_record[`JV_SE_START_QP]          = pic_qp;
+    start_record[`JV_SE_START_REFRESH]     = pic_refresh;
+    start_record[`JV_SE_START_REF_COLUMN]  = pic_refresh_column;
+    start_record[`JV_SE_START_REF_WIDTH]   = pic_refresh_width;
+    start_record[`JV_SE_START_DISTANCE]    = pic_intra_distance;
   end
 
   always @(*) begin
     end_record       = {`JV_SE_DATA_W{1'b0}};
-    end_record[7:0]  = pic_index;
-    end_record[8]    = load_abort_end;
-    end_record[24:9] = packets_reg;
+    end_record[`JV_SE_END_PIC]     = pic_index;
+    end_record[`JV_SE_END_ABORT]   = load_abort_end;
+    end_record[`JV_SE_END_PACKETS] = packets_reg;
   end
 
   // Hold the presented record until the sink takes it

@@ -94,7 +94,7 @@ module jv_rec_core (
   wire [`JV_CTU_ROW_W-1:0] ctu_row;
   wire [6:0]               unused_ctu_width;
   wire [6:0]               unused_ctu_height;
-  wire [CU_SLOTS*40-1:0]   table_cu;
+  wire [CU_SLOTS*`JV_REC_CU_W-1:0] table_cu;
   wire [8:0]               table_count;
   wire [63:0]              flags_ctu;
   wire [7:0]               flags_left;
@@ -180,10 +180,10 @@ module jv_rec_core (
 
   // Generate the TUs of each component
   wire [2:0]      job_valid;
-  wire [3*55-1:0] job_data;
+  wire [3*`JV_REC_JOB_W-1:0] job_data;
   wire [2:0]      job_pop;
   wire [2:0]      fetch_valid;
-  wire [3*15-1:0] fetch_data;
+  wire [3*`JV_REC_FETCH_W-1:0] fetch_data;
   wire [2:0]      fetch_pop;
 
   genvar comp;
@@ -207,10 +207,10 @@ module jv_rec_core (
           .flags_left           (flags_left),
           .flags_above          (flags_above),
           .job_valid            (job_valid[comp]),
-          .job_data             (job_data[55*comp+:55]),
+          .job_data             (job_data[`JV_REC_JOB_W*comp+:`JV_REC_JOB_W]),
           .job_pop              (job_pop[comp]),
           .fetch_valid          (fetch_valid[comp]),
-          .fetch_data           (fetch_data[15*comp+:15]),
+          .fetch_data           (fetch_data[`JV_REC_FETCH_W*comp+:`JV_REC_FETCH_W]),
           .fetch_pop            (fetch_pop[comp])
       );
     end
@@ -312,6 +312,10 @@ module jv_rec_core (
   wire [319:0] cr_top;
   wire [9:0]   cr_corner;
 
+  wire [`JV_REC_JOB_W-1:0] luma_job = job_data[0+:`JV_REC_JOB_W];
+  wire [`JV_REC_JOB_W-1:0] cb_job   = job_data[`JV_REC_JOB_W+:`JV_REC_JOB_W];
+  wire [`JV_REC_JOB_W-1:0] cr_job   = job_data[2*`JV_REC_JOB_W+:`JV_REC_JOB_W];
+
   wire [2:0]   nb_wr_en;
   wire [319:0] nb_wr_data [0:2];
   wire [5:0]   nb_wr_x [0:2];
@@ -348,11 +352,11 @@ module jv_rec_core (
       .wr_log2         (nb_wr_log2[0]),
       .wr_beat         (nb_wr_beat[0]),
       .wr_data         (nb_wr_data[0]),
-      .ref_x           (job_data[5:0]),
-      .ref_y           (job_data[11:6]),
-      .ref_avail_left  (job_data[37:22]),
-      .ref_avail_corner(job_data[38]),
-      .ref_avail_top   (job_data[54:39]),
+      .ref_x           (luma_job[`JV_REC_JOB_X]),
+      .ref_y           (luma_job[`JV_REC_JOB_Y]),
+      .ref_avail_left  (luma_job[`JV_REC_JOB_LEFT]),
+      .ref_avail_corner(luma_job[`JV_REC_JOB_CORNER]),
+      .ref_avail_top   (luma_job[`JV_REC_JOB_TOP]),
       .ten_bit         (pic_ten_bit),
       .ref_left        (luma_left),
       .ref_top         (luma_top),
@@ -375,11 +379,11 @@ module jv_rec_core (
       .wr_log2         (nb_wr_log2[1]),
       .wr_beat         (nb_wr_beat[1]),
       .wr_data         (nb_wr_data[1]),
-      .ref_x           (job_data[55+0+:6]),
-      .ref_y           (job_data[55+6+:6]),
-      .ref_avail_left  (job_data[55+22+:16]),
-      .ref_avail_corner(job_data[55+38]),
-      .ref_avail_top   (job_data[55+39+:16]),
+      .ref_x           (cb_job[`JV_REC_JOB_X]),
+      .ref_y           (cb_job[`JV_REC_JOB_Y]),
+      .ref_avail_left  (cb_job[`JV_REC_JOB_LEFT]),
+      .ref_avail_corner(cb_job[`JV_REC_JOB_CORNER]),
+      .ref_avail_top   (cb_job[`JV_REC_JOB_TOP]),
       .ten_bit         (pic_ten_bit),
       .ref_left        (cb_left),
       .ref_top         (cb_top),
@@ -402,11 +406,11 @@ module jv_rec_core (
       .wr_log2         (nb_wr_log2[2]),
       .wr_beat         (nb_wr_beat[2]),
       .wr_data         (nb_wr_data[2]),
-      .ref_x           (job_data[110+0+:6]),
-      .ref_y           (job_data[110+6+:6]),
-      .ref_avail_left  (job_data[110+22+:16]),
-      .ref_avail_corner(job_data[110+38]),
-      .ref_avail_top   (job_data[110+39+:16]),
+      .ref_x           (cr_job[`JV_REC_JOB_X]),
+      .ref_y           (cr_job[`JV_REC_JOB_Y]),
+      .ref_avail_left  (cr_job[`JV_REC_JOB_LEFT]),
+      .ref_avail_corner(cr_job[`JV_REC_JOB_CORNER]),
+      .ref_avail_top   (cr_job[`JV_REC_JOB_TOP]),
       .ten_bit         (pic_ten_bit),
       .ref_left        (cr_left),
       .ref_top         (cr_top),
@@ -649,6 +653,9 @@ module jv_rec_core (
   assign lv_wr_bank    = bank;
 
   wire unused_ok = &{1'b0, unused_ctu_width, unused_ctu_height, unused_x4_rate, unused_x4_dist, issue_intra,
-                     x4_out_user[2]};
+                     x4_out_user[2], luma_job[`JV_REC_JOB_LOG2], luma_job[`JV_REC_JOB_MODE],
+                     luma_job[`JV_REC_JOB_INTRA], cb_job[`JV_REC_JOB_LOG2], cb_job[`JV_REC_JOB_MODE],
+                     cb_job[`JV_REC_JOB_INTRA], cr_job[`JV_REC_JOB_LOG2], cr_job[`JV_REC_JOB_MODE],
+                     cr_job[`JV_REC_JOB_INTRA]};
 
 endmodule

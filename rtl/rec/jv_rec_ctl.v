@@ -64,7 +64,7 @@ module jv_rec_ctl #(
     output wire [6:0]                  ctu_height,
 
     // CU table for the TU generators
-    output wire [CU_SLOTS*40-1:0]      table_cu,
+    output wire [CU_SLOTS*`JV_REC_CU_W-1:0] table_cu,
     output wire [8:0]                  table_count,
 
     // Intra flags per 8x8 block, row-major in the CTU
@@ -100,14 +100,13 @@ module jv_rec_ctl #(
   localparam [2:0] STATE_COMMIT = 3'd4;
   localparam [2:0] STATE_ABORT  = 3'd5;
 
-  // CU table entry layout
-  localparam E_X8    = 0;
-  localparam E_Y8    = 3;
-  localparam E_LOG2  = 6;
-  localparam E_PRED  = 9;
-  localparam E_SPLIT = 12;
-  localparam E_MODES = 16;
-  localparam E_W     = 40;
+  localparam E_W = `JV_REC_CU_W;
+
+  // Decision word kept per 8x8 block
+  localparam WORD_SIZE  = 0;
+  localparam WORD_PRED  = 2;
+  localparam WORD_SPLIT = 5;
+  localparam WORD_MODES = 6;
 
   reg [2:0]             state_reg;
   reg [`JV_DESC_W-1:0]  desc_reg;
@@ -118,7 +117,8 @@ module jv_rec_ctl #(
 
   // Decisions, TUs and sources are prepared from the accept on, predictions wait for the start handshake
   wire prep = (state_reg == STATE_START) || (state_reg == STATE_RUN);
-  wire bank_now = desc_reg[0];
+  wire [`JV_CTU_ADDR_W-1:0] desc_addr = desc_reg[`JV_DESC_ADDR];
+  wire bank_now = desc_addr[0];
   wire start_go = (state_reg == STATE_START) && ro_ready && lv_bank_free[bank_now];
   wire start_take = start_go && ctu_start_ready;
 
@@ -155,12 +155,17 @@ module jv_rec_ctl #(
   reg [29:0] word_reg [0:63];
   reg [63:0] intra_z_reg;
 
+  wire [29:0] read_word;
+
+  assign read_word[WORD_SIZE+:2]   = dec_rd_data[`JV_DEC_SIZE];
+  assign read_word[WORD_PRED+:3]   = dec_rd_data[`JV_DEC_PRED];
+  assign read_word[WORD_SPLIT]     = dec_rd_data[`JV_DEC_TU_SPLIT];
+  assign read_word[WORD_MODES+:24] = {dec_rd_data[`JV_DEC_MODE3], dec_rd_data[`JV_DEC_MODE2],
+                                      dec_rd_data[`JV_DEC_MODE1], dec_rd_data[`JV_DEC_MODE0]};
+
   always @(posedge clk) begin
     if (read_pipe_reg[1]) begin
-      word_reg[read_block_pipe_reg[1]] <= {
-        dec_rd_data[`JV_DEC_MODE3], dec_rd_data[`JV_DEC_MODE2], dec_rd_data[`JV_DEC_MODE1],
-        dec_rd_data[`JV_DEC_MODE0], dec_rd_data[`JV_DEC_TU_SPLIT], dec_rd_data[`JV_DEC_PRED], dec_rd_data[`JV_DEC_SIZE]
-      };
+      word_reg[read_block_pipe_reg[1]] <= read_word;
     end
   end
 
@@ -185,9 +190,10 @@ module jv_rec_ctl #(
   wire [2:0] walk_x8 = {walk_block[4], walk_block[2], walk_block[0]};
   wire [2:0] walk_y8 = {walk_block[5], walk_block[3], walk_block[1]};
   wire [29:0] walk_word = word_reg[walk_block];
-  wire [1:0] walk_size = walk_word[1:0];
-  wire [2:0] walk_pred = walk_word[4:2];
-  wire walk_split = walk_word[5];
+  wire [1:0] walk_size = walk_word[WORD_SIZE+:2];
+  wire [2:0] walk_pred = walk_word[WORD_PRED+:3];
+  wire walk_split = walk_word[WORD_SPLIT];
+  wire [23:0] walk_modes = walk_word[WORD_MODES+:24];
   wire [2:0] walk_log2 = {1'b0, walk_size} + 3'd3;
   wire walk_nxn = (walk_pred == `JV_PRED_INTRA_NXN);
   wire [2:0] walk_largest = (walk_log2 == 3'd6) ? 3'd5 : walk_log2;
@@ -199,8 +205,10 @@ module jv_rec_ctl #(
                          (walk_size == 2'd2) ? 7'd16 : 7'd64;
 
   // Widths and heights are multiples of 8
-  wire [3:0] ctu_w8 = desc_reg[41:38];
-  wire [3:0] ctu_h8 = desc_reg[48:45];
+  wire [6:0] desc_width  = desc_reg[`JV_DESC_WIDTH];
+  wire [6:0] desc_height = desc_reg[`JV_DESC_HEIGHT];
+  wire [3:0] ctu_w8 = desc_width[6:3];
+  wire [3:0] ctu_h8 = desc_height[6:3];
   wire walk_inside = ({1'b0, walk_x8} < ctu_w8) && ({1'b0, walk_y8} < ctu_h8);
   wire walk_done = walk_block_reg[6];
   wire walk_ready = !walk_done && (read_count_reg > walk_block_reg);
@@ -246,9 +254,20 @@ module jv_rec_ctl #(
     end
   end
 
+  // Pack the CU table entry
+  wire [E_W-1:0] walk_entry;
+
+  assign walk_entry[`JV_REC_CU_X8]    = walk_x8;
+  assign walk_entry[`JV_REC_CU_Y8]    = walk_y8;
+  assign walk_entry[`JV_REC_CU_LOG2]  = walk_log2;
+  assign walk_entry[`JV_REC_CU_PRED]  = walk_pred;
+  assign walk_entry[`JV_REC_CU_SPLIT] = walk_split;
+  assign walk_entry[`JV_REC_CU_TU]    = walk_tu;
+  assign walk_entry[`JV_REC_CU_MODES] = walk_modes;
+
   always @(posedge clk) begin
     if (walk_alloc) begin
-      entry_reg[alloc_slot] <= {walk_word[29:6], walk_tu, walk_split, walk_pred, walk_log2, walk_y8, walk_x8};
+      entry_reg[alloc_slot] <= walk_entry;
       end_luma_reg[alloc_slot] <= next_luma;
       end_chroma_reg[alloc_slot] <= next_chroma;
     end
@@ -462,12 +481,12 @@ module jv_rec_ctl #(
   assign ctu_end_valid   = (state_reg == STATE_END) && !end_sent_reg;
   assign cu_valid        = cu_go;
   assign cu_bank         = bank_now;
-  assign cu_x8           = head_entry[E_X8+:3];
-  assign cu_y8           = head_entry[E_Y8+:3];
-  assign cu_log2         = head_entry[E_LOG2+:3];
-  assign cu_pred         = head_entry[E_PRED+:3];
-  assign cu_tu_split     = head_entry[E_SPLIT];
-  assign cu_modes        = head_entry[E_MODES+:24];
+  assign cu_x8           = head_entry[`JV_REC_CU_X8];
+  assign cu_y8           = head_entry[`JV_REC_CU_Y8];
+  assign cu_log2         = head_entry[`JV_REC_CU_LOG2];
+  assign cu_pred         = head_entry[`JV_REC_CU_PRED];
+  assign cu_tu_split     = head_entry[`JV_REC_CU_SPLIT];
+  assign cu_modes        = head_entry[`JV_REC_CU_MODES];
   assign cu_cbf_y        = cbf_reg[head_slot][0];
   assign cu_cbf_cb       = cbf_reg[head_slot][1];
   assign cu_cbf_cr       = cbf_reg[head_slot][2];
@@ -484,7 +503,9 @@ module jv_rec_ctl #(
   assign line_store      = (state_reg == STATE_END) && !store_started_reg;
 
   // Merge index, vector and the slot number are not needed by intra reconstruction
-  wire unused_bits = &{1'b0, dec_rd_data[39:6], ro_slot};
+  wire unused_bits = &{1'b0, dec_rd_data[`JV_DEC_MERGE_IDX], dec_rd_data[`JV_DEC_MV_X], dec_rd_data[`JV_DEC_MV_Y],
+                       ro_slot, desc_addr[`JV_CTU_ADDR_W-1:1], desc_width[2:0], desc_height[2:0],
+                       head_entry[`JV_REC_CU_TU]};
 
 
 endmodule

@@ -43,7 +43,11 @@ module jv_rec_feed (
 );
 
   localparam USER_W = 3;
-  localparam DQ_W = 512 + 2 + 1 + USER_W;
+  // Dequantized beat: levels, size, last and user bits
+  localparam DQ_SIZE = 512;
+  localparam DQ_LAST = DQ_SIZE + 2;
+  localparam DQ_USER = DQ_LAST + 1;
+  localparam DQ_W    = DQ_USER + USER_W;
 
   localparam [1:0] OWNER_NONE    = 2'd0;
   localparam [1:0] OWNER_FORWARD = 2'd1;
@@ -85,7 +89,13 @@ module jv_rec_feed (
   wire               dq_full;
   wire               dq_empty = (dq_count == 8'd0);
   wire               inverse_ready = dq_valid || (quant_valid && dq_empty);
-  wire [DQ_W-1:0]    inverse_word = dq_valid ? dq_head : {quant_user, quant_last, quant_size, quant_dequant};
+  wire [DQ_W-1:0]    quant_word;
+  wire [DQ_W-1:0]    inverse_word = dq_valid ? dq_head : quant_word;
+
+  assign quant_word[DQ_SIZE-1:0]     = quant_dequant;
+  assign quant_word[DQ_SIZE+:2]      = quant_size;
+  assign quant_word[DQ_LAST]         = quant_last;
+  assign quant_word[DQ_USER+:USER_W] = quant_user;
 
   // Own the engine input by block, because blocks never interleave on it
   reg [1:0]        owner_reg;
@@ -130,11 +140,11 @@ module jv_rec_feed (
     engine_last    = (owner_beat_reg == last_beat(owner_size_reg));
     engine_user    = owner_user_reg;
     if (take_inverse) begin
-      engine_data    = inverse_word[511:0];
-      engine_size    = inverse_word[513:512];
+      engine_data    = inverse_word[DQ_SIZE-1:0];
+      engine_size    = inverse_word[DQ_SIZE+:2];
       engine_inverse = 1'b1;
-      engine_last    = inverse_word[514];
-      engine_user    = inverse_word[DQ_W-1-:USER_W];
+      engine_last    = inverse_word[DQ_LAST];
+      engine_user    = inverse_word[DQ_USER+:USER_W];
     end else if (take_forward) begin
       engine_data    = residual;
       engine_size    = fwd_log2[1:0] - 2'd2;
@@ -228,7 +238,7 @@ module jv_rec_feed (
       .rst_n     (rst_n),
       .flush     (aborting),
       .push      (dq_push),
-      .push_data ({quant_user, quant_last, quant_size, quant_dequant}),
+      .push_data (quant_word),
       .pop       (take_inverse && dq_valid),
       .head_valid(dq_valid),
       .head_data (dq_head),

@@ -35,8 +35,21 @@ module jv_rec_level (
     output wire           idle
 );
 
-  localparam META_W = 2 + 4 + 4 + 4 + 1;
-  localparam GROUP_W = 2048 + META_W;
+  // Group metadata: component, position, block count and last flag, placed above 2,048 bits of levels
+  localparam M_COMP   = 0;
+  localparam M_X4     = 2;
+  localparam M_Y4     = 6;
+  localparam M_BLOCKS = 10;
+  localparam M_LAST   = 14;
+  localparam META_W   = 15;
+  localparam GROUP_W  = 2048 + META_W;
+
+  // Block entry: component, position and 256 bits of levels
+  localparam B_COMP  = 0;
+  localparam B_X4    = 2;
+  localparam B_Y4    = 6;
+  localparam B_DATA  = 10;
+  localparam BLOCK_W = B_DATA + 256;
 
   // Gather four columns of the block into 4x4 blocks
   reg  [4:0]        beat_reg;
@@ -107,7 +120,11 @@ module jv_rec_level (
 
   always @(posedge clk) begin
     if (beat_valid && group_done) begin
-      push_meta_reg <= {beat_last, blocks, comp_y[5:2], comp_x[5:2] + {1'b0, group_index}, beat_comp};
+      push_meta_reg[M_COMP+:2]   <= beat_comp;
+      push_meta_reg[M_X4+:4]     <= comp_x[5:2] + {1'b0, group_index};
+      push_meta_reg[M_Y4+:4]     <= comp_y[5:2];
+      push_meta_reg[M_BLOCKS+:4] <= blocks;
+      push_meta_reg[M_LAST]      <= beat_last;
     end
   end
 
@@ -118,7 +135,7 @@ module jv_rec_level (
   wire               group_full;
   reg  [2:0]         drain_reg;
 
-  wire [3:0] head_blocks = group_head[2048+10+:4];
+  wire [3:0] head_blocks = group_head[2048+M_BLOCKS+:4];
   wire group_write = group_valid;
   wire group_end = group_write && ({1'b0, drain_reg} == head_blocks - 4'd1);
 
@@ -148,22 +165,28 @@ module jv_rec_level (
   end
 
   // 4x4 blocks take the store when no group is draining
-  wire         block_head_valid;
-  wire [265:0] block_head;
-  wire         block_full;
-  wire         block_write = block_head_valid && !group_write;
-  wire [5:0]   block_x = tu_x[6*block_comp+:6];
-  wire [5:0]   block_y = tu_y[6*block_comp+:6];
+  wire               block_head_valid;
+  wire [BLOCK_W-1:0] block_head;
+  wire               block_full;
+  wire               block_write = block_head_valid && !group_write;
+  wire [5:0]         block_x = tu_x[6*block_comp+:6];
+  wire [5:0]         block_y = tu_y[6*block_comp+:6];
+  wire [BLOCK_W-1:0] block_entry;
+
+  assign block_entry[B_COMP+:2]   = block_comp;
+  assign block_entry[B_X4+:4]     = block_x[5:2];
+  assign block_entry[B_Y4+:4]     = block_y[5:2];
+  assign block_entry[B_DATA+:256] = block_level;
 
   jv_rec_regfifo #(
-      .WIDTH(266),
+      .WIDTH(BLOCK_W),
       .DEPTH(8)
   ) u_blocks (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
       .push      (block_valid),
-      .push_data ({block_level, block_y[5:2], block_x[5:2], block_comp}),
+      .push_data (block_entry),
       .pop       (block_write),
       .head_valid(block_head_valid),
       .head_data (block_head),
@@ -172,14 +195,14 @@ module jv_rec_level (
   );
 
   // Drive the level store port
-  wire [1:0] head_comp = group_write ? group_head[2048+:2] : block_head[1:0];
+  wire [1:0] head_comp = group_write ? group_head[2048+M_COMP+:2] : block_head[B_COMP+:2];
 
   assign lv_wr_en      = group_write || block_write;
   assign lv_wr_comp    = head_comp;
-  assign lv_wr_x4      = group_write ? group_head[2048+2+:4] : block_head[5:2];
-  assign lv_wr_y4      = group_write ? group_head[2048+6+:4] + {1'b0, drain_reg} : block_head[9:6];
-  assign lv_wr_data    = group_write ? group_head[256*drain_reg+:256] : block_head[265:10];
-  assign written_valid = {3{(group_end && group_head[2048+14]) || block_write}}
+  assign lv_wr_x4      = group_write ? group_head[2048+M_X4+:4] : block_head[B_X4+:4];
+  assign lv_wr_y4      = group_write ? group_head[2048+M_Y4+:4] + {1'b0, drain_reg} : block_head[B_Y4+:4];
+  assign lv_wr_data    = group_write ? group_head[256*drain_reg+:256] : block_head[B_DATA+:256];
+  assign written_valid = {3{(group_end && group_head[2048+M_LAST]) || block_write}}
                          & {head_comp == 2'd2, head_comp == 2'd1, head_comp == 2'd0};
   assign idle          = !push_reg && !group_valid && !block_head_valid;
 

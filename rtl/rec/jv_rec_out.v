@@ -35,8 +35,16 @@ module jv_rec_out (
     output wire                  idle
 );
 
-  localparam BEAT_W = 2 + 6 + 6 + 3 + 5 + 320;
-  localparam BLOCK_W = 2 + 6 + 6 + 160;
+  // Queue entries: component, x and y, then the beat's size, index and samples or the block's samples
+  localparam E_COMP  = 0;
+  localparam E_X     = 2;
+  localparam E_Y     = 8;
+  localparam E_LOG2  = 14;
+  localparam E_BEAT  = 17;
+  localparam E_BEAT_DATA  = 22;
+  localparam E_BLOCK_DATA = 14;
+  localparam BEAT_W  = E_BEAT_DATA + 320;
+  localparam BLOCK_W = E_BLOCK_DATA + 160;
 
   // Queue beats and blocks; beats go first because engine B has no backpressure
   wire               beat_head_valid;
@@ -51,12 +59,27 @@ module jv_rec_out (
   wire [5:0] block_x = tu_x[6*block_comp+:6];
   wire [5:0] block_y = tu_y[6*block_comp+:6];
 
-  wire [1:0]   head_comp = beat_head[1:0];
-  wire [5:0]   head_x = beat_head[7:2];
-  wire [5:0]   head_y = beat_head[13:8];
-  wire [2:0]   head_log2 = beat_head[16:14];
-  wire [4:0]   head_beat = beat_head[21:17];
-  wire [319:0] head_data = beat_head[BEAT_W-1:22];
+  wire [1:0]   head_comp = beat_head[E_COMP+:2];
+  wire [5:0]   head_x = beat_head[E_X+:6];
+  wire [5:0]   head_y = beat_head[E_Y+:6];
+  wire [2:0]   head_log2 = beat_head[E_LOG2+:3];
+  wire [4:0]   head_beat = beat_head[E_BEAT+:5];
+  wire [319:0] head_data = beat_head[E_BEAT_DATA+:320];
+
+  wire [BEAT_W-1:0]  beat_entry;
+  wire [BLOCK_W-1:0] block_entry;
+
+  assign beat_entry[E_COMP+:2]        = beat_comp;
+  assign beat_entry[E_X+:6]           = beat_x;
+  assign beat_entry[E_Y+:6]           = beat_y;
+  assign beat_entry[E_LOG2+:3]        = beat_log2;
+  assign beat_entry[E_BEAT+:5]        = beat_index;
+  assign beat_entry[E_BEAT_DATA+:320] = beat_data;
+
+  assign block_entry[E_COMP+:2]         = block_comp;
+  assign block_entry[E_X+:6]            = block_x;
+  assign block_entry[E_Y+:6]            = block_y;
+  assign block_entry[E_BLOCK_DATA+:160] = block_data;
   wire [1:0]   head_parts = (head_log2 == 3'd3) ? 2'd3 : 2'd1;
 
   wire [3:0] beat_count;
@@ -77,7 +100,7 @@ module jv_rec_out (
       .rst_n     (rst_n),
       .flush     (flush),
       .push      (beat_valid),
-      .push_data ({beat_data, beat_index, beat_log2, beat_y, beat_x, beat_comp}),
+      .push_data (beat_entry),
       .pop       (beat_end),
       .head_valid(beat_head_valid),
       .head_data (beat_head),
@@ -93,7 +116,7 @@ module jv_rec_out (
       .rst_n     (rst_n),
       .flush     (flush),
       .push      (block_valid),
-      .push_data ({block_data, block_y, block_x, block_comp}),
+      .push_data (block_entry),
       .pop       (block_end),
       .head_valid(block_head_valid),
       .head_data (block_head),
@@ -155,12 +178,12 @@ module jv_rec_out (
         end
       endcase
     end else if (block_write) begin
-      plane = block_head[1:0];
-      row   = block_head[13:8] + {4'd0, block_part_reg};
-      x16   = block_head[7:6];
-      mask  = 16'h000f << {block_head[5:4], 2'b00};
+      plane = block_head[E_COMP+:2];
+      row   = block_head[E_Y+:6] + {4'd0, block_part_reg};
+      x16   = block_head[E_X+4+:2];
+      mask  = 16'h000f << {block_head[E_X+2+:2], 2'b00};
       for (i = 0; i < 4; i = i + 1) begin
-        data[10*(4*block_head[5:4]+i)+:10] = block_head[14+10*(4*block_part_reg+i)+:10];
+        data[10*(4*block_head[E_X+2+:2]+i)+:10] = block_head[E_BLOCK_DATA+10*(4*block_part_reg+i)+:10];
       end
     end
   end

@@ -11,7 +11,7 @@ module jv_rec_pred (
 
     // Next job of each component
     input  wire [2:0]        job_valid,
-    input  wire [3*55-1:0]   job_data,
+    input  wire [3*`JV_REC_JOB_W-1:0] job_data,
     output wire [2:0]        job_pop,
     input  wire [2:0]        chain_free,
     input  wire [3*6-1:0]    src_count,
@@ -113,14 +113,25 @@ module jv_rec_pred (
   reg        job_smooth_reg;
 
   // Pick the next job, luma first
+  wire [3*3-1:0] job_log2;
+
+  genvar comp;
+  generate
+    for (comp = 0; comp < 3; comp = comp + 1) begin : g_job
+      wire [`JV_REC_JOB_W-1:0] job = job_data[`JV_REC_JOB_W*comp+:`JV_REC_JOB_W];
+      assign job_log2[3*comp+:3] = job[`JV_REC_JOB_LOG2];
+      wire unused_job = &{1'b0, job};
+    end
+  endgenerate
+
   reg [2:0] eligible;
   integer c;
 
   always @(*) begin
     for (c = 0; c < 3; c = c + 1) begin
       eligible[c] = enable && job_valid[c] && chain_free[c]
-          && (src_count[6*c+:6] >= job_beats(job_data[55*c+12+:3]))
-          && ((job_data[55*c+12+:3] != 3'd2) || x4_room);
+          && (src_count[6*c+:6] >= job_beats(job_log2[3*c+:3]))
+          && ((job_log2[3*c+:3] != 3'd2) || x4_room);
     end
   end
 
@@ -134,9 +145,9 @@ module jv_rec_pred (
 
   wire [1:0] pick = eligible[0] ? 2'd0 : eligible[1] ? 2'd1 : 2'd2;
   wire issue = stage_free && (|eligible);
-  wire [54:0] picked = job_data[55*pick+:55];
-  wire [2:0] picked_log2 = picked[14:12];
-  wire [5:0] picked_mode = picked[20:15];
+  wire [`JV_REC_JOB_W-1:0] picked = job_data[`JV_REC_JOB_W*pick+:`JV_REC_JOB_W];
+  wire [2:0] picked_log2 = picked[`JV_REC_JOB_LOG2];
+  wire [5:0] picked_mode = picked[`JV_REC_JOB_MODE];
   wire picked_smooth = smooth(picked_mode, picked_log2, pick == 2'd0);
   wire picked_stage_b = picked_log2[2] && (picked_mode == DC);
 
@@ -212,7 +223,7 @@ module jv_rec_pred (
       job_comp_reg   <= pick;
       job_mode_reg   <= picked_mode;
       job_log2_reg   <= picked_log2;
-      job_intra_reg  <= picked[21];
+      job_intra_reg  <= picked[`JV_REC_JOB_INTRA];
       job_smooth_reg <= picked_smooth;
     end
   end
@@ -271,7 +282,7 @@ module jv_rec_pred (
 
   wire [9:0] maximum = ten_bit ? 10'd1023 : 10'd255;
 
-  wire unused_bits = &{1'b0, picked[54:22], filtered[1:0], corner_filtered[1:0], small_total[2:0], dc_sum[16:10]};
+  wire unused_bits = &{1'b0, picked[`JV_REC_JOB_LEFT], picked[`JV_REC_JOB_CORNER], picked[`JV_REC_JOB_TOP], filtered[1:0], corner_filtered[1:0], small_total[2:0], dc_sum[16:10]};
 
   // Derive the lane control of the next beat: the issued job's first beat, or the following beat
   wire next_from_issue = issue && !picked_stage_b;
@@ -370,10 +381,10 @@ module jv_rec_pred (
   assign beat_comp   = next_from_issue ? pick : job_comp_reg;
   assign issue_valid = issue;
   assign issue_comp  = pick;
-  assign issue_x     = picked[5:0];
-  assign issue_y     = picked[11:6];
+  assign issue_x     = picked[`JV_REC_JOB_X];
+  assign issue_y     = picked[`JV_REC_JOB_Y];
   assign issue_log2  = picked_log2;
-  assign issue_intra = picked[21];
+  assign issue_intra = picked[`JV_REC_JOB_INTRA];
   assign x4_valid    = out_valid_reg;
   assign x4_source   = out_source_reg;
   assign x4_pred     = out_pred_reg;

@@ -46,15 +46,19 @@ module jv_rec_side (
   reg [3:0]               w8_reg;
   reg [3:0]               h8_reg;
   reg                     above_load_reg;
-  wire [43:0]             unused_desc = {start_desc[63:49], start_desc[44:42], start_desc[37:28], start_desc[15:0]};
+  wire [6:0]              start_width = start_desc[`JV_DESC_WIDTH];
+  wire [6:0]              start_height = start_desc[`JV_DESC_HEIGHT];
+  wire                    unused_desc = &{1'b0, start_desc[`JV_DESC_W-1:`JV_DESC_FIRST], start_desc[`JV_DESC_PIC],
+                                          start_desc[`JV_DESC_QP], start_desc[`JV_DESC_ADDR], start_width[2:0],
+                                          start_height[2:0]};
 
   always @(posedge clk) begin
     if (start_take) begin
       col_reg       <= start_desc[`JV_DESC_COL];
       first_col_reg <= (start_desc[`JV_DESC_COL] == {`JV_CTU_COL_W{1'b0}});
       first_row_reg <= (start_desc[`JV_DESC_ROW] == {`JV_CTU_ROW_W{1'b0}});
-      w8_reg        <= start_desc[41:38];
-      h8_reg        <= start_desc[48:45];
+      w8_reg        <= start_width[6:3];
+      h8_reg        <= start_height[6:3];
     end
   end
 

@@ -10,7 +10,7 @@ module jv_rec_src (
 
     // TUs to fetch, per component in decoding order
     input  wire [2:0]          fetch_valid,
-    input  wire [3*15-1:0]     fetch_data,
+    input  wire [3*`JV_REC_FETCH_W-1:0] fetch_data,
     output wire [2:0]          fetch_pop,
 
     // Source read port
@@ -75,20 +75,31 @@ module jv_rec_src (
   endfunction
 
   // Pick the next component with a TU and room for its band, luma first because its chain is the longest
+  wire [3*3-1:0] fetch_log2;
+
+  genvar comp;
+  generate
+    for (comp = 0; comp < 3; comp = comp + 1) begin : g_fetch
+      wire [`JV_REC_FETCH_W-1:0] fetch = fetch_data[`JV_REC_FETCH_W*comp+:`JV_REC_FETCH_W];
+      assign fetch_log2[3*comp+:3] = fetch[`JV_REC_FETCH_LOG2];
+      wire unused_fetch = &{1'b0, fetch};
+    end
+  endgenerate
+
   reg [2:0] ready_comp;
   integer c;
 
   always @(*) begin
     for (c = 0; c < 3; c = c + 1) begin
       ready_comp[c] = fetch_valid[c]
-          && ({1'b0, region_mask(c[1:0])} + 6'd1 - count_reg[c] >= {2'b00, band_beats(fetch_data[15*c+12+:3])});
+          && ({1'b0, region_mask(c[1:0])} + 6'd1 - count_reg[c] >= {2'b00, band_beats(fetch_log2[3*c+:3])});
     end
   end
 
   wire [1:0] pick = ready_comp[0] ? 2'd0 : ready_comp[1] ? 2'd1 : 2'd2;
   wire pick_valid = |ready_comp;
 
-  wire [14:0] picked = fetch_data[15*pick+:15];
+  wire [`JV_REC_FETCH_W-1:0] picked = fetch_data[`JV_REC_FETCH_W*pick+:`JV_REC_FETCH_W];
   wire [1:0] reads_last = (tu_log2_reg == 3'd5) ? 2'd3 : (tu_log2_reg == 3'd4) ? 2'd1 : 2'd0;
   wire [1:0] bands_last = (tu_log2_reg == 3'd5) ? 2'd3 : (tu_log2_reg == 3'd4) ? 2'd1 : 2'd0;
   wire [3:0] beats_here = band_beats(tu_log2_reg);
@@ -144,9 +155,9 @@ module jv_rec_src (
   always @(posedge clk) begin
     if (state_reg == STATE_IDLE && pick_valid) begin
       comp_reg    <= pick;
-      tu_x_reg    <= picked[5:0];
-      tu_y_reg    <= picked[11:6];
-      tu_log2_reg <= picked[14:12];
+      tu_x_reg    <= picked[`JV_REC_FETCH_X];
+      tu_y_reg    <= picked[`JV_REC_FETCH_Y];
+      tu_log2_reg <= picked[`JV_REC_FETCH_LOG2];
       band_reg    <= 2'd0;
       read_reg    <= 2'd0;
       beat_reg    <= 3'd0;

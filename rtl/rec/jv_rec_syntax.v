@@ -79,6 +79,10 @@ module jv_rec_syntax (
   reg [3:0]          h8_reg;
 
   wire [`JV_QP_W-1:0] start_qp = ctu_desc[`JV_DESC_QP];
+  wire [6:0]          ctu_width = ctu_desc[`JV_DESC_WIDTH];
+  wire [6:0]          ctu_height = ctu_desc[`JV_DESC_HEIGHT];
+  wire [`JV_CTU_ADDR_W-1:0] ctu_addr = ctu_desc[`JV_DESC_ADDR];
+  wire                unused_geometry = &{1'b0, ctu_width[2:0], ctu_height[2:0], ctu_addr[`JV_CTU_ADDR_W-1:1]};
   wire [`JV_QP_W-1:0] start_pred = ctu_desc[`JV_DESC_FIRST] ? pic_qp : qp_cur_reg;
 
   // Wrap the delta into the range of cu_qp_delta
@@ -111,8 +115,8 @@ module jv_rec_syntax (
       qp_cur_reg   <= start_pred;
       seen_reg     <= 1'b0;
       left_ctu_reg <= (ctu_desc[`JV_DESC_COL] != {`JV_CTU_COL_W{1'b0}});
-      w8_reg       <= ctu_desc[41:38];
-      h8_reg       <= ctu_desc[48:45];
+      w8_reg       <= ctu_width[6:3];
+      h8_reg       <= ctu_height[6:3];
     end else if (cu_take) begin
       qp_cur_reg <= cu_qp;
       seen_reg   <= cu_seen;
@@ -213,7 +217,7 @@ module jv_rec_syntax (
 
   always @(posedge clk) begin
     for (bank_index = 0; bank_index < 2; bank_index = bank_index + 1) begin
-      if (!rst_n || (start_take && ctu_desc[0] == bank_index[0])) begin
+      if (!rst_n || (start_take && ctu_addr[0] == bank_index[0])) begin
         flag_y_reg[bank_index]  <= 256'd0;
         flag_cb_reg[bank_index] <= 64'd0;
         flag_cr_reg[bank_index] <= 64'd0;
@@ -239,7 +243,7 @@ module jv_rec_syntax (
       free_reg <= 2'b11;
     end else begin
       if (start_take) begin
-        free_reg[ctu_desc[0]] <= 1'b0;
+        free_reg[ctu_addr[0]] <= 1'b0;
       end
       if (release_bank) begin
         free_reg[seq_bank] <= 1'b1;

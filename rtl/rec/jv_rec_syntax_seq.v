@@ -143,16 +143,37 @@ module jv_rec_syntax_seq (
   endfunction
 
   // Event queue
-  wire [EV_W-1:0] ev_entry;
+  reg  [EV_W-1:0] ev_entry;
   wire [EV_W-1:0] head;
   wire            ev_empty;
   wire            ev_pop;
   wire [3:0]      unused_count;
 
-  assign ev_entry = ev_start ?
-      {{(EV_W - F_DELTA - `JV_QP_W) {1'b0}}, ev_delta, ev_qp_pred, ev_desc, 1'b1} :
-      {ev_last, ev_rem, ev_mpm_idx, ev_prev, ev_qp, ev_cbf_cr, ev_cbf_cb, ev_cbf_y, ev_modes, ev_split, ev_pred,
-       ev_log2, ev_y8, ev_x8, 1'b0};
+  // Pack a CTU start or a CU, which share the entry
+  always @(*) begin
+    ev_entry    = {EV_W{1'b0}};
+    ev_entry[0] = ev_start;
+    if (ev_start) begin
+      ev_entry[F_DESC+:`JV_DESC_W] = ev_desc;
+      ev_entry[F_PRED_Q+:`JV_QP_W] = ev_qp_pred;
+      ev_entry[F_DELTA+:`JV_QP_W]  = ev_delta;
+    end else begin
+      ev_entry[F_X8+:3]      = ev_x8;
+      ev_entry[F_Y8+:3]      = ev_y8;
+      ev_entry[F_LOG2+:3]    = ev_log2;
+      ev_entry[F_PRED+:3]    = ev_pred;
+      ev_entry[F_SPLIT]      = ev_split;
+      ev_entry[F_MODES+:24]  = ev_modes;
+      ev_entry[F_CBF_Y+:16]  = ev_cbf_y;
+      ev_entry[F_CBF_CB+:16] = ev_cbf_cb;
+      ev_entry[F_CBF_CR+:16] = ev_cbf_cr;
+      ev_entry[F_QP+:7]      = ev_qp;
+      ev_entry[F_PREV+:4]    = ev_prev;
+      ev_entry[F_IDX+:8]     = ev_mpm_idx;
+      ev_entry[F_REM+:20]    = ev_rem;
+      ev_entry[F_LAST]       = ev_last;
+    end
+  end
 
   jv_rec_syntax_fifo #(
       .WIDTH(EV_W),
@@ -220,6 +241,14 @@ module jv_rec_syntax_seq (
   wire [2:0]  head_log2 = head[F_LOG2+:3];
   wire [2:0]  head_or = head_x8 | head_y8;
   wire [2:0]  head_level = head_or[0] ? 3'd3 : head_or[1] ? 3'd4 : head_or[2] ? 3'd5 : 3'd6;
+
+  wire [`JV_DESC_W-1:0]     head_desc   = head[F_DESC+:`JV_DESC_W];
+  wire [6:0]                head_width  = head_desc[`JV_DESC_WIDTH];
+  wire [6:0]                head_height = head_desc[`JV_DESC_HEIGHT];
+  wire [`JV_CTU_ADDR_W-1:0] head_addr   = head_desc[`JV_DESC_ADDR];
+  wire                      unused_head = &{1'b0, head_desc[`JV_DESC_W-1:`JV_DESC_ROW_FIRST], head_desc[`JV_DESC_INTRA],
+                                          head_desc[`JV_DESC_FIRST], head_width[2:0], head_height[2:0],
+                                          head_addr[`JV_CTU_ADDR_W-1:1]};
 
   // CU properties
   wire       intra = (pred_reg == `JV_PRED_INTRA) || (pred_reg == `JV_PRED_INTRA_NXN);
@@ -365,11 +394,14 @@ module jv_rec_syntax_seq (
       S_IDLE: begin
         if (head_start) begin
           cmd_type = `JV_SE_CTU_START;
-          cmd_data[34:0]  = head[F_DESC+:35];
-          cmd_data[41:35] = head[F_PRED_Q+:7];
-          cmd_data[42]    = head[F_DESC+`JV_DESC_REFRESH];
-          cmd_data[43]    = head[F_DESC+`JV_DESC_LAST];
-          cmd_data[51:44] = head[F_DESC+49+:8];
+          cmd_data[`JV_SE_CTU_ADDR]    = head_desc[`JV_DESC_ADDR];
+          cmd_data[`JV_SE_CTU_COL]     = head_desc[`JV_DESC_COL];
+          cmd_data[`JV_SE_CTU_ROW]     = head_desc[`JV_DESC_ROW];
+          cmd_data[`JV_SE_CTU_QP]      = head_desc[`JV_DESC_QP];
+          cmd_data[`JV_SE_CTU_QP_PRED] = head[F_PRED_Q+:`JV_QP_W];
+          cmd_data[`JV_SE_CTU_REFRESH] = head_desc[`JV_DESC_REFRESH];
+          cmd_data[`JV_SE_CTU_LAST]    = head_desc[`JV_DESC_LAST];
+          cmd_data[`JV_SE_CTU_PIC]     = head_desc[`JV_DESC_PIC];
         end else begin
           cmd_type = `JV_SE_CQT;
           cmd_data[8:0]   = {col_reg, head_x8};
@@ -501,11 +533,11 @@ module jv_rec_syntax_seq (
   always @(posedge clk) begin
     if (go && state_reg == S_IDLE) begin
       if (head_start) begin
-        bank_reg  <= head[F_DESC];
-        col_reg   <= head[F_DESC+16+:`JV_CTU_COL_W];
-        row_reg   <= head[F_DESC+22+:`JV_CTU_ROW_W];
-        w8_reg    <= head[F_DESC+38+:4];
-        h8_reg    <= head[F_DESC+45+:4];
+        bank_reg  <= head_addr[0];
+        col_reg   <= head_desc[`JV_DESC_COL];
+        row_reg   <= head_desc[`JV_DESC_ROW];
+        w8_reg    <= head_width[6:3];
+        h8_reg    <= head_height[6:3];
         delta_reg <= head[F_DELTA+:`JV_QP_W];
       end else begin
         x8_reg      <= head_x8;

@@ -11,7 +11,7 @@ module jv_rec_tu #(
     input  wire                     flush,
 
     // CU table
-    input  wire [CU_SLOTS*40-1:0]   table_cu,
+    input  wire [CU_SLOTS*`JV_REC_CU_W-1:0] table_cu,
     input  wire [8:0]               table_count,
 
     // Geometry and intra flags
@@ -26,12 +26,12 @@ module jv_rec_tu #(
 
     // Jobs in decoding order
     output wire                     job_valid,
-    output wire [54:0]              job_data,
+    output wire [`JV_REC_JOB_W-1:0] job_data,
     input  wire                     job_pop,
 
     // Source fetches in the same order
     output wire                     fetch_valid,
-    output wire [14:0]              fetch_data,
+    output wire [`JV_REC_FETCH_W-1:0] fetch_data,
     input  wire                     fetch_pop
 );
 
@@ -42,13 +42,13 @@ module jv_rec_tu #(
   reg [3:0] tu_reg;
 
   // Current CU
-  wire [39:0] entry = table_cu[40*cu_count_reg[SLOT_W-1:0]+:40];
-  wire [2:0] cu_x8 = entry[2:0];
-  wire [2:0] cu_y8 = entry[5:3];
-  wire [2:0] cu_log2 = entry[8:6];
-  wire [2:0] cu_pred = entry[11:9];
-  wire [2:0] cu_tu = entry[15:13];
-  wire [23:0] cu_modes = entry[39:16];
+  wire [`JV_REC_CU_W-1:0] entry = table_cu[`JV_REC_CU_W*cu_count_reg[SLOT_W-1:0]+:`JV_REC_CU_W];
+  wire [2:0] cu_x8 = entry[`JV_REC_CU_X8];
+  wire [2:0] cu_y8 = entry[`JV_REC_CU_Y8];
+  wire [2:0] cu_log2 = entry[`JV_REC_CU_LOG2];
+  wire [2:0] cu_pred = entry[`JV_REC_CU_PRED];
+  wire [2:0] cu_tu = entry[`JV_REC_CU_TU];
+  wire [23:0] cu_modes = entry[`JV_REC_CU_MODES];
   wire cu_present = (cu_count_reg != table_count);
   wire cu_nxn = (cu_pred == `JV_PRED_INTRA_NXN);
   wire cu_intra = (cu_pred == `JV_PRED_INTRA) || cu_nxn;
@@ -142,7 +142,7 @@ module jv_rec_tu #(
         && (!pic_constrained_intra || flag_at(left_column, above_row, flags_ctu, flags_left, flags_above));
   end
 
-  wire unused_bits = &{1'b0, entry[12], left_x[2:0], above_y[2:0], luma_x[6], luma_y[6]};
+  wire unused_bits = &{1'b0, entry[`JV_REC_CU_SPLIT], left_x[2:0], above_y[2:0], luma_x[6], luma_y[6]};
 
   // Queue jobs and fetches together
   wire       job_full;
@@ -166,10 +166,25 @@ module jv_rec_tu #(
     end
   end
 
-  wire [54:0] job_word = {avail_top, avail_corner, avail_left, cu_intra, tu_mode, tu_log2, tu_y, tu_x};
+  // Pack the job and the fetch
+  wire [`JV_REC_JOB_W-1:0]   job_word;
+  wire [`JV_REC_FETCH_W-1:0] fetch_word;
+
+  assign job_word[`JV_REC_JOB_X]      = tu_x;
+  assign job_word[`JV_REC_JOB_Y]      = tu_y;
+  assign job_word[`JV_REC_JOB_LOG2]   = tu_log2;
+  assign job_word[`JV_REC_JOB_MODE]   = tu_mode;
+  assign job_word[`JV_REC_JOB_INTRA]  = cu_intra;
+  assign job_word[`JV_REC_JOB_LEFT]   = avail_left;
+  assign job_word[`JV_REC_JOB_CORNER] = avail_corner;
+  assign job_word[`JV_REC_JOB_TOP]    = avail_top;
+
+  assign fetch_word[`JV_REC_FETCH_X]    = tu_x;
+  assign fetch_word[`JV_REC_FETCH_Y]    = tu_y;
+  assign fetch_word[`JV_REC_FETCH_LOG2] = tu_log2;
 
   jv_rec_regfifo #(
-      .WIDTH(55),
+      .WIDTH(`JV_REC_JOB_W),
       .DEPTH(4)
   ) u_jobs (
       .clk       (clk),
@@ -185,14 +200,14 @@ module jv_rec_tu #(
   );
 
   jv_rec_regfifo #(
-      .WIDTH(15),
+      .WIDTH(`JV_REC_FETCH_W),
       .DEPTH(4)
   ) u_fetches (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
       .push      (emit),
-      .push_data ({tu_log2, tu_y, tu_x}),
+      .push_data (fetch_word),
       .pop       (fetch_pop),
       .head_valid(fetch_valid),
       .head_data (fetch_data),

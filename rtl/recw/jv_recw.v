@@ -67,7 +67,13 @@ module jv_recw (
 );
 
   localparam integer QUEUE_DEPTH = 8;
-  localparam integer ENTRY_W = 1 + 1 + 6 + 2 + 2;
+  // Burst queue entry
+  localparam integer E_LEN_M1 = 0;
+  localparam integer E_BEAT   = 2;
+  localparam integer E_Y      = 4;
+  localparam integer E_CHROMA = 10;
+  localparam integer E_SLOT   = 11;
+  localparam integer ENTRY_W  = 12;
   localparam integer PENDING_W = 8;
 
   // Slot state
@@ -169,6 +175,7 @@ module jv_recw (
   wire       rec_busy;
   wire       queue_valid;
   wire [ENTRY_W-1:0] queue_head;
+  wire [ENTRY_W-1:0] queue_entry;
   wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
   wire queue_pop;
   localparam integer QUEUE_LIMIT = QUEUE_DEPTH - 2;
@@ -206,6 +213,12 @@ module jv_recw (
   );
 
   // Bursts granted and waiting for their data
+  assign queue_entry[E_LEN_M1+:2] = burst_len_m1;
+  assign queue_entry[E_BEAT+:2]   = burst_beat;
+  assign queue_entry[E_Y+:6]      = burst_y;
+  assign queue_entry[E_CHROMA]    = burst_chroma;
+  assign queue_entry[E_SLOT]      = burst_slot;
+
   jv_recw_fifo #(
       .WIDTH(ENTRY_W),
       .DEPTH(QUEUE_DEPTH)
@@ -214,7 +227,7 @@ module jv_recw (
       .rst_n     (rst_n),
       .flush     (1'b0),
       .push      (rec_take),
-      .push_data ({burst_slot, burst_chroma, burst_y, burst_beat, burst_len_m1}),
+      .push_data (queue_entry),
       .pop       (queue_pop),
       .head_valid(queue_valid),
       .head_data (queue_head),
@@ -232,11 +245,11 @@ module jv_recw (
       .width0      (desc0[`JV_DESC_WIDTH]),
       .width1      (desc1[`JV_DESC_WIDTH]),
       .burst_valid (queue_valid),
-      .burst_slot  (queue_head[ENTRY_W-1]),
-      .burst_chroma(queue_head[ENTRY_W-2]),
-      .burst_y     (queue_head[9:4]),
-      .burst_beat  (queue_head[3:2]),
-      .burst_len_m1(queue_head[1:0]),
+      .burst_slot  (queue_head[E_SLOT]),
+      .burst_chroma(queue_head[E_CHROMA]),
+      .burst_y     (queue_head[E_Y+:6]),
+      .burst_beat  (queue_head[E_BEAT+:2]),
+      .burst_len_m1(queue_head[E_LEN_M1+:2]),
       .burst_pop   (queue_pop),
       .rd_en       (rd_en),
       .rd_slot     (rd_slot),
@@ -415,9 +428,8 @@ module jv_recw (
     end
   end
 
-  wire unused_bits = &{1'b0, ring_count, rec_desc[63:49], rec_desc[34:28], rec_desc[15:0], side_desc[63:16],
-                       desc0[63:42], desc0[34:0], desc1[63:42], desc1[34:0], oldest_desc[63:59],
-                       oldest_desc[57], oldest_desc[48:28]};
+  // Each descriptor is read for a few fields only
+  wire unused_bits = &{1'b0, ring_count, rec_desc, side_desc, desc0, desc1, oldest_desc};
 
   assign ro_ready       = prod_ready && !abort && rst_n;
   assign ro_slot        = prod_slot;
