@@ -216,6 +216,23 @@
 `define JV_CAND_NXN_SATD   153:126
 `define JV_CAND_VALID      154
 
+// Intra preselection: best-three list of a PU, entries by rank from bit 0
+`define JV_IPRE_ENTRY_W         34
+`define JV_IPRE_ENTRY_MODE      5:0
+`define JV_IPRE_ENTRY_COST      33:6
+`define JV_IPRE_BEST_W          102
+
+// Intra preselection: NxN part of an 8x8 PU
+`define JV_IPRE_NXN_W           52
+`define JV_IPRE_NXN_MODES       23:0
+`define JV_IPRE_NXN_SATD        51:24
+
+// Intra preselection: prediction class, intraPredAngle and direction of a mode
+`define JV_IPRE_INFO_W          10
+`define JV_IPRE_INFO_CLASS      1:0
+`define JV_IPRE_INFO_ANGLE      8:2
+`define JV_IPRE_INFO_HORIZONTAL 9
+
 // Decision record, one word per 8x8 block in z-order
 `define JV_DEC_W           64
 `define JV_DEC_SIZE        1:0

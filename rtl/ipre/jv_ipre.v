@@ -383,19 +383,19 @@ module jv_ipre (
   wire [33*10-1:0] big_side;
   wire [10-1:0] big_corner_form;
   wire [10-1:0] big_dc;
-  wire [9:0] big_info;
+  wire [`JV_IPRE_INFO_W-1:0] big_info;
   wire [32*12-1:0] big_rows;
   wire [4*26*10-1:0] p8_main;
   wire [4*9*10-1:0] p8_side;
   wire [4*10-1:0] p8_corner_form;
   wire [4*10-1:0] p8_dc;
-  wire [9:0] p8_info;
+  wire [`JV_IPRE_INFO_W-1:0] p8_info;
   wire [8*12-1:0] p8_rows;
   wire [16*14*10-1:0] p4_main;
   wire [16*5*10-1:0] p4_side;
   wire [16*10-1:0] p4_corner_form;
   wire [16*10-1:0] p4_dc;
-  wire [4*10-1:0] p4_info;
+  wire [4*`JV_IPRE_INFO_W-1:0] p4_info;
   wire [4*4*12-1:0] p4_rows;
 
   jv_ipre_form u_form (
@@ -468,7 +468,7 @@ module jv_ipre (
           .p4_side   (p4_side[5*10*PU4+:5*10]),
           .p4_corner (p4_corner_form[10*PU4+:10]),
           .p4_dc     (p4_dc[10*PU4+:10]),
-          .p4_info   (p4_info[10*QUADRANT+:10]),
+          .p4_info   (p4_info[`JV_IPRE_INFO_W*QUADRANT+:`JV_IPRE_INFO_W]),
           .p4_rows   (p4_rows[4*12*QUADRANT+:4*12]),
           .pred      (pred[16*10*tile+:16*10])
       );
@@ -489,10 +489,10 @@ module jv_ipre (
 
   wire [3:0] best_we;
   wire [4*7-1:0] best_pu;
-  wire [4*102-1:0] best_data;
+  wire [4*`JV_IPRE_BEST_W-1:0] best_data;
   wire [3:0] nxn_we;
   wire [3:0] nxn_group;
-  wire [4*52-1:0] nxn_data;
+  wire [4*`JV_IPRE_NXN_W-1:0] nxn_data;
 
   jv_ipre_rank u_rank (
       .clk        (clk),

@@ -15,12 +15,12 @@ module jv_ipre_cand (
     input  wire [1:0] fill_slot,
 
     // Word parts of the slot being filled
-    input wire [      3:0] best_we,
-    input wire [  4*7-1:0] best_pu,
-    input wire [4*102-1:0] best_data,
-    input wire [      3:0] nxn_we,
-    input wire [      3:0] nxn_group,
-    input wire [ 4*52-1:0] nxn_data,
+    input wire [                  3:0] best_we,
+    input wire [              4*7-1:0] best_pu,
+    input wire [4*`JV_IPRE_BEST_W-1:0] best_data,
+    input wire [                  3:0] nxn_we,
+    input wire [                  3:0] nxn_group,
+    input wire [ 4*`JV_IPRE_NXN_W-1:0] nxn_data,
 
     // Read port and release of DECIDE
     input  wire                  cand_rd_en,
@@ -31,8 +31,9 @@ module jv_ipre_cand (
 );
 
   localparam integer SLOTS = `JV_CAND_SLOTS;
-  localparam integer BEST_W = 102;
-  localparam integer NXN_W = 52;
+  localparam integer ENTRY_W = `JV_IPRE_ENTRY_W;
+  localparam integer BEST_W = `JV_IPRE_BEST_W;
+  localparam integer NXN_W = `JV_IPRE_NXN_W;
 
   wire cons_valid;
   wire [1:0] cons_slot;
@@ -136,6 +137,28 @@ module jv_ipre_cand (
     end
   endgenerate
 
+  // Assemble the candidate word from the bank's list and the quadrant's NxN part
+  wire [ BEST_W-1:0] read_list = best_words[BEST_W*read_bank_reg+:BEST_W];
+  wire [ENTRY_W-1:0] read_first = read_list[0+:ENTRY_W];
+  wire [ENTRY_W-1:0] read_second = read_list[ENTRY_W+:ENTRY_W];
+  wire [ENTRY_W-1:0] read_third = read_list[2*ENTRY_W+:ENTRY_W];
+  wire [  NXN_W-1:0] read_nxn_word = read_small_reg ? nxn_words[NXN_W*read_quadrant_reg+:NXN_W] : {NXN_W{1'b0}};
+  wire [ 23:0] read_nxn_modes = read_nxn_word[`JV_IPRE_NXN_MODES];
+  wire [`JV_CAND_W-1:0] cand_word;
+
+  assign cand_word[`JV_CAND_MODE1] = read_first[`JV_IPRE_ENTRY_MODE];
+  assign cand_word[`JV_CAND_COST1] = read_first[`JV_IPRE_ENTRY_COST];
+  assign cand_word[`JV_CAND_MODE2] = read_second[`JV_IPRE_ENTRY_MODE];
+  assign cand_word[`JV_CAND_COST2] = read_second[`JV_IPRE_ENTRY_COST];
+  assign cand_word[`JV_CAND_MODE3] = read_third[`JV_IPRE_ENTRY_MODE];
+  assign cand_word[`JV_CAND_COST3] = read_third[`JV_IPRE_ENTRY_COST];
+  assign cand_word[`JV_CAND_NXN_MODE0] = read_nxn_modes[0+:`JV_MODE_W];
+  assign cand_word[`JV_CAND_NXN_MODE1] = read_nxn_modes[`JV_MODE_W+:`JV_MODE_W];
+  assign cand_word[`JV_CAND_NXN_MODE2] = read_nxn_modes[2*`JV_MODE_W+:`JV_MODE_W];
+  assign cand_word[`JV_CAND_NXN_MODE3] = read_nxn_modes[3*`JV_MODE_W+:`JV_MODE_W];
+  assign cand_word[`JV_CAND_NXN_SATD] = read_nxn_word[`JV_IPRE_NXN_SATD];
+  assign cand_word[`JV_CAND_VALID] = 1'b1;
+
   reg cand_rd_en_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -150,11 +173,7 @@ module jv_ipre_cand (
       if (!read_written_reg) begin
         read_data_reg <= {`JV_CAND_W{1'b0}};
       end else begin
-        read_data_reg <= {
-          1'b1,
-          read_small_reg ? nxn_words[NXN_W*read_quadrant_reg+:NXN_W] : {NXN_W{1'b0}},
-          best_words[BEST_W*read_bank_reg+:BEST_W]
-        };
+        read_data_reg <= cand_word;
       end
     end
   end

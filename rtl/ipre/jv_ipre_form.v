@@ -1,5 +1,7 @@
 // Filtered, oriented and projected references
 
+`include "jv_defs.vh"
+
 module jv_ipre_form (
     input wire clk,
 
@@ -23,26 +25,26 @@ module jv_ipre_form (
     // Job and references three cycles later. Main lines hold ref[-N..2N+1] from index 0
     // (index x + 32, x + 8 and x + 4), side lines side[0..N]. Mode words are
     // {horizontal, angle, class}, and row words are (y + 1) * angle
-    output reg [         1:0] out_kind,
-    output reg [         1:0] out_sub,
-    output reg [   98*10-1:0] big_main,
-    output reg [   33*10-1:0] big_side,
-    output reg [      10-1:0] big_corner_out,
-    output reg [      10-1:0] big_dc,
-    output reg [         9:0] big_info,
-    output reg [   32*12-1:0] big_rows,
-    output reg [ 4*26*10-1:0] p8_main,
-    output reg [  4*9*10-1:0] p8_side,
-    output reg [    4*10-1:0] p8_corner_out,
-    output reg [    4*10-1:0] p8_dc,
-    output reg [         9:0] p8_info,
-    output reg [    8*12-1:0] p8_rows,
-    output reg [16*14*10-1:0] p4_main,
-    output reg [ 16*5*10-1:0] p4_side,
-    output reg [   16*10-1:0] p4_corner_out,
-    output reg [   16*10-1:0] p4_dc,
-    output reg [    4*10-1:0] p4_info,
-    output reg [  4*4*12-1:0] p4_rows
+    output reg [                  1:0] out_kind,
+    output reg [                  1:0] out_sub,
+    output reg [            98*10-1:0] big_main,
+    output reg [            33*10-1:0] big_side,
+    output reg [               10-1:0] big_corner_out,
+    output reg [               10-1:0] big_dc,
+    output reg [  `JV_IPRE_INFO_W-1:0] big_info,
+    output reg [            32*12-1:0] big_rows,
+    output reg [          4*26*10-1:0] p8_main,
+    output reg [           4*9*10-1:0] p8_side,
+    output reg [             4*10-1:0] p8_corner_out,
+    output reg [             4*10-1:0] p8_dc,
+    output reg [  `JV_IPRE_INFO_W-1:0] p8_info,
+    output reg [             8*12-1:0] p8_rows,
+    output reg [         16*14*10-1:0] p4_main,
+    output reg [          16*5*10-1:0] p4_side,
+    output reg [            16*10-1:0] p4_corner_out,
+    output reg [            16*10-1:0] p4_dc,
+    output reg [4*`JV_IPRE_INFO_W-1:0] p4_info,
+    output reg [           4*4*12-1:0] p4_rows
 );
 
   localparam integer SW = 10;
@@ -76,11 +78,13 @@ module jv_ipre_form (
     end
   endfunction
 
-  function automatic [9:0] info_of(input [5:0] m);
+  function automatic [`JV_IPRE_INFO_W-1:0] info_of(input [5:0] m);
     reg [1:0] mode_class;
     begin
       mode_class = (m == 6'd0) ? CLASS_PLANAR : (m == 6'd1) ? CLASS_DC : CLASS_ANGULAR;
-      info_of = {m >= 6'd2 && m < 6'd18, angle_of(m), mode_class};
+      info_of[`JV_IPRE_INFO_CLASS] = mode_class;
+      info_of[`JV_IPRE_INFO_ANGLE] = angle_of(m);
+      info_of[`JV_IPRE_INFO_HORIZONTAL] = m >= 6'd2 && m < 6'd18;
     end
   endfunction
 
@@ -297,9 +301,9 @@ module jv_ipre_form (
   // ---------------------------------------------------------------------------------------------
 
   wire big32_4 = kind_4 == KIND_P32;
-  wire [9:0] common_info = info_of(mode_4);
-  wire common_horizontal = common_info[9];
-  wire signed [6:0] common_angle = common_info[8:2];
+  wire [`JV_IPRE_INFO_W-1:0] common_info = info_of(mode_4);
+  wire common_horizontal = common_info[`JV_IPRE_INFO_HORIZONTAL];
+  wire signed [6:0] common_angle = common_info[`JV_IPRE_INFO_ANGLE];
   wire big_filter = filter_on(big32_4 ? 2'd3 : 2'd2, mode_4);
   wire p8_filter = filter_on(2'd1, mode_4);
 
@@ -315,7 +319,7 @@ module jv_ipre_form (
   reg [32*12-1:0] big_rows_5;
   reg [8*12-1:0] p8_rows_5;
   reg [4*4*12-1:0] p4_rows_5;
-  reg [4*10-1:0] p4_info_5;
+  reg [4*`JV_IPRE_INFO_W-1:0] p4_info_5;
   reg [14*4-1:0] big_sum16;
   reg [4*SW-1:0] p8_dc_5;
   reg [16*SW-1:0] p4_dc_5;
@@ -325,6 +329,8 @@ module jv_ipre_form (
   reg [SW-1:0] line_corner;
   reg quadrant_horizontal;
   reg [6:0] quadrant_angle;
+  reg [`JV_IPRE_INFO_W-1:0] quadrant_info;
+  reg [`JV_IPRE_INFO_W-1:0] quadrant_info_5r;
   reg [13:0] p8_total[0:3];
   reg [12:0] p4_total[0:15];
   integer q;
@@ -358,10 +364,11 @@ module jv_ipre_form (
     end
 
     for (q = 0; q < 4; q = q + 1) begin
-      p4_info_5[10*q+:10] = info_of(modes4_4[6*q+:6]);
+      p4_info_5[`JV_IPRE_INFO_W*q+:`JV_IPRE_INFO_W] = info_of(modes4_4[6*q+:6]);
     end
     for (pu = 0; pu < 16; pu = pu + 1) begin
-      quadrant_horizontal = p4_info_5[10*(pu>>2)+9];
+      quadrant_info = p4_info_5[`JV_IPRE_INFO_W*(pu>>2)+:`JV_IPRE_INFO_W];
+      quadrant_horizontal = quadrant_info[`JV_IPRE_INFO_HORIZONTAL];
       p4_main_pos[SW*10*pu+:SW] = p4_corner_4[SW*pu+:SW];
       for (i = 0; i < 8; i = i + 1) begin
         p4_main_pos[SW*(10*pu+1+i)+:SW] = quadrant_horizontal ? p4_left_4[SW*(8*pu+i)+:SW] :
@@ -384,7 +391,8 @@ module jv_ipre_form (
       p8_rows_5[12*i+:12] = row_angle(i[5:0] + 6'd1, common_angle);
     end
     for (q = 0; q < 4; q = q + 1) begin
-      quadrant_angle = p4_info_5[10*q+2+:7];
+      quadrant_info = p4_info_5[`JV_IPRE_INFO_W*q+:`JV_IPRE_INFO_W];
+      quadrant_angle = quadrant_info[`JV_IPRE_INFO_ANGLE];
       for (i = 0; i < 4; i = i + 1) begin
         p4_rows_5[12*(4*q+i)+:12] = row_angle(i[5:0] + 6'd1, quadrant_angle);
       end
@@ -408,7 +416,7 @@ module jv_ipre_form (
 
   reg [1:0] kind_5;
   reg [1:0] sub_5;
-  reg [9:0] common_info_5;
+  reg [`JV_IPRE_INFO_W-1:0] common_info_5;
   reg [66*SW-1:0] big_main_pos_5;
   reg [33*SW-1:0] big_side_5r;
   reg [SW-1:0] big_corner_5r;
@@ -421,7 +429,7 @@ module jv_ipre_form (
   reg [32*12-1:0] big_rows_5r;
   reg [8*12-1:0] p8_rows_5r;
   reg [4*4*12-1:0] p4_rows_5r;
-  reg [4*10-1:0] p4_info_5r;
+  reg [4*`JV_IPRE_INFO_W-1:0] p4_info_5r;
   reg [14*4-1:0] big_sum16_5;
   reg [4*SW-1:0] p8_dc_5r;
   reg [16*SW-1:0] p4_dc_5r;
@@ -503,7 +511,8 @@ module jv_ipre_form (
 
     p4_main_6 = {16 * 14 * SW{1'b0}};
     for (pu = 0; pu < 16; pu = pu + 1) begin
-      quadrant_code = negative_code(p4_info_5r[10*(pu>>2)+2+:7]);
+      quadrant_info_5r = p4_info_5r[`JV_IPRE_INFO_W*(pu>>2)+:`JV_IPRE_INFO_W];
+      quadrant_code = negative_code(quadrant_info_5r[`JV_IPRE_INFO_ANGLE]);
       p4_main_6[SW*(14*pu+4)+:10*SW] = p4_main_pos_5[SW*10*pu+:10*SW];
       for (x = 1; x <= 4; x = x + 1) begin
         p4_main_6[SW*(14*pu+4-x)+:SW] = p4_side_5r[SW*(5*pu+{29'd0, p4_projection[quadrant_code][x]})+:SW];
@@ -526,7 +535,8 @@ module jv_ipre_form (
       dropped[16+3*pu+:3] = p4_total[pu][2:0];
     end
   end
-  wire unused_ok = &{1'b0, dropped, big_total[4:0], big_corner_sum[1:0]};
+  wire unused_ok = &{1'b0, dropped, big_total[4:0], big_corner_sum[1:0], quadrant_info[`JV_IPRE_INFO_CLASS],
+                     quadrant_info_5r[`JV_IPRE_INFO_CLASS], quadrant_info_5r[`JV_IPRE_INFO_HORIZONTAL]};
 
   always @(posedge clk) begin
     out_kind       <= kind_5;

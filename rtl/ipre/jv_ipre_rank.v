@@ -1,5 +1,7 @@
 // Cost accumulation and best-three ranking
 
+`include "jv_defs.vh"
+
 module jv_ipre_rank (
     input wire clk,
     input wire rst_n,
@@ -23,14 +25,14 @@ module jv_ipre_rank (
     output wire [64*18-1:0] rank_modes,
 
     // Best-three parts of the candidate words, one per bank (PU index modulo 4)
-    output wire [      3:0] best_we,
-    output wire [  4*7-1:0] best_pu,
-    output wire [4*102-1:0] best_data,
+    output wire [                  3:0] best_we,
+    output wire [              4*7-1:0] best_pu,
+    output wire [4*`JV_IPRE_BEST_W-1:0] best_data,
 
     // NxN parts of the words of the 8x8 PUs of one group, one per quadrant
-    output wire [     3:0] nxn_we,
-    output wire [     3:0] nxn_group,
-    output wire [4*52-1:0] nxn_data,
+    output wire [                 3:0] nxn_we,
+    output wire [                 3:0] nxn_group,
+    output wire [4*`JV_IPRE_NXN_W-1:0] nxn_data,
 
     // The words of the last job are written
     output wire done
@@ -41,23 +43,41 @@ module jv_ipre_rank (
   localparam [1:0] KIND_P32 = 2'd2;
   localparam [1:0] KIND_P4 = 2'd3;
   localparam [5:0] MODE_LAST = 6'd34;
-  localparam [101:0] EMPTY = {{28{1'b1}}, 6'd0, {28{1'b1}}, 6'd0, {28{1'b1}}, 6'd0};
+  localparam integer ENTRY_W = `JV_IPRE_ENTRY_W;
+  localparam integer BEST_W = `JV_IPRE_BEST_W;
+  localparam integer NXN_W = `JV_IPRE_NXN_W;
 
-  // Insert a mode into a best-three list {cost3, mode3, cost2, mode2, cost1, mode1}. Modes arrive in
-  // increasing order, so an equal cost keeps the earlier mode ahead
-  function automatic [101:0] insert3(input [101:0] list, input [5:0] mode, input [27:0] cost);
+  // Insert a mode into a best-three list. Modes arrive in increasing order, so an equal cost keeps the
+  // earlier mode ahead
+  function automatic [BEST_W-1:0] insert3(input [BEST_W-1:0] list, input [5:0] mode, input [27:0] cost);
+    reg [ENTRY_W-1:0] entry;
+    reg [ENTRY_W-1:0] first;
+    reg [ENTRY_W-1:0] second;
+    reg [ENTRY_W-1:0] third;
     begin
-      if (cost < list[33:6]) begin
-        insert3 = {list[67:34], list[33:0], cost, mode};
-      end else if (cost < list[67:40]) begin
-        insert3 = {list[67:34], cost, mode, list[33:0]};
-      end else if (cost < list[101:74]) begin
-        insert3 = {cost, mode, list[67:0]};
+      entry[`JV_IPRE_ENTRY_MODE] = mode;
+      entry[`JV_IPRE_ENTRY_COST] = cost;
+      first  = list[0+:ENTRY_W];
+      second = list[ENTRY_W+:ENTRY_W];
+      third  = list[2*ENTRY_W+:ENTRY_W];
+      if (cost < first[`JV_IPRE_ENTRY_COST]) begin
+        insert3 = {second, first, entry};
+      end else if (cost < second[`JV_IPRE_ENTRY_COST]) begin
+        insert3 = {second, entry, first};
+      end else if (cost < third[`JV_IPRE_ENTRY_COST]) begin
+        insert3 = {entry, second, first};
       end else begin
-        insert3 = list;
+        insert3 = {third, second, first};
       end
     end
   endfunction
+
+  // Start every list with three entries of the largest cost
+  wire [ENTRY_W-1:0] empty_entry;
+  wire [ BEST_W-1:0] empty_list = {3{empty_entry}};
+
+  assign empty_entry[`JV_IPRE_ENTRY_MODE] = 6'd0;
+  assign empty_entry[`JV_IPRE_ENTRY_COST] = {28{1'b1}};
 
   wire p8_job = job_valid && job_kind == KIND_P8;
   wire p16_job = job_valid && job_kind == KIND_P16;
@@ -78,19 +98,27 @@ module jv_ipre_rank (
 
   always @(*) begin
     for (q = 0; q < 4; q = q + 1) begin
-      p8_next[q] = insert3(first_mode ? EMPTY : p8_list[q], job_mode, {7'd0, satd8[21*q+:21]});
+      p8_next[q] = insert3(first_mode ? empty_list : p8_list[q], job_mode, {7'd0, satd8[21*q+:21]});
     end
   end
 
   genvar quadrant;
   generate
     for (quadrant = 0; quadrant < 4; quadrant = quadrant + 1) begin : g_p8
+      wire [ BEST_W-1:0] next_list = p8_next[quadrant];
+      wire [ENTRY_W-1:0] next_first = next_list[0+:ENTRY_W];
+      wire [ENTRY_W-1:0] next_second = next_list[ENTRY_W+:ENTRY_W];
+      wire [ENTRY_W-1:0] next_third = next_list[2*ENTRY_W+:ENTRY_W];
+      wire unused_costs = &{
+        1'b0, next_first[`JV_IPRE_ENTRY_COST], next_second[`JV_IPRE_ENTRY_COST], next_third[`JV_IPRE_ENTRY_COST]
+      };
+
       always @(posedge clk) begin
         if (p8_job) begin
           p8_list[quadrant] <= p8_next[quadrant];
           if (last_mode) begin
             rank_modes_reg[4*job_group+quadrant] <= {
-              p8_next[quadrant][73:68], p8_next[quadrant][39:34], p8_next[quadrant][5:0]
+              next_third[`JV_IPRE_ENTRY_MODE], next_second[`JV_IPRE_ENTRY_MODE], next_first[`JV_IPRE_ENTRY_MODE]
             };
           end
         end
@@ -137,8 +165,8 @@ module jv_ipre_rank (
   wire first_19 = mode_19 == 6'd0;
   wire last_19 = mode_19 == MODE_LAST;
 
-  reg [101:0] p16_list;
-  wire [101:0] p16_next = insert3(first_19 ? EMPTY : p16_list, mode_19, {5'd0, group_sum_19});
+  reg [BEST_W-1:0] p16_list;
+  wire [BEST_W-1:0] p16_next = insert3(first_19 ? empty_list : p16_list, mode_19, {5'd0, group_sum_19});
   always @(posedge clk) begin
     if (p16_19) begin
       p16_list <= p16_next;
@@ -169,10 +197,10 @@ module jv_ipre_rank (
     end
   end
 
-  reg [101:0] p32_list;
+  reg [BEST_W-1:0] p32_list;
   wire first_20 = mode_20 == 6'd0;
   wire last_20 = mode_20 == MODE_LAST;
-  wire [101:0] p32_next = insert3(first_20 ? EMPTY : p32_list, mode_20, {3'd0, cost32_20});
+  wire [BEST_W-1:0] p32_next = insert3(first_20 ? empty_list : p32_list, mode_20, {3'd0, cost32_20});
   always @(posedge clk) begin
     if (cost32_valid_20) begin
       p32_list <= p32_next;
@@ -201,10 +229,10 @@ module jv_ipre_rank (
     end
   end
 
-  reg [101:0] p64_list;
+  reg [BEST_W-1:0] p64_list;
   wire first_21 = mode_21 == 6'd0;
   wire last_21 = mode_21 == MODE_LAST;
-  wire [101:0] p64_next = insert3(first_21 ? EMPTY : p64_list, mode_21, {1'b0, cost64_21});
+  wire [BEST_W-1:0] p64_next = insert3(first_21 ? empty_list : p64_list, mode_21, {1'b0, cost64_21});
   always @(posedge clk) begin
     if (cost64_valid_21) begin
       p64_list <= p64_next;
@@ -237,24 +265,24 @@ module jv_ipre_rank (
   // PU index and list of each bank. Bank b holds PU indices b modulo 4, so the 8x8 PU of quadrant
   // q goes to bank q + 1
   reg [4*7-1:0] best_pu_next;
-  reg [4*102-1:0] best_data_next;
+  reg [4*BEST_W-1:0] best_data_next;
   integer bank;
   always @(*) begin
     for (bank = 0; bank < 4; bank = bank + 1) begin
       best_pu_next[7*bank+:7] = best_pu_reg[7*bank+:7];
-      best_data_next[102*bank+:102] = best_data_reg[102*bank+:102];
+      best_data_next[BEST_W*bank+:BEST_W] = best_data_reg[BEST_W*bank+:BEST_W];
       if (p8_job && last_mode) begin
         best_pu_next[7*bank+:7] = 7'd21 + {1'b0, job_group, bank[1:0] - 2'd1};
-        best_data_next[102*bank+:102] = p8_next[bank[1:0]-2'd1];
+        best_data_next[BEST_W*bank+:BEST_W] = p8_next[bank[1:0]-2'd1];
       end else if (p16_19 && last_19) begin
         best_pu_next[7*bank+:7] = 7'd5 + {3'd0, group_19};
-        best_data_next[102*bank+:102] = p16_next;
+        best_data_next[BEST_W*bank+:BEST_W] = p16_next;
       end else if (cost32_valid_20 && last_20) begin
         best_pu_next[7*bank+:7] = 7'd1 + {5'd0, quadrant_20};
-        best_data_next[102*bank+:102] = p32_next;
+        best_data_next[BEST_W*bank+:BEST_W] = p32_next;
       end else if (cost64_valid_21 && last_21) begin
         best_pu_next[7*bank+:7] = 7'd0;
-        best_data_next[102*bank+:102] = p64_next;
+        best_data_next[BEST_W*bank+:BEST_W] = p64_next;
       end
     end
   end
@@ -309,6 +337,7 @@ module jv_ipre_rank (
   reg [18:0] nxn_sum;
   reg [23:0] nxn_modes;
   reg [17:0] ranked;
+  reg [NXN_W-1:0] nxn_word;
   integer k;
 
   always @(posedge clk) begin
@@ -332,7 +361,10 @@ module jv_ipre_rank (
         nxn_sum = nxn_sum + {2'b00, block_cost[4*nq+k]};
         nxn_modes[6*k+:6] = ranked[6*block_rank[4*nq+k]+:6];
       end
-      nxn_data_next[52*nq+:52] = {9'd0, nxn_sum, nxn_modes};
+      nxn_word = {NXN_W{1'b0}};
+      nxn_word[`JV_IPRE_NXN_MODES] = nxn_modes;
+      nxn_word[`JV_IPRE_NXN_SATD] = {9'd0, nxn_sum};
+      nxn_data_next[NXN_W*nq+:NXN_W] = nxn_word;
     end
   end
 

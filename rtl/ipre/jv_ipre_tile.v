@@ -1,5 +1,7 @@
 // Prediction of one 4x4 tile of a 16x16 group
 
+`include "jv_defs.vh"
+
 module jv_ipre_tile #(
     parameter integer TILE_X = 0,
     parameter integer TILE_Y = 0
@@ -11,26 +13,26 @@ module jv_ipre_tile #(
     input wire [1:0] kind,
     input wire [1:0] sub,
 
-    input wire [98*10-1:0] big_main,
-    input wire [33*10-1:0] big_side,
-    input wire [   10-1:0] big_corner,
-    input wire [   10-1:0] big_dc,
-    input wire [      9:0] big_info,
-    input wire [32*12-1:0] big_rows,
+    input wire [          98*10-1:0] big_main,
+    input wire [          33*10-1:0] big_side,
+    input wire [             10-1:0] big_corner,
+    input wire [             10-1:0] big_dc,
+    input wire [`JV_IPRE_INFO_W-1:0] big_info,
+    input wire [          32*12-1:0] big_rows,
 
-    input wire [26*10-1:0] p8_main,
-    input wire [ 9*10-1:0] p8_side,
-    input wire [   10-1:0] p8_corner,
-    input wire [   10-1:0] p8_dc,
-    input wire [      9:0] p8_info,
-    input wire [ 8*12-1:0] p8_rows,
+    input wire [          26*10-1:0] p8_main,
+    input wire [           9*10-1:0] p8_side,
+    input wire [             10-1:0] p8_corner,
+    input wire [             10-1:0] p8_dc,
+    input wire [`JV_IPRE_INFO_W-1:0] p8_info,
+    input wire [           8*12-1:0] p8_rows,
 
-    input wire [14*10-1:0] p4_main,
-    input wire [ 5*10-1:0] p4_side,
-    input wire [   10-1:0] p4_corner,
-    input wire [   10-1:0] p4_dc,
-    input wire [      9:0] p4_info,
-    input wire [ 4*12-1:0] p4_rows,
+    input wire [          14*10-1:0] p4_main,
+    input wire [           5*10-1:0] p4_side,
+    input wire [             10-1:0] p4_corner,
+    input wire [             10-1:0] p4_dc,
+    input wire [`JV_IPRE_INFO_W-1:0] p4_info,
+    input wire [           4*12-1:0] p4_rows,
 
     // Predicted samples four cycles later, sample (y, x) at 10 * (4 * y + x)
     output wire [16*10-1:0] pred
@@ -53,10 +55,10 @@ module jv_ipre_tile #(
   wire big = kind == KIND_P16 || kind == KIND_P32;
   wire p8 = kind == KIND_P8;
 
-  wire [9:0] info = big ? big_info : p8 ? p8_info : p4_info;
-  wire [1:0] mode_class = info[1:0];
-  wire signed [6:0] angle = info[8:2];
-  wire horizontal = info[9] && mode_class == CLASS_ANGULAR;
+  wire [`JV_IPRE_INFO_W-1:0] info = big ? big_info : p8 ? p8_info : p4_info;
+  wire [1:0] mode_class = info[`JV_IPRE_INFO_CLASS];
+  wire signed [6:0] angle = info[`JV_IPRE_INFO_ANGLE];
+  wire horizontal = info[`JV_IPRE_INFO_HORIZONTAL] && mode_class == CLASS_ANGULAR;
   wire angular = mode_class == CLASS_ANGULAR;
   wire negative = angle[6];
   wire [2:0] log2_size = (kind == KIND_P32) ? 3'd5 : big ? 3'd4 : p8 ? 3'd3 : 3'd2;
