@@ -112,7 +112,33 @@ module jv_ctl #(
   localparam DW = `JV_DIM_W;
   localparam AW = `JV_ADDR_W;
   localparam SW = `JV_STRIDE_W;
-  localparam CMD_W = 2 * DW + 5 + 6 + 4 + `JV_QP_W + 32 + 7 * AW + 6 * SW;
+
+  // Frame command entry of the queue
+  localparam C_WIDTH             = 0;
+  localparam C_HEIGHT            = C_WIDTH + DW;
+  localparam C_INTER             = C_HEIGHT + DW;
+  localparam C_TEN_BIT           = C_INTER + 1;
+  localparam C_REF_COMPLETE      = C_TEN_BIT + 1;
+  localparam C_REFRESH           = C_REF_COMPLETE + 1;
+  localparam C_RATE_CONTROL      = C_REFRESH + 1;
+  localparam C_REFRESH_COLUMN    = C_RATE_CONTROL + 1;
+  localparam C_REFRESH_WIDTH     = C_REFRESH_COLUMN + 6;
+  localparam C_QP                = C_REFRESH_WIDTH + 4;
+  localparam C_BITS              = C_QP + `JV_QP_W;
+  localparam C_SRC_LUMA          = C_BITS + 32;
+  localparam C_SRC_CHROMA        = C_SRC_LUMA + AW;
+  localparam C_REF_LUMA          = C_SRC_CHROMA + AW;
+  localparam C_REF_CHROMA        = C_REF_LUMA + AW;
+  localparam C_REC_LUMA          = C_REF_CHROMA + AW;
+  localparam C_REC_CHROMA        = C_REC_LUMA + AW;
+  localparam C_SIDE              = C_REC_CHROMA + AW;
+  localparam C_SRC_LUMA_STRIDE   = C_SIDE + AW;
+  localparam C_SRC_CHROMA_STRIDE = C_SRC_LUMA_STRIDE + SW;
+  localparam C_REF_LUMA_STRIDE   = C_SRC_CHROMA_STRIDE + SW;
+  localparam C_REF_CHROMA_STRIDE = C_REF_LUMA_STRIDE + SW;
+  localparam C_REC_LUMA_STRIDE   = C_REF_CHROMA_STRIDE + SW;
+  localparam C_REC_CHROMA_STRIDE = C_REC_LUMA_STRIDE + SW;
+  localparam CMD_W               = C_REC_CHROMA_STRIDE + SW;
 
   // Frame registers
   wire [DW-1:0] frame_width;
@@ -218,39 +244,56 @@ module jv_ctl #(
   // Accept a command only if it is valid and the queue can take it
   assign cmd_accept = cmd_valid && !queue_full && !status_aborting;
 
-  assign push_data = {
-    frame_width,
-    frame_height,
-    frame_inter,
-    frame_ten_bit,
-    frame_ref_complete,
-    frame_refresh,
-    frame_rate_control,
-    frame_refresh_column,
-    frame_refresh_width,
-    frame_qp,
-    frame_bits,
-    frame_src_luma,
-    frame_src_chroma,
-    frame_ref_luma,
-    frame_ref_chroma,
-    frame_rec_luma,
-    frame_rec_chroma,
-    frame_side,
-    frame_src_luma_stride,
-    frame_src_chroma_stride,
-    frame_ref_luma_stride,
-    frame_ref_chroma_stride,
-    frame_rec_luma_stride,
-    frame_rec_chroma_stride
-  };
+  // Pack the command into the queue entry, and unpack the oldest
+  assign push_data[C_WIDTH+:DW]             = frame_width;
+  assign push_data[C_HEIGHT+:DW]            = frame_height;
+  assign push_data[C_INTER]                 = frame_inter;
+  assign push_data[C_TEN_BIT]               = frame_ten_bit;
+  assign push_data[C_REF_COMPLETE]          = frame_ref_complete;
+  assign push_data[C_REFRESH]               = frame_refresh;
+  assign push_data[C_RATE_CONTROL]          = frame_rate_control;
+  assign push_data[C_REFRESH_COLUMN+:6]     = frame_refresh_column;
+  assign push_data[C_REFRESH_WIDTH+:4]      = frame_refresh_width;
+  assign push_data[C_QP+:`JV_QP_W]          = frame_qp;
+  assign push_data[C_BITS+:32]              = frame_bits;
+  assign push_data[C_SRC_LUMA+:AW]          = frame_src_luma;
+  assign push_data[C_SRC_CHROMA+:AW]        = frame_src_chroma;
+  assign push_data[C_REF_LUMA+:AW]          = frame_ref_luma;
+  assign push_data[C_REF_CHROMA+:AW]        = frame_ref_chroma;
+  assign push_data[C_REC_LUMA+:AW]          = frame_rec_luma;
+  assign push_data[C_REC_CHROMA+:AW]        = frame_rec_chroma;
+  assign push_data[C_SIDE+:AW]              = frame_side;
+  assign push_data[C_SRC_LUMA_STRIDE+:SW]   = frame_src_luma_stride;
+  assign push_data[C_SRC_CHROMA_STRIDE+:SW] = frame_src_chroma_stride;
+  assign push_data[C_REF_LUMA_STRIDE+:SW]   = frame_ref_luma_stride;
+  assign push_data[C_REF_CHROMA_STRIDE+:SW] = frame_ref_chroma_stride;
+  assign push_data[C_REC_LUMA_STRIDE+:SW]   = frame_rec_luma_stride;
+  assign push_data[C_REC_CHROMA_STRIDE+:SW] = frame_rec_chroma_stride;
 
-  assign {cmd_width, cmd_height, cmd_inter, cmd_ten_bit, cmd_ref_complete,
-          cmd_refresh, cmd_rate_control, cmd_refresh_column, cmd_refresh_width,
-          cmd_qp, cmd_bits, cmd_src_luma, cmd_src_chroma, cmd_ref_luma,
-          cmd_ref_chroma, cmd_rec_luma, cmd_rec_chroma, cmd_side,
-          cmd_src_luma_stride, cmd_src_chroma_stride, cmd_ref_luma_stride,
-          cmd_ref_chroma_stride, cmd_rec_luma_stride, cmd_rec_chroma_stride} = head_data;
+  assign cmd_width             = head_data[C_WIDTH+:DW];
+  assign cmd_height            = head_data[C_HEIGHT+:DW];
+  assign cmd_inter             = head_data[C_INTER];
+  assign cmd_ten_bit           = head_data[C_TEN_BIT];
+  assign cmd_ref_complete      = head_data[C_REF_COMPLETE];
+  assign cmd_refresh           = head_data[C_REFRESH];
+  assign cmd_rate_control      = head_data[C_RATE_CONTROL];
+  assign cmd_refresh_column    = head_data[C_REFRESH_COLUMN+:6];
+  assign cmd_refresh_width     = head_data[C_REFRESH_WIDTH+:4];
+  assign cmd_qp                = head_data[C_QP+:`JV_QP_W];
+  assign cmd_bits              = head_data[C_BITS+:32];
+  assign cmd_src_luma          = head_data[C_SRC_LUMA+:AW];
+  assign cmd_src_chroma        = head_data[C_SRC_CHROMA+:AW];
+  assign cmd_ref_luma          = head_data[C_REF_LUMA+:AW];
+  assign cmd_ref_chroma        = head_data[C_REF_CHROMA+:AW];
+  assign cmd_rec_luma          = head_data[C_REC_LUMA+:AW];
+  assign cmd_rec_chroma        = head_data[C_REC_CHROMA+:AW];
+  assign cmd_side              = head_data[C_SIDE+:AW];
+  assign cmd_src_luma_stride   = head_data[C_SRC_LUMA_STRIDE+:SW];
+  assign cmd_src_chroma_stride = head_data[C_SRC_CHROMA_STRIDE+:SW];
+  assign cmd_ref_luma_stride   = head_data[C_REF_LUMA_STRIDE+:SW];
+  assign cmd_ref_chroma_stride = head_data[C_REF_CHROMA_STRIDE+:SW];
+  assign cmd_rec_luma_stride   = head_data[C_REC_LUMA_STRIDE+:SW];
+  assign cmd_rec_chroma_stride = head_data[C_REC_CHROMA_STRIDE+:SW];
 
   jv_ctl_regs #(
       .STREAM_BUILD(STREAM_BUILD)
