@@ -381,6 +381,11 @@
 `define JV_REC_FETCH_Y          11:6
 `define JV_REC_FETCH_LOG2       14:12
 
+// RECON: engine B and 4x4 path user bits of a block
+`define JV_REC_USER_W           3
+`define JV_REC_USER_COMP        1:0
+`define JV_REC_USER_INTRA       2
+
 // Ring sizes
 `define JV_SRC_SLOTS       6
 `define JV_CAND_SLOTS      3

@@ -233,7 +233,7 @@ module jv_rec_core (
   wire [255:0] x4_out_level;
   wire [159:0] x4_out_recon;
   wire         x4_out_nonzero;
-  wire [2:0]   x4_out_user;
+  wire [`JV_REC_USER_W-1:0] x4_out_user;
   wire         recon_valid;
   wire [319:0] recon_data;
   wire [1:0]   recon_comp;
@@ -241,8 +241,8 @@ module jv_rec_core (
   wire [4:0]   recon_beat;
   wire         recon_last;
 
-  wire [2:0] x4_done = {3{x4_out_valid}} & {x4_out_user[1:0] == 2'd2, x4_out_user[1:0] == 2'd1,
-                                              x4_out_user[1:0] == 2'd0};
+  wire [1:0] x4_out_comp = x4_out_user[`JV_REC_USER_COMP];
+  wire [2:0] x4_done = {3{x4_out_valid}} & {x4_out_comp == 2'd2, x4_out_comp == 2'd1, x4_out_comp == 2'd0};
   wire [2:0] beat_done = {3{recon_valid && recon_last}} & {recon_comp == 2'd2, recon_comp == 2'd1,
                                                              recon_comp == 2'd0};
   wire [2:0] chain_free = ~chain_busy_reg | x4_done | beat_done;
@@ -325,7 +325,7 @@ module jv_rec_core (
 
   generate
     for (comp = 0; comp < 3; comp = comp + 1) begin : g_write
-      wire from_x4 = x4_out_valid && (x4_out_user[1:0] == comp);
+      wire from_x4 = x4_out_valid && (x4_out_comp == comp);
       wire from_beat = recon_valid && (recon_comp == comp);
       assign nb_wr_en[comp]   = from_x4 || from_beat;
       assign nb_wr_data[comp] = from_x4 ? {160'd0, x4_out_recon} : recon_data;
@@ -515,8 +515,13 @@ module jv_rec_core (
   wire [15:0] unused_x4_rate;
   wire [31:0] unused_x4_dist;
 
+  wire [`JV_REC_USER_W-1:0] x4_in_user;
+
+  assign x4_in_user[`JV_REC_USER_COMP]  = x4_in_comp;
+  assign x4_in_user[`JV_REC_USER_INTRA] = x4_in_intra;
+
   jv_x4 #(
-      .USER_W(3)
+      .USER_W(`JV_REC_USER_W)
   ) u_x4 (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -529,7 +534,7 @@ module jv_rec_core (
       .s_ten_bit    (pic_ten_bit),
       .s_intra      (x4_in_intra),
       .s_no_residual(1'b0),
-      .s_user       ({x4_in_intra, x4_in_comp}),
+      .s_user       (x4_in_user),
       .m_valid      (x4_out_valid),
       .m_level      (x4_out_level),
       .m_recon      (x4_out_recon),
@@ -602,7 +607,7 @@ module jv_rec_core (
       .beat_comp    (level_comp),
       .block_valid  (x4_out_valid && run),
       .block_level  (x4_out_level),
-      .block_comp   (x4_out_user[1:0]),
+      .block_comp   (x4_out_comp),
       .lv_wr_en     (lv_wr_en),
       .lv_wr_comp   (lv_wr_comp),
       .lv_wr_x4     (lv_wr_x4),
@@ -626,7 +631,7 @@ module jv_rec_core (
       .beat_index (recon_beat),
       .block_valid(x4_out_valid && run),
       .block_data (x4_out_recon),
-      .block_comp (x4_out_user[1:0]),
+      .block_comp (x4_out_comp),
       .ro_wr_en   (ro_wr_en),
       .ro_wr_plane(ro_wr_plane),
       .ro_wr_y    (ro_wr_y),
@@ -653,7 +658,7 @@ module jv_rec_core (
   assign lv_wr_bank    = bank;
 
   wire unused_ok = &{1'b0, unused_ctu_width, unused_ctu_height, unused_x4_rate, unused_x4_dist, issue_intra,
-                     x4_out_user[2], luma_job[`JV_REC_JOB_LOG2], luma_job[`JV_REC_JOB_MODE],
+                     x4_out_user[`JV_REC_USER_INTRA], luma_job[`JV_REC_JOB_LOG2], luma_job[`JV_REC_JOB_MODE],
                      luma_job[`JV_REC_JOB_INTRA], cb_job[`JV_REC_JOB_LOG2], cb_job[`JV_REC_JOB_MODE],
                      cb_job[`JV_REC_JOB_INTRA], cr_job[`JV_REC_JOB_LOG2], cr_job[`JV_REC_JOB_MODE],
                      cr_job[`JV_REC_JOB_INTRA]};

@@ -42,7 +42,7 @@ module jv_rec_feed (
     output wire                  idle
 );
 
-  localparam USER_W = 3;
+  localparam USER_W = `JV_REC_USER_W;
   // Dequantized beat: levels, size, last and user bits
   localparam DQ_SIZE = 512;
   localparam DQ_LAST = DQ_SIZE + 2;
@@ -104,6 +104,11 @@ module jv_rec_feed (
   reg [USER_W-1:0] owner_user_reg;
   reg [4:0]        owner_beat_reg;
 
+  wire [USER_W-1:0] fwd_user;
+
+  assign fwd_user[`JV_REC_USER_COMP]  = fwd_comp;
+  assign fwd_user[`JV_REC_USER_INTRA] = fwd_intra;
+
   function [4:0] last_beat;
     input [1:0] size;
     begin
@@ -150,7 +155,7 @@ module jv_rec_feed (
       engine_size    = fwd_log2[1:0] - 2'd2;
       engine_inverse = 1'b0;
       engine_last    = fwd_last;
-      engine_user    = {fwd_intra, fwd_comp};
+      engine_user    = fwd_user;
     end
   end
 
@@ -210,9 +215,9 @@ module jv_rec_feed (
       .s_last       (out_last),
       .s_user       (out_user),
       .s_qp         (qp),
-      .s_chroma     (out_user[1:0] != 2'd0),
+      .s_chroma     (out_user[`JV_REC_USER_COMP] != 2'd0),
       .s_ten_bit    (ten_bit),
-      .s_intra      (out_user[2]),
+      .s_intra      (out_user[`JV_REC_USER_INTRA]),
       .m_valid      (quant_valid),
       .m_level      (quant_level),
       .m_dequant    (quant_dequant),
@@ -311,7 +316,7 @@ module jv_rec_feed (
   always @(posedge clk) begin
     if (recon_in) begin
       recon_data_reg <= recon_next;
-      recon_comp_reg <= out_user[1:0];
+      recon_comp_reg <= out_user[`JV_REC_USER_COMP];
       recon_log2_reg <= {1'b0, out_size} + 3'd2;
       recon_beat_reg <= inverse_beat_reg;
       recon_last_reg <= out_last;
@@ -345,10 +350,10 @@ module jv_rec_feed (
   assign level_data     = quant_level;
   assign level_size     = quant_size;
   assign level_last     = quant_last;
-  assign level_comp     = quant_user[1:0];
+  assign level_comp     = quant_user[`JV_REC_USER_COMP];
   assign result_valid   = est_valid && !aborting;
   assign result_nonzero = est_nonzero[0];
-  assign result_comp    = est_user[1:0];
+  assign result_comp    = est_user[`JV_REC_USER_COMP];
   assign recon_valid    = recon_valid_reg;
   assign recon_data     = recon_data_reg;
   assign recon_comp     = recon_comp_reg;
@@ -359,6 +364,6 @@ module jv_rec_feed (
                           && (quant_blocks_reg == 4'd0);
 
   wire unused_ok = &{1'b0, fwd_log2[2], unused_out_dst, unused_out_ten_bit, unused_est_rate, unused_est_dist, est_nonzero[1],
-                     est_user[2], dq_full, pred_valid, pred_count, pred_full};
+                     est_user[`JV_REC_USER_INTRA], dq_full, pred_valid, pred_count, pred_full};
 
 endmodule
