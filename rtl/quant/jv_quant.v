@@ -33,10 +33,20 @@ module jv_quant #(
   localparam COEF_W = `JV_COEF_W;
   localparam BEAT_W = `JV_XFM_BEAT_W;
   localparam SIZE_W = `JV_XFM_SIZE_W;
-  localparam ATTR_W = USER_W + SIZE_W + 2;
 
-  // Beat attributes travel as {user, ten_bit, last, size}
-  wire [ATTR_W-1:0] s_attr = {s_user, s_ten_bit, s_last, s_size};
+  // Beat attributes that travel with the levels
+  localparam ATTR_SIZE = 0;
+  localparam ATTR_LAST = ATTR_SIZE + SIZE_W;
+  localparam ATTR_TEN_BIT = ATTR_LAST + 1;
+  localparam ATTR_USER = ATTR_TEN_BIT + 1;
+  localparam ATTR_W = ATTR_USER + USER_W;
+
+  wire [ATTR_W-1:0] s_attr;
+
+  assign s_attr[ATTR_SIZE+:SIZE_W] = s_size;
+  assign s_attr[ATTR_LAST] = s_last;
+  assign s_attr[ATTR_TEN_BIT] = s_ten_bit;
+  assign s_attr[ATTR_USER+:USER_W] = s_user;
 
   // Parameter units for both directions
   wire [14:0] forward_factor;
@@ -259,9 +269,9 @@ module jv_quant #(
   assign m_valid   = valid_delay_reg[LATENCY-4];
   assign m_level   = out_level_reg;
   assign m_dequant = out_dequant_reg;
-  assign m_size    = out_attr_reg[SIZE_W-1:0];
-  assign m_last    = out_attr_reg[SIZE_W];
-  assign m_user    = out_attr_reg[ATTR_W-1-:USER_W];
+  assign m_size    = out_attr_reg[ATTR_SIZE+:SIZE_W];
+  assign m_last    = out_attr_reg[ATTR_LAST];
+  assign m_user    = out_attr_reg[ATTR_USER+:USER_W];
 
   // Rate and distortion estimates
   jv_quant_est #(
@@ -272,7 +282,7 @@ module jv_quant #(
       .s_valid  (m_valid),
       .s_last   (m_last),
       .s_size   (m_size),
-      .s_ten_bit(out_attr_reg[SIZE_W+1]),
+      .s_ten_bit(out_attr_reg[ATTR_TEN_BIT]),
       .s_user   (m_user),
       .s_level  (out_level_reg),
       .s_dequant(out_dequant_reg),

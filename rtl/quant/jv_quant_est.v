@@ -27,7 +27,14 @@ module jv_quant_est #(
   localparam SIZE_W = `JV_XFM_SIZE_W;
   localparam RATE_W = `JV_RATE_W;
   localparam DIST_W = `JV_DIST_W;
-  localparam ATTR_W = USER_W + SIZE_W + 2;
+
+  // Block attributes that travel with the sums
+  localparam ATTR_SIZE = 0;
+  localparam ATTR_LAST = ATTR_SIZE + SIZE_W;
+  localparam ATTR_TEN_BIT = ATTR_LAST + 1;
+  localparam ATTR_USER = ATTR_TEN_BIT + 1;
+  localparam ATTR_W = ATTR_USER + USER_W;
+
   localparam COST_W = 6;
   localparam ERROR_W = COEF_W + 1;
   localparam SQUARE_W = 2 * COEF_W;
@@ -82,7 +89,10 @@ module jv_quant_est #(
   end
 
   always @(posedge clk) begin
-    error_attr_reg    <= {s_user, s_ten_bit, s_last, s_size};
+    error_attr_reg[ATTR_SIZE+:SIZE_W] <= s_size;
+    error_attr_reg[ATTR_LAST]         <= s_last;
+    error_attr_reg[ATTR_TEN_BIT]      <= s_ten_bit;
+    error_attr_reg[ATTR_USER+:USER_W] <= s_user;
     error_nonzero_reg <= {|lane_nonzero[LANES-1:HALF], |lane_nonzero[HALF-1:0]};
   end
 
@@ -171,10 +181,10 @@ module jv_quant_est #(
   end
 
   // Accumulate over the block
-  wire [SIZE_W-1:0] sum_size = sum_attr_reg[SIZE_W-1:0];
-  wire sum_last = sum_attr_reg[SIZE_W];
-  wire sum_ten_bit = sum_attr_reg[SIZE_W+1];
-  wire [USER_W-1:0] sum_user = sum_attr_reg[ATTR_W-1-:USER_W];
+  wire [SIZE_W-1:0] sum_size = sum_attr_reg[ATTR_SIZE+:SIZE_W];
+  wire sum_last = sum_attr_reg[ATTR_LAST];
+  wire sum_ten_bit = sum_attr_reg[ATTR_TEN_BIT];
+  wire [USER_W-1:0] sum_user = sum_attr_reg[ATTR_USER+:USER_W];
   wire sum_pair = (sum_size == `JV_XFM_SIZE_4);
 
   wire [HALF_RATE_W-1:0] rate_low = sum_rate_reg[HALF_RATE_W-1:0];

@@ -30,8 +30,16 @@ module jv_xfm #(
   localparam ROW_W = 6;
   localparam QUEUE_DEPTH = 32;
   localparam QUEUE_W = 5;
-  localparam ENTRY_W = ROW_W + SIZE_W + 3 + USER_W;
   localparam TAG_W = 3 + USER_W + BEAT_W + ROW_W;
+
+  // Queue entry of a block whose rows are written
+  localparam ENTRY_USER = 0;
+  localparam ENTRY_TEN_BIT = ENTRY_USER + USER_W;
+  localparam ENTRY_DST = ENTRY_TEN_BIT + 1;
+  localparam ENTRY_INVERSE = ENTRY_DST + 1;
+  localparam ENTRY_SIZE = ENTRY_INVERSE + 1;
+  localparam ENTRY_BASE = ENTRY_SIZE + SIZE_W;
+  localparam ENTRY_W = ENTRY_BASE + ROW_W;
 
   // Tag fields that travel with a beat
   localparam TAG_ROW = 0;
@@ -131,12 +139,12 @@ module jv_xfm #(
 
   wire queue_empty = (queue_count_reg == {(QUEUE_W + 1) {1'b0}});
   wire [ENTRY_W-1:0] head = queue_mem[queue_read_reg];
-  wire [ROW_W-1:0] head_base = head[ENTRY_W-1-:ROW_W];
-  wire [SIZE_W-1:0] head_size = head[ENTRY_W-1-ROW_W-:SIZE_W];
-  wire head_inverse = head[USER_W+2];
-  wire head_dst = head[USER_W+1];
-  wire head_ten_bit = head[USER_W];
-  wire [USER_W-1:0] head_user = head[USER_W-1:0];
+  wire [ROW_W-1:0] head_base = head[ENTRY_BASE+:ROW_W];
+  wire [SIZE_W-1:0] head_size = head[ENTRY_SIZE+:SIZE_W];
+  wire head_inverse = head[ENTRY_INVERSE];
+  wire head_dst = head[ENTRY_DST];
+  wire head_ten_bit = head[ENTRY_TEN_BIT];
+  wire [USER_W-1:0] head_user = head[ENTRY_USER+:USER_W];
 
   // Read one transposed beat in every input cycle, blocks in order
   reg column_busy_reg;
@@ -215,8 +223,22 @@ module jv_xfm #(
   wire core_dst;
   wire [TAG_W-1:0] core_tag;
 
-  wire [TAG_W-1:0] row_tag = {1'b0, in_last, in_ten_bit, in_user, in_beat_reg, in_row_reg};
-  wire [TAG_W-1:0] column_tag = {1'b1, read_last_reg, read_ten_bit_reg, read_user_reg, {(BEAT_W + ROW_W) {1'b0}}};
+  wire [TAG_W-1:0] row_tag;
+  wire [TAG_W-1:0] column_tag;
+
+  assign row_tag[TAG_ROW+:ROW_W] = in_row_reg;
+  assign row_tag[TAG_BEAT+:BEAT_W] = in_beat_reg;
+  assign row_tag[TAG_USER+:USER_W] = in_user;
+  assign row_tag[TAG_TEN_BIT] = in_ten_bit;
+  assign row_tag[TAG_LAST] = in_last;
+  assign row_tag[TAG_COLUMN] = 1'b0;
+
+  assign column_tag[TAG_ROW+:ROW_W] = {ROW_W{1'b0}};
+  assign column_tag[TAG_BEAT+:BEAT_W] = {BEAT_W{1'b0}};
+  assign column_tag[TAG_USER+:USER_W] = read_user_reg;
+  assign column_tag[TAG_TEN_BIT] = read_ten_bit_reg;
+  assign column_tag[TAG_LAST] = read_last_reg;
+  assign column_tag[TAG_COLUMN] = 1'b1;
   wire [3:0] in_shift = row_shift(in_size, in_inverse, in_ten_bit);
   wire [3:0] read_shift = column_shift(read_size_reg, read_inverse_reg, read_ten_bit_reg);
 
@@ -255,12 +277,18 @@ module jv_xfm #(
   wire [ROW_W-1:0] write_ring_row = core_tag[TAG_ROW+:ROW_W];
   wire push = write_row && core_tag[TAG_LAST];
   wire [ROW_W-1:0] push_base = write_ring_row - {{(ROW_W - BEAT_W) {1'b0}}, write_beat};
+  wire [ENTRY_W-1:0] push_entry;
+
+  assign push_entry[ENTRY_USER+:USER_W] = core_tag[TAG_USER+:USER_W];
+  assign push_entry[ENTRY_TEN_BIT] = core_tag[TAG_TEN_BIT];
+  assign push_entry[ENTRY_DST] = core_dst;
+  assign push_entry[ENTRY_INVERSE] = core_inverse;
+  assign push_entry[ENTRY_SIZE+:SIZE_W] = core_size;
+  assign push_entry[ENTRY_BASE+:ROW_W] = push_base;
 
   always @(posedge clk) begin
     if (push) begin
-      queue_mem[queue_write_reg] <= {
-        push_base, core_size, core_inverse, core_dst, core_tag[TAG_TEN_BIT], core_tag[TAG_USER+:USER_W]
-      };
+      queue_mem[queue_write_reg] <= push_entry;
     end
   end
 
