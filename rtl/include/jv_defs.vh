@@ -171,6 +171,61 @@
 `define JV_SE_END_ABORT         8
 `define JV_SE_END_PACKETS       24:9
 
+// Syntax-element record fields: CQT
+`define JV_SE_CQT_X0            8:0
+`define JV_SE_CQT_Y0            17:9
+`define JV_SE_CQT_LOG2          20:18
+`define JV_SE_CQT_SPLIT         21
+`define JV_SE_CQT_CODED         22
+
+// Syntax-element record fields: CU
+`define JV_SE_CU_X0             8:0
+`define JV_SE_CU_Y0             17:9
+`define JV_SE_CU_LOG2           20:18
+`define JV_SE_CU_SKIP           21
+`define JV_SE_CU_INTRA          22
+`define JV_SE_CU_PART           23
+`define JV_SE_CU_MERGE          24
+`define JV_SE_CU_MERGE_IDX      26:25
+`define JV_SE_CU_PREV           30:27
+`define JV_SE_CU_MPM_IDX        38:31
+`define JV_SE_CU_REM            58:39
+`define JV_SE_CU_CHROMA_MODE    61:59
+`define JV_SE_CU_MVP            62
+`define JV_SE_CU_MVD_X          78:63
+`define JV_SE_CU_MVD_Y          94:79
+`define JV_SE_CU_ROOT_CBF       95
+`define JV_SE_CU_QP             102:96
+`define JV_SE_CU_MODES          126:103
+
+// Syntax-element record fields: TT
+`define JV_SE_TT_X0             9:0
+`define JV_SE_TT_Y0             19:10
+`define JV_SE_TT_LOG2           22:20
+`define JV_SE_TT_DEPTH          25:23
+`define JV_SE_TT_SPLIT          26
+`define JV_SE_TT_SPLIT_CODED    27
+`define JV_SE_TT_CBF_CB         28
+`define JV_SE_TT_CB_CODED       29
+`define JV_SE_TT_CBF_CR         30
+`define JV_SE_TT_CR_CODED       31
+`define JV_SE_TT_CBF_LUMA       32
+`define JV_SE_TT_LUMA_CODED     33
+`define JV_SE_TT_DELTA_CODED    34
+`define JV_SE_TT_DELTA          41:35
+`define JV_SE_TT_LEAF           42
+`define JV_SE_TT_CHROMA_HERE    43
+
+// Syntax-element record fields: RESIDUAL and CG_ZERO
+`define JV_SE_RES_CIDX          1:0
+`define JV_SE_RES_LOG2          4:2
+`define JV_SE_RES_SCAN          6:5
+`define JV_SE_RES_LAST_X        11:7
+`define JV_SE_RES_LAST_Y        16:12
+`define JV_SE_RES_GROUPS        23:17
+`define JV_SE_ZERO_X            3:0
+`define JV_SE_ZERO_Y            7:4
+
 // Side-band records
 `define JV_BITS_DATA_W     64
 `define JV_BITS_COUNT      31:0

@@ -118,14 +118,18 @@ module jv_rec_syntax_form (
     end
   end
 
-  // Fill in the record
+  // Fill in the record, the last position inside the group below the group's own position
+  wire [4:0] group_last_x = data_reg[`JV_SE_RES_LAST_X];
+  wire [4:0] group_last_y = data_reg[`JV_SE_RES_LAST_Y];
+  wire       unused_group = &{1'b0, group_last_x[1:0], group_last_y[1:0]};
+
   always @(*) begin
     out_data = data_reg;
     case (kind_reg)
       KIND_DIRECT: out_data = data_reg;
       KIND_RESIDUAL: begin
-        out_data[8:7]   = last_x;
-        out_data[13:12] = last_y;
+        out_data[`JV_SE_RES_LAST_X] = {group_last_x[4:2], last_x};
+        out_data[`JV_SE_RES_LAST_Y] = {group_last_y[4:2], last_y};
       end
       KIND_LOW: out_data = levels[8*`JV_COEF_W-1:0];
       default: out_data = levels[16*`JV_COEF_W-1:8*`JV_COEF_W];

@@ -404,76 +404,76 @@ module jv_rec_syntax_seq (
           cmd_data[`JV_SE_CTU_PIC]     = head_desc[`JV_DESC_PIC];
         end else begin
           cmd_type = `JV_SE_CQT;
-          cmd_data[8:0]   = {col_reg, head_x8};
-          cmd_data[17:9]  = {row_reg, head_y8};
-          cmd_data[20:18] = head_level;
-          cmd_data[21]    = (head_level != head_log2);
-          cmd_data[22]    = (head_level != 3'd3) && ({1'b0, head_x8} + (4'd1 << (head_level - 3'd3)) <= w8_reg)
-                            && ({1'b0, head_y8} + (4'd1 << (head_level - 3'd3)) <= h8_reg);
+          cmd_data[`JV_SE_CQT_X0]    = {col_reg, head_x8};
+          cmd_data[`JV_SE_CQT_Y0]    = {row_reg, head_y8};
+          cmd_data[`JV_SE_CQT_LOG2]  = head_level;
+          cmd_data[`JV_SE_CQT_SPLIT] = (head_level != head_log2);
+          cmd_data[`JV_SE_CQT_CODED] = (head_level != 3'd3) && ({1'b0, head_x8} + (4'd1 << (head_level - 3'd3)) <= w8_reg)
+                                       && ({1'b0, head_y8} + (4'd1 << (head_level - 3'd3)) <= h8_reg);
         end
       end
       S_CQT: begin
         cmd_type = `JV_SE_CQT;
-        cmd_data[8:0]   = {col_reg, x8_reg};
-        cmd_data[17:9]  = {row_reg, y8_reg};
-        cmd_data[20:18] = level_reg;
-        cmd_data[21]    = (level_reg != log2_reg);
-        cmd_data[22]    = (level_reg != 3'd3) && ({1'b0, x8_reg} + (4'd1 << (level_reg - 3'd3)) <= w8_reg)
-                          && ({1'b0, y8_reg} + (4'd1 << (level_reg - 3'd3)) <= h8_reg);
+        cmd_data[`JV_SE_CQT_X0]    = {col_reg, x8_reg};
+        cmd_data[`JV_SE_CQT_Y0]    = {row_reg, y8_reg};
+        cmd_data[`JV_SE_CQT_LOG2]  = level_reg;
+        cmd_data[`JV_SE_CQT_SPLIT] = (level_reg != log2_reg);
+        cmd_data[`JV_SE_CQT_CODED] = (level_reg != 3'd3) && ({1'b0, x8_reg} + (4'd1 << (level_reg - 3'd3)) <= w8_reg)
+                                     && ({1'b0, y8_reg} + (4'd1 << (level_reg - 3'd3)) <= h8_reg);
       end
       S_CU: begin
         cmd_type = `JV_SE_CU;
-        cmd_data[8:0]   = {col_reg, x8_reg};
-        cmd_data[17:9]  = {row_reg, y8_reg};
-        cmd_data[20:18] = log2_reg;
-        cmd_data[21]    = skip_coded;
-        cmd_data[22]    = intra;
-        cmd_data[23]    = nxn;
-        cmd_data[24]    = skip_coded || (pred_reg == `JV_PRED_MERGE);
+        cmd_data[`JV_SE_CU_X0]    = {col_reg, x8_reg};
+        cmd_data[`JV_SE_CU_Y0]    = {row_reg, y8_reg};
+        cmd_data[`JV_SE_CU_LOG2]  = log2_reg;
+        cmd_data[`JV_SE_CU_SKIP]  = skip_coded;
+        cmd_data[`JV_SE_CU_INTRA] = intra;
+        cmd_data[`JV_SE_CU_PART]  = nxn;
+        cmd_data[`JV_SE_CU_MERGE] = skip_coded || (pred_reg == `JV_PRED_MERGE);
         if (intra) begin
-          cmd_data[30:27]   = nxn ? prev_reg : {3'b000, prev_reg[0]};
-          cmd_data[38:31]   = nxn ? mpm_idx_reg : {6'd0, mpm_idx_reg[1:0]};
-          cmd_data[58:39]   = nxn ? rem_reg : {15'd0, rem_reg[4:0]};
-          cmd_data[61:59]   = 3'd4;
-          cmd_data[126:103] = nxn ? modes_reg : {18'd0, modes_reg[5:0]};
+          cmd_data[`JV_SE_CU_PREV]        = nxn ? prev_reg : {3'b000, prev_reg[0]};
+          cmd_data[`JV_SE_CU_MPM_IDX]     = nxn ? mpm_idx_reg : {6'd0, mpm_idx_reg[1:0]};
+          cmd_data[`JV_SE_CU_REM]         = nxn ? rem_reg : {15'd0, rem_reg[4:0]};
+          cmd_data[`JV_SE_CU_CHROMA_MODE] = 3'd4;
+          cmd_data[`JV_SE_CU_MODES]       = nxn ? modes_reg : {18'd0, modes_reg[5:0]};
         end
-        cmd_data[95]     = !intra && !skip_coded && root_cbf;
-        cmd_data[102:96] = qp_reg;
+        cmd_data[`JV_SE_CU_ROOT_CBF] = !intra && !skip_coded && root_cbf;
+        cmd_data[`JV_SE_CU_QP]       = qp_reg;
       end
       S_TT: begin
         cmd_type = `JV_SE_TT;
-        cmd_data[9:0]   = {col_reg, node_x4};
-        cmd_data[19:10] = {row_reg, node_y4};
-        cmd_data[22:20] = node_log2;
-        cmd_data[25:23] = {1'b0, depth_reg};
-        cmd_data[26]    = !is_leaf;
-        cmd_data[27]    = split_coded;
-        cmd_data[28]    = cb_value;
-        cmd_data[29]    = cb_coded;
-        cmd_data[30]    = cr_value;
-        cmd_data[31]    = cr_coded;
-        cmd_data[32]    = is_leaf && luma_cbf;
-        cmd_data[33]    = is_leaf && luma_coded;
-        cmd_data[34]    = mark_delta;
-        cmd_data[41:35] = mark_delta ? delta_reg : 7'd0;
-        cmd_data[42]    = is_leaf;
-        cmd_data[43]    = is_leaf && (node_log2 == 3'd2) && (blk_idx == 2'd3);
+        cmd_data[`JV_SE_TT_X0]          = {col_reg, node_x4};
+        cmd_data[`JV_SE_TT_Y0]          = {row_reg, node_y4};
+        cmd_data[`JV_SE_TT_LOG2]        = node_log2;
+        cmd_data[`JV_SE_TT_DEPTH]       = {1'b0, depth_reg};
+        cmd_data[`JV_SE_TT_SPLIT]       = !is_leaf;
+        cmd_data[`JV_SE_TT_SPLIT_CODED] = split_coded;
+        cmd_data[`JV_SE_TT_CBF_CB]      = cb_value;
+        cmd_data[`JV_SE_TT_CB_CODED]    = cb_coded;
+        cmd_data[`JV_SE_TT_CBF_CR]      = cr_value;
+        cmd_data[`JV_SE_TT_CR_CODED]    = cr_coded;
+        cmd_data[`JV_SE_TT_CBF_LUMA]    = is_leaf && luma_cbf;
+        cmd_data[`JV_SE_TT_LUMA_CODED]  = is_leaf && luma_coded;
+        cmd_data[`JV_SE_TT_DELTA_CODED] = mark_delta;
+        cmd_data[`JV_SE_TT_DELTA]       = mark_delta ? delta_reg : 7'd0;
+        cmd_data[`JV_SE_TT_LEAF]        = is_leaf;
+        cmd_data[`JV_SE_TT_CHROMA_HERE] = is_leaf && (node_log2 == 3'd2) && (blk_idx == 2'd3);
       end
       S_RES: begin
         cmd_kind = KIND_RESIDUAL;
         cmd_type = `JV_SE_RESIDUAL;
-        cmd_data[1:0]   = comp_reg;
-        cmd_data[4:2]   = blog2_reg[comp_reg];
-        cmd_data[6:5]   = bscan_reg[comp_reg];
-        cmd_data[11:7]  = {group_at[2:0], 2'b00};
-        cmd_data[16:12] = {group_at[5:3], 2'b00};
-        cmd_data[23:17] = {1'b0, last_group} + 7'd1;
+        cmd_data[`JV_SE_RES_CIDX]   = comp_reg;
+        cmd_data[`JV_SE_RES_LOG2]   = blog2_reg[comp_reg];
+        cmd_data[`JV_SE_RES_SCAN]   = bscan_reg[comp_reg];
+        cmd_data[`JV_SE_RES_LAST_X] = {group_at[2:0], 2'b00};
+        cmd_data[`JV_SE_RES_LAST_Y] = {group_at[5:3], 2'b00};
+        cmd_data[`JV_SE_RES_GROUPS] = {1'b0, last_group} + 7'd1;
       end
       default: begin
         if (!group_coded) begin
           cmd_type = `JV_SE_CG_ZERO;
-          cmd_data[3:0] = {1'b0, group_at[2:0]};
-          cmd_data[7:4] = {1'b0, group_at[5:3]};
+          cmd_data[`JV_SE_ZERO_X] = {1'b0, group_at[2:0]};
+          cmd_data[`JV_SE_ZERO_Y] = {1'b0, group_at[5:3]};
         end else if (!half_reg) begin
           cmd_kind = KIND_LOW;
           cmd_type = `JV_SE_CG_LOW;
