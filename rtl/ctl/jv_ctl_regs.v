@@ -130,9 +130,26 @@ module jv_ctl_regs #(
 
   localparam [11:0] MD_BUDGET_RESET = `JV_MD_BUDGET_MAX;
   localparam [19:0] RC_LIMITS_RESET = 20'h23374;
-  localparam [31:0] BUILD_VALUE = {16'd0, 8'd`JV_QUEUE_DEPTH, 7'd0, (STREAM_BUILD != 0)};
 
   integer stage;
+
+  // Read-only words
+  reg [31:0] build_value;
+  reg [31:0] status_value;
+
+  always @(*) begin
+    build_value                        = 32'd0;
+    build_value[`JV_BUILD_STREAM]      = (STREAM_BUILD != 0);
+    build_value[`JV_BUILD_QUEUE_DEPTH] = 8'd`JV_QUEUE_DEPTH;
+
+    status_value                          = 32'd0;
+    status_value[`JV_STATUS_BUSY]         = status_busy;
+    status_value[`JV_STATUS_ABORTING]     = status_aborting;
+    status_value[`JV_STATUS_REF_VALID]    = status_ref_valid;
+    status_value[`JV_STATUS_FORCED_INTRA] = status_forced_intra;
+    status_value[`JV_STATUS_QUEUE_LEVEL]  = status_queue_level;
+    status_value[`JV_STATUS_PIC_INDEX]    = status_pic_index;
+  end
 
   // APB access state
   reg ready_reg;
@@ -187,7 +204,7 @@ module jv_ctl_regs #(
   wire write_ctrl = write && select_reg == SEL_CTRL;
   wire write_irq_status = write && select_reg == SEL_IRQ_STATUS;
   wire write_err_cause = write && select_reg == SEL_ERR_CAUSE;
-  wire stats_clear = write_ctrl && s_apb_pwdata[1];
+  wire stats_clear = write_ctrl && s_apb_pwdata[`JV_CTRL_STATS_CLEAR];
 
   wire error_event = axi_err_valid || stream_err_line || stream_err_sof || bits_err;
 
@@ -250,19 +267,9 @@ module jv_ctl_regs #(
     read_value = 32'd0;
     case (decode_select)
       SEL_ID: read_value = `JV_ID_VALUE;
-      SEL_BUILD: read_value = BUILD_VALUE;
+      SEL_BUILD: read_value = build_value;
       SEL_CTRL: read_value = {31'd0, status_aborting};
-      SEL_STATUS:
-      read_value = {
-        16'd0,
-        status_pic_index,
-        1'b0,
-        status_queue_level,
-        status_forced_intra,
-        status_ref_valid,
-        status_aborting,
-        status_busy
-      };
+      SEL_STATUS: read_value = status_value;
       SEL_IRQ_STATUS: read_value = {29'd0, irq_status_reg};
       SEL_IRQ_ENABLE: read_value = {29'd0, irq_enable_reg};
       SEL_ERR_CAUSE: read_value = {27'd0, err_cause_reg};
@@ -328,14 +335,14 @@ module jv_ctl_regs #(
       if (setup) begin
         select_reg <= decode_select;
         error_reg  <= decode_error;
-        push_reg   <= s_apb_pwrite && !decode_error && decode_select == SEL_CMD && s_apb_pwdata[0];
+        push_reg   <= s_apb_pwrite && !decode_error && decode_select == SEL_CMD && s_apb_pwdata[`JV_CMD_PUSH];
         rdata_reg  <= (s_apb_pwrite || decode_error) ? 32'd0 : read_value;
       end
     end
   end
 
   assign cmd_push      = access && push_reg;
-  assign abort_request = write_ctrl && s_apb_pwdata[0] && !status_aborting;
+  assign abort_request = write_ctrl && s_apb_pwdata[`JV_CTRL_ABORT] && !status_aborting;
 
   assign s_apb_pready  = ready_reg && rst_n;
   assign s_apb_prdata  = access ? rdata_reg : 32'd0;
@@ -364,7 +371,7 @@ module jv_ctl_regs #(
     end else if (write) begin
       case (select_reg)
         SEL_IRQ_ENABLE:    irq_enable_reg <= s_apb_pwdata[2:0];
-        SEL_MD_BUDGET:     md_budget_reg <= s_apb_pwdata[11:0];
+        SEL_MD_BUDGET:     md_budget_reg <= s_apb_pwdata[`JV_MD_BUDGET_CYCLES];
         SEL_RC_LIMITS:     rc_limits_reg <= s_apb_pwdata[19:0] & 20'hF7F7F;
         SEL_PIC_SIZE:      pic_size_reg <= s_apb_pwdata[27:0] & 28'hFFF0FFF;
         SEL_PIC_CTRL:      pic_ctrl_reg <= s_apb_pwdata[27:0] & 28'hF3F001F;
@@ -477,19 +484,19 @@ module jv_ctl_regs #(
 
   // Drive the register fields
   assign md_budget               = md_budget_reg;
-  assign rc_qp_min               = rc_limits_reg[6:0];
-  assign rc_qp_max               = rc_limits_reg[14:8];
-  assign rc_qp_step              = rc_limits_reg[19:16];
+  assign rc_qp_min               = rc_limits_reg[`JV_RC_LIMITS_QP_MIN];
+  assign rc_qp_max               = rc_limits_reg[`JV_RC_LIMITS_QP_MAX];
+  assign rc_qp_step              = rc_limits_reg[`JV_RC_LIMITS_QP_STEP];
 
-  assign frame_width             = pic_size_reg[11:0];
-  assign frame_height            = pic_size_reg[27:16];
-  assign frame_inter             = pic_ctrl_reg[0];
-  assign frame_ten_bit           = pic_ctrl_reg[1];
-  assign frame_ref_complete      = pic_ctrl_reg[2];
-  assign frame_refresh           = pic_ctrl_reg[3];
-  assign frame_rate_control      = pic_ctrl_reg[4];
-  assign frame_refresh_column    = pic_ctrl_reg[21:16];
-  assign frame_refresh_width     = pic_ctrl_reg[27:24];
+  assign frame_width             = pic_size_reg[`JV_PIC_SIZE_WIDTH];
+  assign frame_height            = pic_size_reg[`JV_PIC_SIZE_HEIGHT];
+  assign frame_inter             = pic_ctrl_reg[`JV_PIC_CTRL_TYPE];
+  assign frame_ten_bit           = pic_ctrl_reg[`JV_PIC_CTRL_TEN_BIT];
+  assign frame_ref_complete      = pic_ctrl_reg[`JV_PIC_CTRL_REF_COMPLETE];
+  assign frame_refresh           = pic_ctrl_reg[`JV_PIC_CTRL_REFRESH];
+  assign frame_rate_control      = pic_ctrl_reg[`JV_PIC_CTRL_RATE_CONTROL];
+  assign frame_refresh_column    = pic_ctrl_reg[`JV_PIC_CTRL_REF_COLUMN];
+  assign frame_refresh_width     = pic_ctrl_reg[`JV_PIC_CTRL_REF_WIDTH];
   assign frame_qp                = pic_qp_reg;
   assign frame_bits              = pic_bits_reg;
   assign frame_src_luma          = src_luma_reg;
@@ -499,11 +506,11 @@ module jv_ctl_regs #(
   assign frame_rec_luma          = rec_luma_reg;
   assign frame_rec_chroma        = rec_chroma_reg;
   assign frame_side              = side_reg;
-  assign frame_src_luma_stride   = src_stride_reg[15:0];
-  assign frame_src_chroma_stride = src_stride_reg[31:16];
-  assign frame_ref_luma_stride   = ref_stride_reg[15:0];
-  assign frame_ref_chroma_stride = ref_stride_reg[31:16];
-  assign frame_rec_luma_stride   = rec_stride_reg[15:0];
-  assign frame_rec_chroma_stride = rec_stride_reg[31:16];
+  assign frame_src_luma_stride   = src_stride_reg[`JV_STRIDE_LUMA];
+  assign frame_src_chroma_stride = src_stride_reg[`JV_STRIDE_CHROMA];
+  assign frame_ref_luma_stride   = ref_stride_reg[`JV_STRIDE_LUMA];
+  assign frame_ref_chroma_stride = ref_stride_reg[`JV_STRIDE_CHROMA];
+  assign frame_rec_luma_stride   = rec_stride_reg[`JV_STRIDE_LUMA];
+  assign frame_rec_chroma_stride = rec_stride_reg[`JV_STRIDE_CHROMA];
 
 endmodule

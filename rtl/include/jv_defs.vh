@@ -118,6 +118,34 @@
 `define JV_ID_VALUE        32'h4A56_0001
 `define JV_QUEUE_DEPTH     4
 
+// Register fields
+`define JV_BUILD_STREAM         0
+`define JV_BUILD_QUEUE_DEPTH    15:8
+`define JV_CTRL_ABORT           0
+`define JV_CTRL_STATS_CLEAR     1
+`define JV_STATUS_BUSY          0
+`define JV_STATUS_ABORTING      1
+`define JV_STATUS_REF_VALID     2
+`define JV_STATUS_FORCED_INTRA  3
+`define JV_STATUS_QUEUE_LEVEL   6:4
+`define JV_STATUS_PIC_INDEX     15:8
+`define JV_MD_BUDGET_CYCLES     11:0
+`define JV_RC_LIMITS_QP_MIN     6:0
+`define JV_RC_LIMITS_QP_MAX     14:8
+`define JV_RC_LIMITS_QP_STEP    19:16
+`define JV_PIC_SIZE_WIDTH       11:0
+`define JV_PIC_SIZE_HEIGHT      27:16
+`define JV_PIC_CTRL_TYPE        0
+`define JV_PIC_CTRL_TEN_BIT     1
+`define JV_PIC_CTRL_REF_COMPLETE 2
+`define JV_PIC_CTRL_REFRESH     3
+`define JV_PIC_CTRL_RATE_CONTROL 4
+`define JV_PIC_CTRL_REF_COLUMN  21:16
+`define JV_PIC_CTRL_REF_WIDTH   27:24
+`define JV_STRIDE_LUMA          15:0
+`define JV_STRIDE_CHROMA        31:16
+`define JV_CMD_PUSH             0
+
 // Interrupt and error bits
 `define JV_IRQ_FRAME_DONE  0
 `define JV_IRQ_ERROR       1
