@@ -42,8 +42,12 @@ module jv_rec_feed (
     output wire                  idle
 );
 
-  localparam USER_W = 3;
-  localparam DQ_W = 512 + 2 + 1 + USER_W;
+  localparam USER_W = `JV_REC_USER_W;
+  // Dequantized beat: levels, size, last and user bits
+  localparam DQ_SIZE = 512;
+  localparam DQ_LAST = DQ_SIZE + 2;
+  localparam DQ_USER = DQ_LAST + 1;
+  localparam DQ_W    = DQ_USER + USER_W;
 
   localparam [1:0] OWNER_NONE    = 2'd0;
   localparam [1:0] OWNER_FORWARD = 2'd1;
@@ -85,7 +89,13 @@ module jv_rec_feed (
   wire               dq_full;
   wire               dq_empty = (dq_count == 8'd0);
   wire               inverse_ready = dq_valid || (quant_valid && dq_empty);
-  wire [DQ_W-1:0]    inverse_word = dq_valid ? dq_head : {quant_user, quant_last, quant_size, quant_dequant};
+  wire [DQ_W-1:0]    quant_word;
+  wire [DQ_W-1:0]    inverse_word = dq_valid ? dq_head : quant_word;
+
+  assign quant_word[DQ_SIZE-1:0]     = quant_dequant;
+  assign quant_word[DQ_SIZE+:2]      = quant_size;
+  assign quant_word[DQ_LAST]         = quant_last;
+  assign quant_word[DQ_USER+:USER_W] = quant_user;
 
   // Own the engine input by block, because blocks never interleave on it
   reg [1:0]        owner_reg;
@@ -93,6 +103,11 @@ module jv_rec_feed (
   reg              owner_inverse_reg;
   reg [USER_W-1:0] owner_user_reg;
   reg [4:0]        owner_beat_reg;
+
+  wire [USER_W-1:0] fwd_user;
+
+  assign fwd_user[`JV_REC_USER_COMP]  = fwd_comp;
+  assign fwd_user[`JV_REC_USER_INTRA] = fwd_intra;
 
   function [4:0] last_beat;
     input [1:0] size;
@@ -130,17 +145,17 @@ module jv_rec_feed (
     engine_last    = (owner_beat_reg == last_beat(owner_size_reg));
     engine_user    = owner_user_reg;
     if (take_inverse) begin
-      engine_data    = inverse_word[511:0];
-      engine_size    = inverse_word[513:512];
+      engine_data    = inverse_word[DQ_SIZE-1:0];
+      engine_size    = inverse_word[DQ_SIZE+:2];
       engine_inverse = 1'b1;
-      engine_last    = inverse_word[514];
-      engine_user    = inverse_word[DQ_W-1-:USER_W];
+      engine_last    = inverse_word[DQ_LAST];
+      engine_user    = inverse_word[DQ_USER+:USER_W];
     end else if (take_forward) begin
       engine_data    = residual;
       engine_size    = fwd_log2[1:0] - 2'd2;
       engine_inverse = 1'b0;
       engine_last    = fwd_last;
-      engine_user    = {fwd_intra, fwd_comp};
+      engine_user    = fwd_user;
     end
   end
 
@@ -200,9 +215,9 @@ module jv_rec_feed (
       .s_last       (out_last),
       .s_user       (out_user),
       .s_qp         (qp),
-      .s_chroma     (out_user[1:0] != 2'd0),
+      .s_chroma     (out_user[`JV_REC_USER_COMP] != 2'd0),
       .s_ten_bit    (ten_bit),
-      .s_intra      (out_user[2]),
+      .s_intra      (out_user[`JV_REC_USER_INTRA]),
       .m_valid      (quant_valid),
       .m_level      (quant_level),
       .m_dequant    (quant_dequant),
@@ -228,7 +243,7 @@ module jv_rec_feed (
       .rst_n     (rst_n),
       .flush     (aborting),
       .push      (dq_push),
-      .push_data ({quant_user, quant_last, quant_size, quant_dequant}),
+      .push_data (quant_word),
       .pop       (take_inverse && dq_valid),
       .head_valid(dq_valid),
       .head_data (dq_head),
@@ -301,7 +316,7 @@ module jv_rec_feed (
   always @(posedge clk) begin
     if (recon_in) begin
       recon_data_reg <= recon_next;
-      recon_comp_reg <= out_user[1:0];
+      recon_comp_reg <= out_user[`JV_REC_USER_COMP];
       recon_log2_reg <= {1'b0, out_size} + 3'd2;
       recon_beat_reg <= inverse_beat_reg;
       recon_last_reg <= out_last;
@@ -335,10 +350,10 @@ module jv_rec_feed (
   assign level_data     = quant_level;
   assign level_size     = quant_size;
   assign level_last     = quant_last;
-  assign level_comp     = quant_user[1:0];
+  assign level_comp     = quant_user[`JV_REC_USER_COMP];
   assign result_valid   = est_valid && !aborting;
   assign result_nonzero = est_nonzero[0];
-  assign result_comp    = est_user[1:0];
+  assign result_comp    = est_user[`JV_REC_USER_COMP];
   assign recon_valid    = recon_valid_reg;
   assign recon_data     = recon_data_reg;
   assign recon_comp     = recon_comp_reg;
@@ -349,6 +364,6 @@ module jv_rec_feed (
                           && (quant_blocks_reg == 4'd0);
 
   wire unused_ok = &{1'b0, fwd_log2[2], unused_out_dst, unused_out_ten_bit, unused_est_rate, unused_est_dist, est_nonzero[1],
-                     est_user[2], dq_full, pred_valid, pred_count, pred_full};
+                     est_user[`JV_REC_USER_INTRA], dq_full, pred_valid, pred_count, pred_full};
 
 endmodule
