@@ -2,10 +2,12 @@
 # Testbench runner
 
 import argparse
+import filecmp
 import json
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -42,21 +44,25 @@ class Test:
         self.folder = folder
         self.runs = []
         self.error = ""
+        self.rank = 0
 
 
-# CPU slots, granted first come, first served
+# CPU slots, granted by priority (lower first), then first come, first served
 class Tokens:
 
     def __init__(self, count):
         self.free = count
         self.queue = []
+        self.arrivals = 0
         self.cond = threading.Condition()
 
-    def acquire(self, count):
-        ticket = object()
+    def acquire(self, count, priority=0):
         with self.cond:
-            self.queue.append((ticket, count))
-            while self.queue[0][0] is not ticket or self.free < count:
+            ticket = (priority, self.arrivals)
+            self.arrivals += 1
+            self.queue.append(ticket)
+            self.queue.sort()
+            while self.queue[0] != ticket or self.free < count:
                 self.cond.wait()
             self.queue.pop(0)
             self.free -= count
@@ -74,6 +80,11 @@ class Runner:
         self.jobs = max(1, args.jobs)
         self.timeout = args.timeout
         self.build_timeout = args.build_timeout
+        self.opt = args.opt
+        self.build_only = args.build_only
+        self.reuse = Path(args.reuse).resolve() if args.reuse else None
+        self.version = verilator_version()
+        self.runtime_lock = threading.Lock()
         self.tokens = Tokens(self.jobs)
         self.print_lock = threading.Lock()
         self.start = time.monotonic()
@@ -111,25 +122,45 @@ class Runner:
         os._exit(1)
 
     def build(self, test):
-        obj = self.root / "build" / "tests" / test.name / "obj"
-        obj.mkdir(parents=True, exist_ok=True)
-        log = obj.parent / "build.log"
+        folder = self.root / "build" / "tests" / test.name
+        obj = folder / "obj"
+        stage = folder / "verilated"
+        folder.mkdir(parents=True, exist_ok=True)
+        log = folder / "build.log"
         log.write_text("")
         threads = min(self.jobs, BUILD_TOKENS)
-        command = [
-            "verilator", "--binary", "--timing", "--assert",
+        options = [
+            "--cc", "--exe", "--main", "--timing", "--assert",
             "--x-assign", "unique", "--x-initial", "unique",
             "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
             "--top-module", f"tb_{test.name}",
             "+incdir+rtl/include", f"+incdir+dv/tests/{test.name}", "+incdir+dv/bfm",
             "-f", f"dv/tests/{test.name}/test.f",
-            "-Mdir", str(obj), "-j", str(threads),
+            "--output-groups", str(BUILD_TOKENS),
         ]
-        self.tokens.acquire(threads)
+        make_options = [f"OPT_FAST={self.opt}"]
+        stamp = "\n".join([self.version, *options, *make_options]) + "\n"
+
+        self.tokens.acquire(threads, 1 + test.rank)
         self.say(f"build {test.name} started")
         began = time.monotonic()
         try:
-            rc, timed_out = self.execute(command, self.root, log, self.build_timeout)
+            if stage.exists():
+                shutil.rmtree(stage)
+            rc, timed_out = self.execute(["verilator", *options, "-Mdir", str(stage), "-j", str(threads)],
+                                         self.root, log, self.build_timeout)
+            if rc == 0:
+                reused = self.prepare_objects(test, obj, stage, stamp)
+                with open(log, "a") as handle:
+                    handle.write(f"{reused} generated files unchanged, their objects kept\n")
+                shutil.rmtree(stage)
+                self.share_runtime(obj, stamp, False)
+                remaining = self.build_timeout - (time.monotonic() - began)
+                rc, timed_out = self.execute(["make", "-C", str(obj), "-f", f"Vtb_{test.name}.mk",
+                                              "-j", str(threads), *make_options],
+                                             self.root, log, remaining)
+                if rc == 0:
+                    self.share_runtime(obj, stamp, True)
         finally:
             self.tokens.release(threads)
         seconds = time.monotonic() - began
@@ -141,6 +172,60 @@ class Runner:
         self.say(f"build {test.name} FAILED ({seconds:.1f} s), log {log}")
         self.print_tail(log)
         return None
+
+    # Keep the objects of generated files that did not change, so that make compiles only the others.
+    # A folder built with other options is dropped. A new folder starts from the same test's objects
+    # under --reuse, which is how a mutant avoids recompiling the whole testbench.
+    def prepare_objects(self, test, obj, stage, stamp):
+        stamp_file = obj / "build.stamp"
+        if obj.exists() and (not stamp_file.exists() or stamp_file.read_text() != stamp):
+            shutil.rmtree(obj)
+        if not obj.exists():
+            seed = self.reuse / "build" / "tests" / test.name / "obj" if self.reuse else None
+            if seed and (seed / "build.stamp").exists() and (seed / "build.stamp").read_text() == stamp:
+                shutil.copytree(seed, obj, symlinks=True)
+            else:
+                obj.mkdir(parents=True)
+        stamp_file.write_text(stamp)
+
+        # Copy only what changed, with a new time, so that make sees it as newer than its object
+        reused = 0
+        for source in sorted(stage.iterdir()):
+            target = obj / source.name
+            if source.is_file() and target.is_file() and filecmp.cmp(source, target, shallow=False):
+                reused += 1
+                continue
+            if target.is_dir():
+                shutil.rmtree(target)
+            if source.is_dir():
+                shutil.copytree(source, target)
+            else:
+                shutil.copyfile(source, target)
+        return reused
+
+    # Compile Verilator's runtime library once for all tests, since every build uses the same options
+    def share_runtime(self, obj, stamp, publish):
+        shared = self.root / "build" / "tests" / "runtime"
+        with self.runtime_lock:
+            if publish:
+                if not (shared / "build.stamp").is_file() or (shared / "build.stamp").read_text() != stamp:
+                    if shared.exists():
+                        shutil.rmtree(shared)
+                    shared.mkdir(parents=True)
+                    (shared / "build.stamp").write_text(stamp)
+                for path in obj.glob("verilated*.[od]"):
+                    if not (shared / path.name).exists():
+                        shutil.copy2(path, shared / path.name)
+            else:
+                if (shared / "build.stamp").is_file() and (shared / "build.stamp").read_text() == stamp:
+                    for path in shared.glob("verilated*.[od]"):
+                        if not (obj / path.name).exists():
+                            shutil.copy2(path, obj / path.name)
+
+                # Make the runtime objects newer than the model's makefile, on which make has them
+                # depend although only the options matter, and those are in the stamp
+                for path in obj.glob("verilated*.o"):
+                    os.utime(path)
 
     def simulate(self, run, binary):
         folder = self.root / "build" / "tests" / run.test.name / run.name
@@ -197,11 +282,18 @@ class Runner:
                 run.status = "build-error"
                 run.reason = test.error
             return
+        if self.build_only:
+            return
         threads = [threading.Thread(target=self.simulate, args=(run, binary)) for run in test.runs]
         for thread in threads:
             thread.start()
         for thread in threads:
             thread.join()
+
+
+def verilator_version():
+    result = subprocess.run(["verilator", "--version"], capture_output=True, text=True)
+    return result.stdout.strip() or "verilator version unknown"
 
 
 # Use +seed= from the run line, else a CRC of the run name. Seed 0 is avoided because
@@ -212,6 +304,21 @@ def verilator_seed(run):
         if match:
             return int(match.group(1)) % 2147483647 or 1
     return zlib.crc32(run.name.encode()) % 2147483647 or 1
+
+
+# Bytes of source behind a file list, as an estimate of its build time
+def source_size(root, file_list, depth=0):
+    total = 0
+    if depth > 8 or not file_list.is_file():
+        return total
+    words = file_list.read_text().split()
+    for index, word in enumerate(words):
+        if word == "-f" and index + 1 < len(words):
+            total += source_size(root, root / words[index + 1], depth + 1)
+        elif not word.startswith(("-", "+")) and (index == 0 or words[index - 1] != "-f"):
+            path = root / word
+            total += path.stat().st_size if path.is_file() else 0
+    return total
 
 
 def judge(log, rc, timed_out):
@@ -287,6 +394,10 @@ def main():
     parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit per run in seconds")
     parser.add_argument("--build-timeout", type=float, default=1800.0, help="wall-clock limit per build")
     parser.add_argument("--root", default=str(Path(__file__).resolve().parents[1]), help="repository root")
+    parser.add_argument("--opt", default="-O0",
+                        help="C++ optimization of the model code (default -O0, because builds outweigh runs)")
+    parser.add_argument("--reuse", help="repository root whose test builds seed new build folders")
+    parser.add_argument("--build-only", action="store_true", help="build the selected tests without running them")
     parser.add_argument("--summary", help="write the outcome of every run to this JSON file")
     args = parser.parse_args()
 
@@ -305,7 +416,11 @@ def main():
     total = sum(len(test.runs) for test in tests)
     runner.say(f"{len(tests)} tests, {total} runs, {runner.jobs} jobs, root {runner.root}")
 
-    threads = [threading.Thread(target=runner.test_thread, args=(test,)) for test in tests]
+    # Build the largest testbenches first, and run a built test ahead of any build still waiting
+    ranked = sorted(tests, key=lambda test: -source_size(runner.root, test.folder / "test.f"))
+    for rank, test in enumerate(ranked):
+        test.rank = rank
+    threads = [threading.Thread(target=runner.test_thread, args=(test,)) for test in ranked]
     for thread in threads:
         thread.start()
     for thread in threads:
@@ -325,6 +440,12 @@ def main():
         records += [{"test": test.name, "run": None, "status": "error", "reason": test.error,
                      "seconds": 0, "log": None} for test in broken]
         Path(args.summary).write_text(json.dumps(records, indent=1) + "\n")
+
+    if args.build_only:
+        failed = [test.name for test in tests if test.error] + [test.name for test in broken]
+        print(f"{sum(not test.error for test in tests)} built, {len(failed)} failed"
+              + (f": {' '.join(failed)}" if failed else ""), flush=True)
+        return 0 if not failed and not problems and tests else 1
 
     passed = sum(run.status == "passed" for run in runs)
     known = sum(run.status == "xfail" for run in runs)
