@@ -8,43 +8,59 @@ T ?=
 TOPS := $(sort $(basename $(notdir $(wildcard rtl/*.f))))
 SBY_FILES := $(sort $(wildcard dv/formal/*/*.sby))
 
-.PHONY: lint test elab formal mutants ci clean
+.PHONY: lint test elab formal mutants ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
-# Lint every build with Verilator -Wall and with slang as Verilog-2005
+# Lint every build with Verilator -Wall and with slang as Verilog-2005, the builds in parallel
 lint:
 	@test -n "$(TOPS)" || { echo "lint: no rtl/*.f file list found"; exit 1; }
-	@failed=""; \
-	for top in $(TOPS); do \
-	  echo "lint: verilator $$top"; \
-	  verilator --lint-only -Wall rtl/lint.vlt -f rtl/$$top.f --top-module $$top || failed="$$failed verilator:$$top"; \
-	  echo "lint: slang $$top"; \
-	  slang --std 1364-2005 -Werror -q -f rtl/$$top.f --top $$top || failed="$$failed slang:$$top"; \
-	done; \
-	if [ -n "$$failed" ]; then echo "lint FAILED:$$failed"; exit 1; fi; \
-	echo "lint passed: $(TOPS)"
+	@mkdir -p build/lint
+	@$(MAKE) --no-print-directory -k -j $(J) $(addprefix lint-,$(TOPS)) || { echo "lint FAILED"; exit 1; }
+	@echo "lint passed: $(TOPS)"
 
-# Build and run every testbench under dv/tests
-# Reference-model unit tests, then every testbench
+$(addprefix lint-,$(TOPS)): lint-%:
+	@log=build/lint/$*.log; failed=""; start=$$SECONDS; \
+	verilator --lint-only -Wall rtl/lint.vlt -f rtl/$*.f --top-module $* > $$log 2>&1 || failed="$$failed verilator"; \
+	slang --std 1364-2005 -Werror -q -f rtl/$*.f --top $* >> $$log 2>&1 || failed="$$failed slang"; \
+	if [ -n "$$failed" ]; then \
+	  echo "lint: $* FAILED in$$failed, log $$log"; cat $$log; exit 1; \
+	fi; \
+	echo "lint: $* passed in $$((SECONDS - start)) s"
+
+# Reference-model unit tests, then every testbench. The model tests run beside the testbenches, because they
+# take one CPU for about half a minute
 test:
-	@if [ -z "$(T)" ]; then echo "test: reference model unit tests"; \
-	  cd dv/model && python3 -m unittest discover -s tests -t . ; fi
-	python3 dv/run_tests.py -j $(J) $(foreach name,$(T),--only $(name))
+	@mkdir -p build; model=""; rc=0; \
+	if [ -z "$(T)" ]; then \
+	  echo "test: reference model unit tests started, log build/model_tests.log"; \
+	  (cd dv/model && python3 -m unittest discover -s tests -t .) > build/model_tests.log 2>&1 & model=$$!; \
+	fi; \
+	python3 dv/run_tests.py -j $(J) $(foreach name,$(T),--only $(name)) || rc=$$?; \
+	if [ -n "$$model" ]; then \
+	  if wait $$model; then \
+	    echo "test: reference model unit tests passed: $$(grep -E '^Ran [0-9]+ tests' build/model_tests.log)"; \
+	  else \
+	    echo "test: reference model unit tests FAILED"; cat build/model_tests.log; rc=1; \
+	  fi; \
+	fi; \
+	exit $$rc
 
-# Elaborate every build in Yosys and reject latches, loops, undriven and multiply driven nets
+# Elaborate every build in Yosys and reject latches, loops, undriven and multiply driven nets, the builds in
+# parallel
 elab:
 	@test -n "$(TOPS)" || { echo "elab: no rtl/*.f file list found"; exit 1; }
-	@mkdir -p build/elab; failed=""; \
-	for top in $(TOPS); do \
-	  echo "elab: $$top"; start=$$SECONDS; \
-	  if TMPDIR=/tmp ELAB_TOP=$$top yosys -q -l build/elab/$$top.log -c syn/elab.tcl > /dev/null; then \
-	    echo "elab: $$top passed in $$((SECONDS - start)) s"; \
-	  else \
-	    echo "elab: $$top FAILED in $$((SECONDS - start)) s, log build/elab/$$top.log"; \
-	    grep -E "^(ERROR|Warning)" build/elab/$$top.log | head -40; \
-	    failed="$$failed $$top"; \
-	  fi; \
-	done; \
-	if [ -n "$$failed" ]; then echo "elab FAILED:$$failed"; exit 1; fi
+	@mkdir -p build/elab
+	@$(MAKE) --no-print-directory -k -j $(J) $(addprefix elab-,$(TOPS)) || { echo "elab FAILED"; exit 1; }
+	@echo "elab passed: $(TOPS)"
+
+$(addprefix elab-,$(TOPS)): elab-%:
+	@start=$$SECONDS; \
+	if TMPDIR=/tmp ELAB_TOP=$* yosys -q -l build/elab/$*.log -c syn/elab.tcl > /dev/null; then \
+	  echo "elab: $* passed in $$((SECONDS - start)) s"; \
+	else \
+	  echo "elab: $* FAILED in $$((SECONDS - start)) s, log build/elab/$*.log"; \
+	  grep -E "^(ERROR|Warning)" build/elab/$*.log | head -40; \
+	  exit 1; \
+	fi
 
 # Run every SymbiYosys job from the repository root and require PASS of each task
 formal:
