@@ -4,6 +4,7 @@
 import argparse
 import json
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -16,6 +17,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from draw import ROOT, TABLE, read_table  # noqa: E402
 
 OUTCOMES = {"passed": "survived", "failed": "killed", "timeout": "timeout", "build-error": "build-error"}
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent"
 
 print_lock = threading.Lock()
 start = time.monotonic()
@@ -24,6 +26,32 @@ start = time.monotonic()
 def say(text):
     with print_lock:
         print(f"[{time.monotonic() - start:7.1f}s] {text}", flush=True)
+
+
+def prove_equivalent(row, folder, timeout):
+    # Run the recorded proof from the repository root, where it names the design and the mutated copy
+    proofs = [path for path in (EQUIVALENT / f"{row['id']}.sby", EQUIVALENT / f"{row['id']}.eqy") if path.is_file()]
+    if len(proofs) != 1:
+        return "error", f"expected one proof file {row['id']}.sby or {row['id']}.eqy in {EQUIVALENT.relative_to(ROOT)}"
+    proof = proofs[0]
+    work = folder / "proof"
+    log_path = folder / "proof.log"
+    if proof.suffix == ".sby":
+        command = ["sby", "-f", "--prefix", str(work), str(proof.relative_to(ROOT))]
+    else:
+        command = ["eqy", "-f", "-d", str(work), str(proof.relative_to(ROOT))]
+    env = dict(os.environ, TMPDIR="/tmp")
+    with open(log_path, "w") as log:
+        try:
+            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                    stdin=subprocess.DEVNULL, env=env, timeout=timeout)
+            rc = result.returncode
+        except subprocess.TimeoutExpired:
+            return "error", f"proof time-out after {timeout:.0f} s, log {log_path}"
+    text = log_path.read_text(errors="replace")
+    if rc == 0 and "DONE (PASS" in text and not re.search(r"DONE \((FAIL|UNKNOWN|ERROR|TIMEOUT)", text):
+        return "equivalent", f"{proof.relative_to(ROOT)} passed"
+    return "not-proved", f"{proof.relative_to(ROOT)} did not pass (rc {rc}), log {log_path}"
 
 
 def run_mutant(row, timeout, jobs):
@@ -47,10 +75,17 @@ def run_mutant(row, timeout, jobs):
     lines[row["line"] - 1] = row["new"]
     target.write_text("\n".join(lines))
 
+    if row["expect"] == "equivalent":
+        say(f"{row['id']} started: {row['file']}:{row['line']}, equivalence proof")
+        outcome, reason = prove_equivalent(row, folder, timeout)
+        return outcome, reason, time.monotonic() - began
+
+    # Build from the objects of the unmutated test, so that only the changed code is compiled
     say(f"{row['id']} started: {row['file']}:{row['line']} against {row['test']}/{row['run']}")
     summary = folder / "summary.json"
     command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--root", str(folder), "--only", row["test"],
-               "--run", row["run"], "-j", str(jobs), "--timeout", str(timeout), "--summary", str(summary)]
+               "--run", row["run"], "-j", str(jobs), "--timeout", str(timeout), "--summary", str(summary),
+               "--reuse", str(ROOT)]
     with open(folder / "mutant.log", "w") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
     seconds = time.monotonic() - began
@@ -64,6 +99,18 @@ def run_mutant(row, timeout, jobs):
     if status not in OUTCOMES:
         return "error", f"run status {status}", seconds
     return OUTCOMES[status], records[0]["reason"], seconds
+
+
+# Build the unmutated tests that have no build yet, so that every mutant starts from their objects
+def build_seeds(rows, jobs):
+    tests = sorted({row["test"] for row in rows if row["expect"] != "equivalent"})
+    missing = [test for test in tests if not (ROOT / "build" / "tests" / test / "obj" / f"Vtb_{test}").exists()]
+    if not missing:
+        return True
+    say(f"building the unmutated tests first: {' '.join(missing)}")
+    command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--build-only", "-j", str(jobs),
+               *[arg for test in missing for arg in ("--only", test)]]
+    return subprocess.run(command, stdin=subprocess.DEVNULL).returncode == 0
 
 
 def main():
@@ -86,15 +133,19 @@ def main():
         print(f"{TABLE.relative_to(ROOT)} has no rows yet, so no mutant runs")
         return 0
 
-    # Give each mutant two CPU slots, because a Verilator build gains from a second one
-    inner = 2 if args.jobs >= 2 else 1
-    workers = max(1, args.jobs // inner)
-    say(f"{len(rows)} mutants, {workers} at a time with {inner} jobs each")
+    # Each mutant compiles little besides its changed code, so it gets one CPU slot. Proofs go first,
+    # because they are the longest jobs
+    if not build_seeds(rows, args.jobs):
+        print("the unmutated tests do not build, so no mutant can run")
+        return 1
+    workers = max(1, args.jobs)
+    say(f"{len(rows)} mutants, {workers} at a time")
     results = {}
+    order = sorted(rows, key=lambda row: row["expect"] != "equivalent")
 
     def work(row):
         try:
-            outcome, reason, seconds = run_mutant(row, args.timeout, inner)
+            outcome, reason, seconds = run_mutant(row, args.timeout, 1)
         except Exception as error:  # a crash of the runner itself is never a kill
             outcome, reason, seconds = "error", repr(error), 0.0
         results[row["id"]] = (outcome, reason, seconds)
@@ -102,17 +153,17 @@ def main():
         say(f"{row['id']} {outcome} ({seconds:.1f} s, {verdict}){': ' + reason if reason else ''}")
 
     with ThreadPoolExecutor(max_workers=workers) as pool:
-        list(pool.map(work, rows))
+        list(pool.map(work, order))
 
     # Summary table
     print()
-    print(f"{'id':6} {'unit':10} {'kind':9} {'place':40} {'test/run':32} {'expect':8} outcome")
+    print(f"{'id':6} {'unit':10} {'kind':9} {'place':40} {'test/run':32} {'expect':10} outcome")
     for row in rows:
         outcome, reason, seconds = results[row["id"]]
         place = f"{row['file']}:{row['line']}"
         mark = "" if outcome == row["expect"] else "  <-- MISMATCH"
         print(f"{row['id']:6} {row['unit']:10} {row['kind']:9} {place:40} {row['test'] + '/' + row['run']:32} "
-              f"{row['expect']:8} {outcome}{mark}")
+              f"{row['expect']:10} {outcome}{mark}")
     passed = sum(results[row["id"]][0] == row["expect"] for row in rows)
     failed = len(rows) - passed
     print(f"{passed} passed, {failed} failed", flush=True)
