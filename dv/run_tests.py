@@ -141,28 +141,33 @@ class Runner:
         make_options = [f"OPT_FAST={self.opt}"]
         stamp = "\n".join([self.version, *options, *make_options]) + "\n"
 
-        self.tokens.acquire(threads, 1 + test.rank)
+        # Verilate on one CPU slot, since Verilator runs mostly on one thread, then compile on several
+        self.tokens.acquire(1, 1 + test.rank)
         self.say(f"build {test.name} started")
         began = time.monotonic()
         try:
             if stage.exists():
                 shutil.rmtree(stage)
-            rc, timed_out = self.execute(["verilator", *options, "-Mdir", str(stage), "-j", str(threads)],
+            rc, timed_out = self.execute(["verilator", *options, "-Mdir", str(stage)],
                                          self.root, log, self.build_timeout)
-            if rc == 0:
-                reused = self.prepare_objects(test, obj, stage, stamp)
-                with open(log, "a") as handle:
-                    handle.write(f"{reused} generated files unchanged, their objects kept\n")
-                shutil.rmtree(stage)
-                self.share_runtime(obj, stamp, False)
+        finally:
+            self.tokens.release(1)
+        if rc == 0:
+            reused = self.prepare_objects(test, obj, stage, stamp)
+            with open(log, "a") as handle:
+                handle.write(f"{reused} generated files unchanged, their objects kept\n")
+            shutil.rmtree(stage)
+            self.share_runtime(obj, stamp, False)
+            self.tokens.acquire(threads, 1 + test.rank)
+            try:
                 remaining = self.build_timeout - (time.monotonic() - began)
                 rc, timed_out = self.execute(["make", "-C", str(obj), "-f", f"Vtb_{test.name}.mk",
                                               "-j", str(threads), *make_options],
                                              self.root, log, remaining)
-                if rc == 0:
-                    self.share_runtime(obj, stamp, True)
-        finally:
-            self.tokens.release(threads)
+            finally:
+                self.tokens.release(threads)
+            if rc == 0:
+                self.share_runtime(obj, stamp, True)
         seconds = time.monotonic() - began
         binary = obj / f"Vtb_{test.name}"
         if rc == 0 and binary.exists():
