@@ -98,6 +98,13 @@ def run_mutant(row, timeout, jobs):
     status = records[0]["status"]
     if status not in OUTCOMES:
         return "error", f"run status {status}", seconds
+
+    # Count a failure as a kill only when a check, an assertion or the watchdog reported it
+    if status == "failed":
+        log = Path(records[0]["log"] or "")
+        text = log.read_text(errors="replace") if log.is_file() else ""
+        if not re.search(r"^(TEST FAILED|.*%Error|.*%Fatal)", text, re.MULTILINE):
+            return "error", f"the run failed without a failing check: {records[0]['reason']}", seconds
     return OUTCOMES[status], records[0]["reason"], seconds
 
 
