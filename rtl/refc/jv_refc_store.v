@@ -1,0 +1,118 @@
+// Window slot store
+
+`include "jv_defs.vh"
+
+module jv_refc_store (
+    input wire       clk,
+    input wire [1:0] phase,
+
+    // Reads of ports 1 to 3, port p in bits p
+    input wire [ 4-1:0] rd_en,
+    input wire [4*6-1:0] rd_addr,
+    input wire [4*10-1:0] rd_slots,
+    output wire [4*10*640-1:0] rd_data,
+
+    // Decimated reads of port 0
+    input  wire            dec_rd_en,
+    input  wire [     5:0] dec_rd_row,
+    input  wire [     9:0] dec_rd_slots,
+    output wire [10*180-1:0] dec_rd_data,
+
+    // Row writes of arriving data
+    input wire         wr_en,
+    input wire [  3:0] wr_slot,
+    input wire [  1:0] wr_bank,
+    input wire [  5:0] wr_addr,
+    input wire [639:0] wr_data,
+    input wire         dec_wr_en,
+    input wire [  3:0] dec_wr_slot,
+    input wire [  5:0] dec_wr_row,
+    input wire [179:0] dec_wr_data,
+
+    // Padding access
+    input  wire         pad_rd_en,
+    input  wire [  3:0] pad_slot,
+    input  wire [  1:0] pad_bank,
+    input  wire [  5:0] pad_addr,
+    output wire [639:0] pad_rdata,
+    input  wire         pad_wr_en,
+    input  wire [  3:0] pad_wr_banks,
+    input  wire [639:0] pad_wr_data,
+    input  wire         pad_dec_wr_en,
+    input  wire [  5:0] pad_dec_wr_row,
+    input  wire [179:0] pad_dec_wr_data
+);
+
+  localparam SLOTS = `JV_WIN_SLOTS;
+  localparam ROW_W = 640;
+  localparam DEC_W = 180;
+
+  wire [SLOTS*4*ROW_W-1:0] bank_data;
+  reg  [            4*2-1:0] bank_reg;
+
+  // Bank that serves each port in the next cycle's data
+  integer port;
+  always @(posedge clk) begin
+    for (port = 0; port < 4; port = port + 1) begin
+      bank_reg[port*2+:2] <= port[1:0] - phase;
+    end
+  end
+
+  genvar slot, bank, reader;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
+        // Writers first, then the port that the phase assigns to this bank
+        localparam [1:0] BANK = bank;
+        wire [1:0] serving = phase + BANK;
+        wire arrival = wr_en && (wr_slot == slot) && (wr_bank == bank);
+        wire pad_write = pad_wr_en && (pad_slot == slot) && pad_wr_banks[bank];
+        wire pad_read = pad_rd_en && (pad_slot == slot) && (pad_bank == bank);
+        wire port_read = rd_en[serving] && rd_slots[serving*10+slot];
+        wire enable = arrival || pad_write || pad_read || port_read;
+        wire write = arrival || pad_write;
+        wire [5:0] addr = arrival ? wr_addr : (pad_write || pad_read) ? pad_addr : rd_addr[serving*6+:6];
+
+        jv_ram_sp #(
+            .WIDTH(ROW_W),
+            .DEPTH(64)
+        ) u_ram (
+            .clk  (clk),
+            .en   (enable),
+            .we   (write),
+            .addr (addr),
+            .wdata(arrival ? wr_data : pad_wr_data),
+            .rdata(bank_data[(slot*4+bank)*ROW_W+:ROW_W])
+        );
+      end
+
+      localparam [3:0] SLOT = slot;
+
+      // Decimated rows
+      wire dec_arrival = dec_wr_en && (dec_wr_slot == slot);
+      wire dec_pad = pad_dec_wr_en && (pad_slot == slot);
+      wire dec_read = dec_rd_en && dec_rd_slots[slot];
+
+      jv_ram_sp #(
+          .WIDTH(DEC_W),
+          .DEPTH(40)
+      ) u_dec_ram (
+          .clk  (clk),
+          .en   (dec_arrival || dec_pad || dec_read),
+          .we   (dec_arrival || dec_pad),
+          .addr (dec_arrival ? dec_wr_row : dec_pad ? pad_dec_wr_row : dec_rd_row),
+          .wdata(dec_arrival ? dec_wr_data : pad_dec_wr_data),
+          .rdata(dec_rd_data[slot*DEC_W+:DEC_W])
+      );
+
+      // Each port sees the slot through its bank
+      for (reader = 0; reader < 4; reader = reader + 1) begin : g_reader
+        assign rd_data[(reader*SLOTS+slot)*ROW_W+:ROW_W] =
+            bank_data[{SLOT, bank_reg[reader*2+:2]}*ROW_W+:ROW_W];
+      end
+    end
+  endgenerate
+
+  assign pad_rdata = bank_data[{pad_slot, pad_bank}*ROW_W+:ROW_W];
+
+endmodule
