@@ -1,0 +1,640 @@
+// Reference window testbench
+`include "jv_defs.vh"
+
+module tb_refc;
+  import jv_tb_pkg::*;
+
+  localparam int REPORT_LIMIT = 20;
+  localparam int CW = `JV_CTU_COL_W;
+  localparam int RW = `JV_CTU_ROW_W;
+  localparam int DW = `JV_WIN_DATA_W;
+  localparam longint unsigned LUMA_BASE = 64'h0010_0020;
+
+  logic clk;
+  logic rst_n;
+  logic aborting;
+  logic pic_start;
+  logic pic_inter;
+  logic [`JV_DIM_W-1:0] pic_width;
+  logic [`JV_DIM_W-1:0] pic_height;
+  logic pic_ten_bit;
+  logic [`JV_ADDR_W-1:0] pic_ref_luma;
+  logic [`JV_ADDR_W-1:0] pic_ref_chroma;
+  logic [`JV_STRIDE_W-1:0] pic_ref_luma_stride;
+  logic [`JV_STRIDE_W-1:0] pic_ref_chroma_stride;
+  logic [`JV_CTU_ROW_W:0] ref_rows;
+  logic ref_last;
+  logic pic_ref_complete;
+  logic ref_ar_valid;
+  logic ref_ar_ready;
+  logic [`JV_ADDR_W-1:0] ref_ar_addr;
+  logic [3:0] ref_ar_len;
+  logic ref_r_valid;
+  logic [`JV_AXI_DATA_W-1:0] ref_r_data;
+  logic ref_r_last;
+  logic ref_r_error;
+  logic [3:0] win_req;
+  logic [4*CW-1:0] win_req_col;
+  logic [4*RW-1:0] win_req_row;
+  logic [3:0] win_grant;
+  logic [3:0] win_free;
+  logic [3:0] win_rd_en;
+  logic [3:0] win_rd_plane;
+  logic [4*`JV_WIN_COL_W-1:0] win_rd_col;
+  logic [4*`JV_WIN_ROW_W-1:0] win_rd_row;
+  logic [4*DW-1:0] win_rd_data;
+  logic [1:0] win_phase;
+  logic idle;
+
+  // AXI master wires
+  logic [`JV_AXI_ID_W-1:0] m_axi_awid, m_axi_bid, m_axi_arid, m_axi_rid;
+  logic [`JV_ADDR_W-1:0] m_axi_awaddr, m_axi_araddr;
+  logic [`JV_AXI_LEN_W-1:0] m_axi_awlen, m_axi_arlen;
+  logic [2:0] m_axi_awsize, m_axi_awprot, m_axi_arsize, m_axi_arprot;
+  logic [1:0] m_axi_awburst, m_axi_bresp, m_axi_arburst, m_axi_rresp;
+  logic m_axi_awlock, m_axi_arlock;
+  logic [3:0] m_axi_awcache, m_axi_awqos, m_axi_arcache, m_axi_arqos;
+  logic m_axi_awvalid, m_axi_awready, m_axi_wlast, m_axi_wvalid, m_axi_wready, m_axi_bvalid, m_axi_bready;
+  logic m_axi_arvalid, m_axi_arready, m_axi_rlast, m_axi_rvalid, m_axi_rready;
+  logic [`JV_AXI_DATA_W-1:0] m_axi_wdata, m_axi_rdata;
+  logic [`JV_AXI_STRB_W-1:0] m_axi_wstrb;
+  logic src_ar_ready, src_r_valid, src_r_last, src_r_error;
+  logic [`JV_AXI_DATA_W-1:0] src_r_data;
+  logic rec_aw_ready, rec_w_ready, rec_b_valid, rec_b_error;
+  logic side_aw_ready, side_w_ready, side_b_valid, side_b_error;
+  logic err_valid, err_write;
+  logic [`JV_ADDR_W-1:0] err_addr;
+  logic axi_idle;
+
+  jv_refc dut (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .aborting             (aborting),
+    .pic_start            (pic_start),
+    .pic_inter            (pic_inter),
+    .pic_width            (pic_width),
+    .pic_height           (pic_height),
+    .pic_ten_bit          (pic_ten_bit),
+    .pic_ref_luma         (pic_ref_luma),
+    .pic_ref_chroma       (pic_ref_chroma),
+    .pic_ref_luma_stride  (pic_ref_luma_stride),
+    .pic_ref_chroma_stride(pic_ref_chroma_stride),
+    .ref_rows             (ref_rows),
+    .ref_last             (ref_last),
+    .pic_ref_complete     (pic_ref_complete),
+    .ref_ar_valid         (ref_ar_valid),
+    .ref_ar_ready         (ref_ar_ready),
+    .ref_ar_addr          (ref_ar_addr),
+    .ref_ar_len           (ref_ar_len),
+    .ref_r_valid          (ref_r_valid),
+    .ref_r_data           (ref_r_data),
+    .ref_r_last           (ref_r_last),
+    .win_req              (win_req),
+    .win_req_col          (win_req_col),
+    .win_req_row          (win_req_row),
+    .win_grant            (win_grant),
+    .win_free             (win_free),
+    .win_rd_en            (win_rd_en),
+    .win_rd_plane         (win_rd_plane),
+    .win_rd_col           (win_rd_col),
+    .win_rd_row           (win_rd_row),
+    .win_rd_data          (win_rd_data),
+    .win_phase            (win_phase),
+    .idle                 (idle)
+  );
+
+  jv_axi axi (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ref_ar_valid (ref_ar_valid),
+    .ref_ar_ready (ref_ar_ready),
+    .ref_ar_addr  (ref_ar_addr),
+    .ref_ar_len   (ref_ar_len),
+    .ref_r_valid  (ref_r_valid),
+    .ref_r_data   (ref_r_data),
+    .ref_r_last   (ref_r_last),
+    .ref_r_error  (ref_r_error),
+    .src_ar_valid (1'b0),
+    .src_ar_ready (src_ar_ready),
+    .src_ar_addr  ('0),
+    .src_ar_len   (4'd0),
+    .src_r_valid  (src_r_valid),
+    .src_r_data   (src_r_data),
+    .src_r_last   (src_r_last),
+    .src_r_error  (src_r_error),
+    .rec_aw_valid (1'b0),
+    .rec_aw_ready (rec_aw_ready),
+    .rec_aw_addr  ('0),
+    .rec_aw_len   (4'd0),
+    .rec_w_valid  (1'b0),
+    .rec_w_ready  (rec_w_ready),
+    .rec_w_data   ('0),
+    .rec_w_strb   ('0),
+    .rec_w_last   (1'b0),
+    .rec_b_valid  (rec_b_valid),
+    .rec_b_error  (rec_b_error),
+    .side_aw_valid(1'b0),
+    .side_aw_ready(side_aw_ready),
+    .side_aw_addr ('0),
+    .side_aw_len  (4'd0),
+    .side_w_valid (1'b0),
+    .side_w_ready (side_w_ready),
+    .side_w_data  ('0),
+    .side_w_strb  ('0),
+    .side_w_last  (1'b0),
+    .side_b_valid (side_b_valid),
+    .side_b_error (side_b_error),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awlock (m_axi_awlock),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot (m_axi_awprot),
+    .m_axi_awqos  (m_axi_awqos),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bresp  (m_axi_bresp),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arlock (m_axi_arlock),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot (m_axi_arprot),
+    .m_axi_arqos  (m_axi_arqos),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .err_valid    (err_valid),
+    .err_write    (err_write),
+    .err_addr     (err_addr),
+    .idle         (axi_idle)
+  );
+
+  jv_axi_mem #(
+    .NAME("mem")
+  ) mem (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axi_awid   (m_axi_awid),
+    .s_axi_awaddr (m_axi_awaddr),
+    .s_axi_awlen  (m_axi_awlen),
+    .s_axi_awsize (m_axi_awsize),
+    .s_axi_awburst(m_axi_awburst),
+    .s_axi_awlock (m_axi_awlock),
+    .s_axi_awcache(m_axi_awcache),
+    .s_axi_awprot (m_axi_awprot),
+    .s_axi_awqos  (m_axi_awqos),
+    .s_axi_awvalid(m_axi_awvalid),
+    .s_axi_awready(m_axi_awready),
+    .s_axi_wdata  (m_axi_wdata),
+    .s_axi_wstrb  (m_axi_wstrb),
+    .s_axi_wlast  (m_axi_wlast),
+    .s_axi_wvalid (m_axi_wvalid),
+    .s_axi_wready (m_axi_wready),
+    .s_axi_bid    (m_axi_bid),
+    .s_axi_bresp  (m_axi_bresp),
+    .s_axi_bvalid (m_axi_bvalid),
+    .s_axi_bready (m_axi_bready),
+    .s_axi_arid   (m_axi_arid),
+    .s_axi_araddr (m_axi_araddr),
+    .s_axi_arlen  (m_axi_arlen),
+    .s_axi_arsize (m_axi_arsize),
+    .s_axi_arburst(m_axi_arburst),
+    .s_axi_arlock (m_axi_arlock),
+    .s_axi_arcache(m_axi_arcache),
+    .s_axi_arprot (m_axi_arprot),
+    .s_axi_arqos  (m_axi_arqos),
+    .s_axi_arvalid(m_axi_arvalid),
+    .s_axi_arready(m_axi_arready),
+    .s_axi_rid    (m_axi_rid),
+    .s_axi_rdata  (m_axi_rdata),
+    .s_axi_rresp  (m_axi_rresp),
+    .s_axi_rlast  (m_axi_rlast),
+    .s_axi_rvalid (m_axi_rvalid),
+    .s_axi_rready (m_axi_rready)
+  );
+
+  logic progress;
+
+  jv_watchdog #(
+    .NAME      ("watchdog"),
+    .LIMIT     (20_000_000),
+    .IDLE_LIMIT(40_000)
+  ) watchdog (
+    .clk     (clk),
+    .progress(progress)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int failures;
+  longint unsigned cycle;
+  jv_rng rng;
+
+  function automatic void fail(string text);
+    failures++;
+    if (failures <= REPORT_LIMIT) $display("ERROR at cycle %0d: %s", cycle, text);
+  endfunction
+
+  always @(posedge clk) cycle++;
+
+  // Picture and test knobs
+  int width;
+  int height;
+  int bits;
+  int columns;
+  int rows;
+  int luma_stride;
+  int chroma_stride;
+  longint unsigned chroma_base;
+  string scenario;
+  int pace_max;
+  int read_gap;
+  int progress_every;
+  bit complete_flag;
+  bit pipeline;
+  int work_cycles;
+  int check_reads;
+
+  // Per-port drives, packed onto the buses
+  logic [CW-1:0] req_col_drive[4];
+  logic [RW-1:0] req_row_drive[4];
+  logic [`JV_WIN_COL_W-1:0] rd_col_drive[4];
+  logic [`JV_WIN_ROW_W-1:0] rd_row_drive[4];
+  logic req_drive[4];
+  logic free_drive[4];
+  logic rd_en_drive[4];
+  logic rd_plane_drive[4];
+  assign win_req = {req_drive[3], req_drive[2], req_drive[1], req_drive[0]};
+  assign win_free = {free_drive[3], free_drive[2], free_drive[1], free_drive[0]};
+  assign win_rd_en = {rd_en_drive[3], rd_en_drive[2], rd_en_drive[1], rd_en_drive[0]};
+  assign win_rd_plane = {rd_plane_drive[3], rd_plane_drive[2], rd_plane_drive[1], rd_plane_drive[0]};
+  assign win_req_col = {req_col_drive[3], req_col_drive[2], req_col_drive[1], req_col_drive[0]};
+  assign win_req_row = {req_row_drive[3], req_row_drive[2], req_row_drive[1], req_row_drive[0]};
+  assign win_rd_col = {rd_col_drive[3], rd_col_drive[2], rd_col_drive[1], rd_col_drive[0]};
+  assign win_rd_row = {rd_row_drive[3], rd_row_drive[2], rd_row_drive[1], rd_row_drive[0]};
+
+  // Expected reads from the reference model, per port in CTU order
+  typedef struct {
+    int ctu;
+    int plane;
+    int col;
+    int row;
+    logic [DW-1:0] data;
+  } read_t;
+  read_t script[4][$];
+
+  function automatic void load_files();
+    int handle;
+    int value;
+    int count;
+    handle = $fopen("picture.hex", "r");
+    if (handle == 0) begin
+      fail("picture.hex is missing");
+      return;
+    end
+    for (int y = 0; y < height; y++) begin
+      for (int x = 0; x < width; x++) begin
+        void'($fscanf(handle, "%h", value));
+        if (bits == 10) mem.write_word(LUMA_BASE + longint'(y) * luma_stride + 2 * x, 16'(value));
+        else mem.write_byte(LUMA_BASE + longint'(y) * luma_stride + x, 8'(value));
+      end
+    end
+    for (int y = 0; y < height / 2; y++) begin
+      for (int x = 0; x < width; x++) begin
+        void'($fscanf(handle, "%h", value));
+        if (bits == 10) mem.write_word(chroma_base + longint'(y) * chroma_stride + 2 * x, 16'(value));
+        else mem.write_byte(chroma_base + longint'(y) * chroma_stride + x, 8'(value));
+      end
+    end
+    $fclose(handle);
+    handle = $fopen("reads.hex", "r");
+    if (handle == 0) begin
+      fail("reads.hex is missing");
+      return;
+    end
+    count = 0;
+    while (!$feof(handle)) begin
+      read_t entry;
+      int port;
+      if ($fscanf(handle, "%d %d %d %d %d %h\n", port, entry.ctu, entry.plane, entry.col, entry.row,
+                  entry.data) != 6) break;
+      script[port].push_back(entry);
+      count++;
+    end
+    $fclose(handle);
+    $display("tb: loaded a %0dx%0d reference at %0d bits and %0d expected reads", width, height, bits, count);
+  endfunction
+
+  // Read checks two cycles after each request
+  typedef struct {
+    longint unsigned due;
+    logic [DW-1:0] data;
+    int ctu;
+    int col;
+    int row;
+    int plane;
+  } pending_t;
+  pending_t pending[4][$];
+  int reads_checked;
+
+  logic [3:0] issued_once;
+  logic [3:0] issued_twice;
+  initial begin
+    issued_once = '0;
+    issued_twice = '0;
+  end
+  always @(posedge clk) begin
+    issued_twice <= issued_once;
+    issued_once <= rst_n ? win_rd_en : 4'd0;
+  end
+
+  always @(negedge clk) begin
+    for (int port = 0; port < 4; port++) begin
+      if (issued_twice[port] === 1'b1) begin
+        pending_t entry;
+        if (pending[port].size() == 0) begin
+          fail($sformatf("port %0d: read data with no expected read", port));
+        end else begin
+          entry = pending[port].pop_front();
+          if (win_rd_data[port*DW+:DW] !== entry.data) begin
+            fail($sformatf("port %0d CTU %0d plane %0d col %0d row %0d: read differs from the model", port,
+                           entry.ctu, entry.plane, entry.col, entry.row));
+            if (failures <= 3) begin
+              int shown;
+              shown = 0;
+              for (int sample = 0; sample < 192 && shown < 6; sample++) begin
+                if (win_rd_data[port*DW+sample*10+:10] !== entry.data[sample*10+:10]) begin
+                  $display("  sample %0d: got %0d, expected %0d", sample, win_rd_data[port*DW+sample*10+:10],
+                           entry.data[sample*10+:10]);
+                  shown++;
+                end
+              end
+            end
+          end
+          reads_checked++;
+        end
+      end
+    end
+  end
+
+  // Pipeline of consumers: port 0 is SEARCH, 3 is RECON
+  int started[4];
+  int finished[4];
+  longint unsigned grant_wait_max;
+  longint unsigned grant_wait_full;
+  longint unsigned recon_last;
+  longint unsigned recon_period_max;
+  int pipeline_full_ctu;
+
+  task automatic consumer(int port);
+    int total;
+    int index;
+    total = columns * rows;
+    index = 0;
+    for (int ctu = 0; ctu < total; ctu++) begin
+      longint unsigned asked;
+      longint unsigned work_start;
+      if (pipeline) begin
+        while (!((port == 0 || finished[port-1] > ctu) && (port == 3 || started[port+1] >= ctu))) @(posedge clk);
+      end else begin
+        repeat (rng.range(0, pace_max)) @(posedge clk);
+      end
+      req_drive[port] <= 1'b1;
+      req_col_drive[port] <= CW'(ctu % columns);
+      req_row_drive[port] <= RW'(ctu / columns);
+      asked = cycle;
+      @(posedge clk);
+      while (!win_grant[port]) @(posedge clk);
+      req_drive[port] <= 1'b0;
+      started[port] = ctu + 1;
+      work_start = cycle;
+      if (cycle - asked > grant_wait_max) grant_wait_max = cycle - asked;
+      if (ctu >= pipeline_full_ctu && cycle - asked > grant_wait_full) grant_wait_full = cycle - asked;
+      while (index < script[port].size() && script[port][index].ctu == ctu) begin
+        read_t entry;
+        entry = script[port][index];
+        if (port != 0) begin
+          // The phase seen here is the one before the edge, so the request lands one phase later
+          while (((entry.row + int'(win_phase) + 1) & 3) != port) @(posedge clk);
+        end
+        rd_en_drive[port] <= 1'b1;
+        rd_plane_drive[port] <= entry.plane[0];
+        rd_col_drive[port] <= `JV_WIN_COL_W'(entry.col);
+        rd_row_drive[port] <= `JV_WIN_ROW_W'(entry.row);
+        pending[port].push_back('{due: cycle, data: entry.data, ctu: ctu, col: entry.col, row: entry.row,
+                                  plane: entry.plane});
+        @(posedge clk);
+        rd_en_drive[port] <= 1'b0;
+        index++;
+        if (rng.chance(500)) repeat (rng.range(0, read_gap)) @(posedge clk);
+      end
+      if (pipeline) begin
+        while (cycle - work_start < longint'(work_cycles)) @(posedge clk);
+      end
+      free_drive[port] <= 1'b1;
+      @(posedge clk);
+      free_drive[port] <= 1'b0;
+      finished[port] = ctu + 1;
+      if (port == 3) begin
+        if (ctu > pipeline_full_ctu && cycle - recon_last > recon_period_max) recon_period_max = cycle - recon_last;
+        recon_last = cycle;
+      end
+    end
+  endtask
+
+  // Bytes requested on ID 0
+  longint unsigned bytes_requested;
+  always @(posedge clk) begin
+    if (rst_n && ref_ar_valid && ref_ar_ready) bytes_requested += 32 * (longint'(ref_ar_len) + 1);
+  end
+
+  assign progress = (ref_r_valid === 1'b1) || (win_grant !== 4'd0) || (win_free !== 4'd0) || (win_rd_en !== 4'd0);
+
+  // Reference progress reports
+  task automatic report_rows();
+    ref_rows <= '0;
+    ref_last <= 1'b0;
+    if (progress_every == 0) return;
+    for (int row = 1; row <= rows; row++) begin
+      repeat (progress_every) @(posedge clk);
+      ref_rows <= (RW + 1)'(row);
+      if (row == rows) ref_last <= 1'b1;
+    end
+  endtask
+
+  task automatic reset_inputs();
+    aborting <= 1'b0;
+    pic_start <= 1'b0;
+    for (int port = 0; port < 4; port++) begin
+      req_col_drive[port] <= '0;
+      req_row_drive[port] <= '0;
+      rd_col_drive[port] <= '0;
+      rd_row_drive[port] <= '0;
+      req_drive[port] <= 1'b0;
+      free_drive[port] <= 1'b0;
+      rd_en_drive[port] <= 1'b0;
+      rd_plane_drive[port] <= 1'b0;
+    end
+  endtask
+
+  task automatic start_picture();
+    pic_start <= 1'b1;
+    @(posedge clk);
+    pic_start <= 1'b0;
+  endtask
+
+  task automatic run_picture();
+    for (int port = 0; port < 4; port++) begin
+      started[port] = 0;
+      finished[port] = 0;
+    end
+    fork
+      report_rows();
+      consumer(0);
+      consumer(1);
+      consumer(2);
+      consumer(3);
+    join
+    while (pending[0].size() + pending[1].size() + pending[2].size() + pending[3].size() != 0) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    int count;
+    count = 0;
+    while (count < 4) begin
+      @(posedge clk);
+      count = idle ? count + 1 : 0;
+    end
+  endtask
+
+  // Abort or reset while the window is filling, then run the picture again
+  task automatic interrupt(bit by_reset);
+    int columns_seen;
+    start_picture();
+    ref_rows <= (RW + 1)'(rows);
+    columns_seen = 0;
+    repeat (rng.range(300, 3000)) @(posedge clk);
+    if (by_reset) begin
+      $display("tb: reset in mid-fetch at cycle %0d", cycle);
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      mem.clear_counts();
+    end else begin
+      $display("tb: abort in mid-fetch at cycle %0d", cycle);
+      aborting <= 1'b1;
+      ref_rows <= '0;
+      wait_idle();
+      aborting <= 1'b0;
+      $display("tb: idle after abort at cycle %0d", cycle);
+    end
+  endtask
+
+  initial begin
+    rng = new("tb_refc");
+    failures = 0;
+    reads_checked = 0;
+    bytes_requested = 0;
+    grant_wait_max = 0;
+    grant_wait_full = 0;
+    recon_period_max = 0;
+    width = jv_plusarg_int("width", 128);
+    height = jv_plusarg_int("height", 128);
+    bits = jv_plusarg_int("bits", 8);
+    scenario = jv_plusarg_string("scenario", "normal");
+    pace_max = jv_plusarg_int("pace", 200);
+    read_gap = jv_plusarg_int("read_gap", 6);
+    progress_every = jv_plusarg_int("progress", 0);
+    complete_flag = jv_plusarg_int("complete", 1) != 0;
+    pipeline = jv_plusarg_int("pipeline", 0) != 0;
+    work_cycles = jv_plusarg_int("work", 3000);
+    pipeline_full_ctu = 4;
+    columns = (width + 63) / 64;
+    rows = (height + 63) / 64;
+    luma_stride = ((width * (bits == 10 ? 2 : 1) + 31) / 32) * 32 + 32 * jv_plusarg_int("stride_pad", 3);
+    chroma_stride = luma_stride + 32;
+    chroma_base = LUMA_BASE + longint'(luma_stride) * height + 64'h2000;
+    if (width > 1024) watchdog.set_limit(200_000_000);
+
+    rst_n = 1'b0;
+    reset_inputs();
+    pic_inter = 1'b1;
+    pic_width = `JV_DIM_W'(width);
+    pic_height = `JV_DIM_W'(height);
+    pic_ten_bit = bits == 10;
+    pic_ref_luma = `JV_ADDR_W'(LUMA_BASE);
+    pic_ref_chroma = `JV_ADDR_W'(chroma_base);
+    pic_ref_luma_stride = `JV_STRIDE_W'(luma_stride);
+    pic_ref_chroma_stride = `JV_STRIDE_W'(chroma_stride);
+    pic_ref_complete = complete_flag;
+    ref_rows = '0;
+    ref_last = 1'b0;
+    load_files();
+    if (jv_plusarg_int("error", 0) != 0) mem.add_error_burst(1'b0, 0, 5, JV_RESP_SLVERR);
+    repeat (5) @(posedge clk);
+
+    if (scenario == "abort" || scenario == "reset") begin
+      rst_n <= 1'b1;
+      @(posedge clk);
+      interrupt(scenario == "reset");
+    end
+
+    // The first cycle after reset starts the picture and requests the first CTU
+    $display("tb: %s picture %0dx%0d at %0d bits, %0d CTUs", scenario, width, height, bits, columns * rows);
+    rst_n <= 1'b1;
+    pic_start <= 1'b1;
+    req_drive[0] <= 1'b1;
+    @(posedge clk);
+    pic_start <= 1'b0;
+    bytes_requested = 0;
+    run_picture();
+    wait_idle();
+
+    $display("tb: %0d reads compared with the model", reads_checked);
+    $display("tb: bytes requested on ID 0: %0d, reference bytes %0d", bytes_requested,
+             (bits == 10 ? 2 : 1) * width * height * 3 / 2);
+    $display("tb: largest grant wait %0d cycles, after the pipeline filled %0d cycles", grant_wait_max,
+             grant_wait_full);
+    if (pipeline) $display("tb: largest RECON period %0d cycles", recon_period_max);
+    begin
+      int expected_bytes;
+      int handle;
+      handle = $fopen("fetch_bytes.txt", "r");
+      if (handle == 0) fail("fetch_bytes.txt is missing");
+      else begin
+        void'($fscanf(handle, "%d", expected_bytes));
+        $fclose(handle);
+        $display("tb: read ratio %0.4f, model window_fetch_bytes %0d", real'(bytes_requested) /
+                 real'((bits == 10 ? 2 : 1) * width * height * 3 / 2), expected_bytes);
+        if (longint'(expected_bytes) != bytes_requested) fail("bytes requested differ from the model");
+        if (real'(bytes_requested) > 2.6 * real'((bits == 10 ? 2 : 1) * width * height * 3 / 2))
+          fail("read ratio above 2.6");
+      end
+    end
+    if (pipeline && grant_wait_full > 4) fail("a grant held a consumer after the pipeline filled");
+    if (reads_checked == 0 && jv_plusarg_int("reads", 1) != 0) fail("no read was compared");
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", failures);
+    $finish;
+  end
+
+endmodule
