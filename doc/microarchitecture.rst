@@ -288,8 +288,11 @@ a P picture, intra-only CTUs included.
      - ``n - 3`` to ``n + 3``
 
 A port names its CTU on ``win_req`` with ``win_req_col`` and ``win_req_row`` and holds the request until
-``win_grant`` rises, which happens once every column of its range that lies in the picture is filled. The port
-may read the window from the grant until it pulses ``win_free``, which ends its use of that CTU. A slot is
+``win_grant`` rises, which happens once every column of its range that lies in the picture is filled.
+``win_grant`` is high for one cycle, in which the request is taken, and the port raises ``win_req`` for its next
+CTU only after it has freed this one. The port may read the window from the grant cycle up to the cycle in which
+it pulses ``win_free``, which ends its use of that CTU. After every ``pic_start`` each port starts again at CTU
+``(0, 0)``. A slot is
 free again when every port has freed every CTU whose range contains its column. The waits for a grant are
 waits on an external port and are not counted as busy.
 
@@ -329,7 +332,8 @@ bits, sample ``j`` at luma ``x = 64 * (col - 1) + j`` or, for chroma, pair ``j /
 ``x = 32 * (col - 1) + j / 2``. A read of port 0 returns the five columns ``col - 2`` to ``col + 2`` of the
 decimated row, 80 samples in the low 800 bits, sample ``j`` at ``i = 16 * (col - 2) + j``. Columns outside the
 picture read as the padded reference of row ``r``, so a port never needs a slot for them. A read names only
-columns of its CTU's range, or columns outside the picture.
+columns of its CTU's range, or columns outside the picture whose nearest column inside the picture is in the
+range, because the padding is formed from that column's slot.
 
 The luma and chroma of each slot are held in four banks, window row ``k`` in bank ``k mod 4``, and in every
 cycle bank ``b`` serves only port ``(b + win_phase) mod 4``. A port ``p`` of 1 to 3 may therefore request window
