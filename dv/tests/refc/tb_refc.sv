@@ -461,10 +461,28 @@ module tb_refc;
     end
   endtask
 
-  // Bytes requested on ID 0
+  // Bytes requested on ID 0, and every new burst inside reported reference rows (a burst presented before an
+  // abort is still accepted during it)
   longint unsigned bytes_requested;
+  int error_beats;
   always @(posedge clk) begin
-    if (rst_n && ref_ar_valid && ref_ar_ready) bytes_requested += 32 * (longint'(ref_ar_len) + 1);
+    if (rst_n && ref_ar_valid && ref_ar_ready) begin
+      longint unsigned addr;
+      int line;
+      int reported;
+      bytes_requested += 32 * (longint'(ref_ar_len) + 1);
+      addr = longint'(ref_ar_addr);
+      if (addr >= chroma_base) begin
+        line = int'((addr - chroma_base) / longint'(chroma_stride));
+        reported = 32 * int'(ref_rows);
+      end else begin
+        line = int'((addr - LUMA_BASE) / longint'(luma_stride));
+        reported = 64 * int'(ref_rows);
+      end
+      if (!aborting && !pic_ref_complete && !ref_last && line >= reported)
+        fail($sformatf("burst at %h reads line %0d with %0d CTU rows reported", addr, line, ref_rows));
+    end
+    if (rst_n && ref_r_valid && ref_r_error) error_beats++;
   end
 
   assign progress = (ref_r_valid === 1'b1) || (win_grant !== 4'd0) || (win_free !== 4'd0) || (win_rd_en !== 4'd0);
@@ -554,6 +572,7 @@ module tb_refc;
     failures = 0;
     reads_checked = 0;
     bytes_requested = 0;
+    error_beats = 0;
     grant_wait_max = 0;
     grant_wait_full = 0;
     recon_period_max = 0;
@@ -630,6 +649,8 @@ module tb_refc;
           fail("read ratio above 2.6");
       end
     end
+    $display("tb: %0d read beats carried an error response", error_beats);
+    if (jv_plusarg_int("error", 0) != 0 && error_beats == 0) fail("the error response was never seen");
     if (pipeline && grant_wait_full > 4) fail("a grant held a consumer after the pipeline filled");
     if (reads_checked == 0 && jv_plusarg_int("reads", 1) != 0) fail("no read was compared");
     if (failures == 0) $display("TEST PASSED");
