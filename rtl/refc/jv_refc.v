@@ -99,7 +99,7 @@ module jv_refc (
   wire [4*10*640-1:0] slot_data;
   wire [  10*180-1:0] dec_data;
 
-  // Bank phase
+  // Count the bank phase
   always @(posedge clk) begin
     if (!rst_n) begin
       phase_reg <= 2'd0;

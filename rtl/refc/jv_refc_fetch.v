@@ -100,13 +100,13 @@ module jv_refc_fetch (
       .beats         (beats)
   );
 
-  // Reference rows that the column covers
+  // Check the reference rows that the column covers
   wire [     RW:0] rows_needed = ({1'b0, row_reg} + 7'd2 < {1'b0, last_row} + 7'd1) ?
       {1'b0, row_reg} + 7'd2 : {1'b0, last_row} + 7'd1;
   wire             reference_ready = pic_ref_complete || ref_last || (ref_rows >= rows_needed);
   wire             start = (state_reg == STATE_IDLE) && active_reg && !aborting && room && reference_ready;
 
-  // Next burst of the row, cut at the 4 KB boundary
+  // Cut the next burst of the row at the 4 KB boundary
   wire             slot_free = !ar_valid_reg || ar_ready;
   wire [      2:0] remaining = beats_reg - beat_done_reg;
   wire [      7:0] to_boundary = 8'd128 - {1'b0, burst_addr_reg[11:5]};

@@ -41,7 +41,7 @@ module jv_refc_geom (
   wire [  DW:0] chroma_start = top ? {(DW + 1) {1'b0}} : chroma_y0 - 13'd25;
   wire [  DW:0] chroma_count = chroma_last_y - chroma_start + 13'd1;
 
-  // Width of the column inside_count the picture
+  // Measure the column width inside the picture
   wire [  DW:0] columns_left = {1'b0, width} - {1'b0, col, 6'd0};
   wire [   6:0] inside_count = (columns_left >= 13'd64) ? 7'd64 : columns_left[6:0];
   wire [   6:0] inside_round = inside_count + (ten_bit ? 7'd15 : 7'd31);

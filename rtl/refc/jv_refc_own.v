@@ -43,7 +43,7 @@ module jv_refc_own (
   reg [    RW-1:0] release_row_reg;
   reg [       3:0] occupied_reg;
 
-  // Last column that a CTU of port p needs, within the picture
+  // Find the last column inside the picture that a CTU of the port needs
   function automatic [CW-1:0] reach;
     input [CW-1:0] col;
     input integer port;

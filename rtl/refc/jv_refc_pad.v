@@ -92,7 +92,7 @@ module jv_refc_pad (
       .beats         (unused_beats)
   );
 
-  // Segment bounds: the edge row, the rows it fills, and the decimated rows it fills
+  // Bound the segment by its edge row, the rows it fills and the decimated rows it fills
   wire       top = row_reg == {`JV_CTU_ROW_W{1'b0}};
   reg        segment_on;
   reg  [7:0] edge_k;
@@ -146,7 +146,7 @@ module jv_refc_pad (
   wire       dec_left = dec_on && (dec_row_reg <= dec_last);
   wire       last_segment = segment_reg == SEGMENT_CHROMA_BOTTOM;
 
-  // Banks whose row at this address lies in the segment
+  // Enable the banks whose row at this address lies in the segment
   reg  [3:0] banks;
   integer bank;
   always @(*) begin

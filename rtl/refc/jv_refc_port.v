@@ -41,7 +41,7 @@ module jv_refc_port #(
   reg                    valid_reg;
   reg [`JV_WIN_DATA_W-1:0] data_reg;
 
-  // Slot of each column, with columns outside the picture taken from the edge column
+  // Map each column to its slot, a column outside the picture to the nearest one inside
   reg  [POSITIONS*4-1:0] select;
   reg  [  POSITIONS-1:0] left;
   reg  [  POSITIONS-1:0] right;

@@ -103,7 +103,7 @@ module jv_refc_recv (
       .beats         (beats)
   );
 
-  // Position of the beat in the column
+  // Locate the beat in the column
   wire       take = r_valid && !aborting;
   wire       row_done = beat_reg == beats - 3'd1;
   wire [7:0] plane_rows = chroma_reg ? chroma_rows : luma_rows;

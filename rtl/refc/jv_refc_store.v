@@ -50,7 +50,7 @@ module jv_refc_store (
   wire [SLOTS*4*ROW_W-1:0] bank_data;
   reg  [            4*2-1:0] bank_reg;
 
-  // Bank that serves each port in the next cycle's data
+  // Register the bank that serves each port, for the data of the next cycle
   integer port;
   always @(posedge clk) begin
     for (port = 0; port < 4; port = port + 1) begin
@@ -62,7 +62,7 @@ module jv_refc_store (
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
       for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
-        // Writers first, then the port that the phase assigns to this bank
+        // Give the writers priority, then the port that the phase assigns to this bank
         localparam [1:0] BANK = bank;
         wire [1:0] serving = phase + BANK;
         wire arrival = wr_en && (wr_slot == slot) && (wr_bank == bank);
@@ -88,7 +88,7 @@ module jv_refc_store (
 
       localparam [3:0] SLOT = slot;
 
-      // Decimated rows
+      // Hold the decimated rows
       wire dec_arrival = dec_wr_en && (dec_wr_slot == slot);
       wire dec_pad = pad_dec_wr_en && (pad_slot == slot);
       wire dec_read = dec_rd_en && dec_rd_slots[slot];
@@ -105,7 +105,7 @@ module jv_refc_store (
           .rdata(dec_rd_data[slot*DEC_W+:DEC_W])
       );
 
-      // Each port sees the slot through its bank
+      // Show each port the slot through its bank
       for (reader = 0; reader < 4; reader = reader + 1) begin : g_reader
         assign rd_data[(reader*SLOTS+slot)*ROW_W+:ROW_W] =
             bank_data[{SLOT, bank_reg[reader*2+:2]}*ROW_W+:ROW_W];
