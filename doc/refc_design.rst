@@ -198,6 +198,12 @@ rows and compares the bytes requested on ID 0 with the model.
      - 1920x1080 at 10 bits with consumers that never pause, for the read ratio
    * - ``period_576_s10``
      - Four pipelined consumers of 3,000 cycles per CTU at a fixed read latency of 576 cycles
+   * - ``tiny_10bit_s12``
+     - A 16x16 picture, one slot padded on all four sides
+   * - ``abort_busy_s13``
+     - Abort while the consumers hold CTUs and read, then the picture again with its rows reported late
+   * - ``reset_busy_s14``
+     - Reset while the consumers hold CTUs and read, then the picture from the first cycle after reset
 
 ``dv/tests/refc/long_runs`` lists two 3840x2160 runs that ``make test`` does not read, because they take about
 50 s (8 bits) and 150 s (10 bits). In every run the bytes requested on ID 0 equal the model's

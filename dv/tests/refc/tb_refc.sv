@@ -545,26 +545,49 @@ module tb_refc;
   endtask
 
   // Abort or reset while the window is filling, then run the picture again
-  task automatic interrupt(bit by_reset);
-    int columns_seen;
+  task automatic interrupt(bit by_reset, bit busy);
     start_picture();
     ref_rows <= (RW + 1)'(rows);
-    columns_seen = 0;
-    repeat (rng.range(300, 3000)) @(posedge clk);
+    if (busy) begin
+      for (int port = 0; port < 4; port++) begin
+        started[port] = 0;
+        finished[port] = 0;
+      end
+      fork
+        consumer(0);
+        consumer(1);
+        consumer(2);
+        consumer(3);
+      join_none
+      repeat (rng.range(2000, 6000)) @(posedge clk);
+    end else begin
+      repeat (rng.range(300, 3000)) @(posedge clk);
+    end
     if (by_reset) begin
-      $display("tb: reset in mid-fetch at cycle %0d", cycle);
+      $display("tb: reset in mid-%s at cycle %0d", busy ? "picture" : "fetch", cycle);
       rst_n <= 1'b0;
-      repeat (3) @(posedge clk);
+    end else begin
+      $display("tb: abort in mid-%s at cycle %0d", busy ? "picture" : "fetch", cycle);
+      aborting <= 1'b1;
+      ref_rows <= '0;
+    end
+    disable fork;
+    reset_inputs();
+    if (by_reset) aborting <= 1'b0;
+    else aborting <= 1'b1;
+
+    // Let the reads already issued come back, then forget them
+    repeat (3) @(posedge clk);
+    if (by_reset) begin
       rst_n <= 1'b1;
       mem.clear_counts();
     end else begin
-      $display("tb: abort in mid-fetch at cycle %0d", cycle);
-      aborting <= 1'b1;
-      ref_rows <= '0;
       wait_idle();
       aborting <= 1'b0;
       $display("tb: idle after abort at cycle %0d", cycle);
     end
+    @(negedge clk);
+    for (int port = 0; port < 4; port++) pending[port].delete();
   endtask
 
   initial begin
@@ -614,7 +637,7 @@ module tb_refc;
     if (scenario == "abort" || scenario == "reset") begin
       rst_n <= 1'b1;
       @(posedge clk);
-      interrupt(scenario == "reset");
+      interrupt(scenario == "reset", jv_plusarg_int("busy", 0) != 0);
     end
 
     // The first cycle after reset starts the picture and requests the first CTU
