@@ -33,17 +33,17 @@ module jv_refc (
     input  wire                      ref_r_last,
 
     // Consumer ports
-    input  wire [                        3:0] win_req,
-    input  wire [     4*`JV_CTU_COL_W-1:0] win_req_col,
-    input  wire [     4*`JV_CTU_ROW_W-1:0] win_req_row,
-    output wire [                        3:0] win_grant,
-    input  wire [                        3:0] win_free,
-    input  wire [                        3:0] win_rd_en,
-    input  wire [                        3:0] win_rd_plane,
-    input  wire [     4*`JV_WIN_COL_W-1:0] win_rd_col,
-    input  wire [     4*`JV_WIN_ROW_W-1:0] win_rd_row,
-    output wire [    4*`JV_WIN_DATA_W-1:0] win_rd_data,
-    output wire [                        1:0] win_phase,
+    input  wire [                 3:0] win_req,
+    input  wire [ 4*`JV_CTU_COL_W-1:0] win_req_col,
+    input  wire [ 4*`JV_CTU_ROW_W-1:0] win_req_row,
+    output wire [                 3:0] win_grant,
+    input  wire [                 3:0] win_free,
+    input  wire [                 3:0] win_rd_en,
+    input  wire [                 3:0] win_rd_plane,
+    input  wire [ 4*`JV_WIN_COL_W-1:0] win_rd_col,
+    input  wire [ 4*`JV_WIN_ROW_W-1:0] win_rd_row,
+    output wire [4*`JV_WIN_DATA_W-1:0] win_rd_data,
+    output wire [                 1:0] win_phase,
 
     output wire idle
 );
@@ -51,49 +51,49 @@ module jv_refc (
   localparam CW = `JV_CTU_COL_W;
   localparam RW = `JV_CTU_ROW_W;
 
-  reg  [     1:0] phase_reg;
+  reg  [         1:0] phase_reg;
 
-  wire [  CW-1:0] last_col = pic_width[`JV_DIM_W-1:6] - (pic_width[5:0] == 6'd0);
-  wire [  RW-1:0] last_row = pic_height[`JV_DIM_W-1:6] - (pic_height[5:0] == 6'd0);
+  wire [      CW-1:0] last_col = pic_width[`JV_DIM_W-1:6] - (pic_width[5:0] == 6'd0);
+  wire [      RW-1:0] last_row = pic_height[`JV_DIM_W-1:6] - (pic_height[5:0] == 6'd0);
 
-  wire            room;
-  wire            column_start;
-  wire            fetch_idle;
-  wire            recv_idle;
-  wire            pad_idle;
+  wire                room;
+  wire                column_start;
+  wire                fetch_idle;
+  wire                recv_idle;
+  wire                pad_idle;
 
-  wire            wr_en;
-  wire [     3:0] wr_slot;
-  wire [     1:0] wr_bank;
-  wire [     5:0] wr_addr;
-  wire [   639:0] wr_data;
-  wire            dec_wr_en;
-  wire [     3:0] dec_wr_slot;
-  wire [     5:0] dec_wr_row;
-  wire [   179:0] dec_wr_data;
-  wire            column_arrived;
+  wire                wr_en;
+  wire [         3:0] wr_slot;
+  wire [         1:0] wr_bank;
+  wire [         5:0] wr_addr;
+  wire [       639:0] wr_data;
+  wire                dec_wr_en;
+  wire [         3:0] dec_wr_slot;
+  wire [         5:0] dec_wr_row;
+  wire [       179:0] dec_wr_data;
+  wire                column_arrived;
 
-  wire            pad_rd_en;
-  wire [     3:0] pad_slot;
-  wire [     1:0] pad_bank;
-  wire [     5:0] pad_addr;
-  wire [   639:0] pad_rdata;
-  wire            pad_wr_en;
-  wire [     3:0] pad_wr_banks;
-  wire [   639:0] pad_wr_data;
-  wire            pad_dec_wr_en;
-  wire [     5:0] pad_dec_wr_row;
-  wire [   179:0] pad_dec_wr_data;
-  wire [  RW-1:0] done_row;
-  wire [  CW-1:0] done_col;
-  wire            column_filled;
+  wire                pad_rd_en;
+  wire [         3:0] pad_slot;
+  wire [         1:0] pad_bank;
+  wire [         5:0] pad_addr;
+  wire [       639:0] pad_rdata;
+  wire                pad_wr_en;
+  wire [         3:0] pad_wr_banks;
+  wire [       639:0] pad_wr_data;
+  wire                pad_dec_wr_en;
+  wire [         5:0] pad_dec_wr_row;
+  wire [       179:0] pad_dec_wr_data;
+  wire [      RW-1:0] done_row;
+  wire [      CW-1:0] done_col;
+  wire                column_filled;
 
-  wire [     3:0] held;
-  wire [4*CW-1:0] port_col;
-  wire [4*RW-1:0] port_row;
-  wire [   4*4-1:0] port_slot;
+  wire [         3:0] held;
+  wire [    4*CW-1:0] port_col;
+  wire [    4*RW-1:0] port_row;
+  wire [     4*4-1:0] port_slot;
 
-  wire [       3:0] ram_en;
+  wire [         3:0] ram_en;
   wire [     4*6-1:0] ram_addr;
   wire [    4*10-1:0] ram_slots;
   wire [4*10*640-1:0] slot_data;

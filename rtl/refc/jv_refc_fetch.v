@@ -50,37 +50,37 @@ module jv_refc_fetch (
   localparam [1:0] STATE_ADD = 2'd2;
   localparam [1:0] STATE_ISSUE = 2'd3;
 
-  reg  [        1:0] state_reg;
-  reg                active_reg;
-  reg  [     RW-1:0] row_reg;
-  reg  [     CW-1:0] col_reg;
-  reg                chroma_reg;
-  reg  [        7:0] rows_left_reg;
-  reg  [        7:0] chroma_rows_reg;
-  reg  [        2:0] beats_reg;
-  reg  [        2:0] beat_done_reg;
-  reg  [     DW-1:0] luma_first_reg;
-  reg  [     DW-1:0] chroma_first_reg;
+  reg  [      1:0] state_reg;
+  reg              active_reg;
+  reg  [   RW-1:0] row_reg;
+  reg  [   CW-1:0] col_reg;
+  reg              chroma_reg;
+  reg  [      7:0] rows_left_reg;
+  reg  [      7:0] chroma_rows_reg;
+  reg  [      2:0] beats_reg;
+  reg  [      2:0] beat_done_reg;
+  reg  [   DW-1:0] luma_first_reg;
+  reg  [   DW-1:0] chroma_first_reg;
   reg  [DW+SW-1:0] luma_offset_reg;
   reg  [DW+SW-1:0] chroma_offset_reg;
-  reg  [     AW-1:0] row_addr_reg;
-  reg  [     AW-1:0] chroma_addr_reg;
-  reg  [     AW-1:0] burst_addr_reg;
-  reg                ar_valid_reg;
-  reg  [     AW-1:0] ar_addr_reg;
-  reg  [        3:0] ar_len_reg;
-  reg  [        9:0] outstanding_reg;
+  reg  [   AW-1:0] row_addr_reg;
+  reg  [   AW-1:0] chroma_addr_reg;
+  reg  [   AW-1:0] burst_addr_reg;
+  reg              ar_valid_reg;
+  reg  [   AW-1:0] ar_addr_reg;
+  reg  [      3:0] ar_len_reg;
+  reg  [      9:0] outstanding_reg;
 
-  wire [     DW-1:0] luma_first_y;
-  wire [        7:0] luma_rows;
-  wire [     DW-1:0] chroma_first_y;
-  wire [        7:0] chroma_rows;
-  wire [        2:0] beats;
-  wire [        7:0] unused_luma_first_k;
-  wire [        7:0] unused_luma_last_k;
-  wire [        7:0] unused_chroma_first_k;
-  wire [        7:0] unused_chroma_last_k;
-  wire [        6:0] unused_inside_width;
+  wire [   DW-1:0] luma_first_y;
+  wire [      7:0] luma_rows;
+  wire [   DW-1:0] chroma_first_y;
+  wire [      7:0] chroma_rows;
+  wire [      2:0] beats;
+  wire [      7:0] unused_luma_first_k;
+  wire [      7:0] unused_luma_last_k;
+  wire [      7:0] unused_chroma_first_k;
+  wire [      7:0] unused_chroma_last_k;
+  wire [      6:0] unused_inside_width;
 
   jv_refc_geom u_geom (
       .row           (row_reg),
@@ -103,22 +103,22 @@ module jv_refc_fetch (
   // Check the reference rows that the column covers
   wire [     RW:0] rows_needed = ({1'b0, row_reg} + 7'd2 < {1'b0, last_row} + 7'd1) ?
       {1'b0, row_reg} + 7'd2 : {1'b0, last_row} + 7'd1;
-  wire             reference_ready = pic_ref_complete || ref_last || (ref_rows >= rows_needed);
-  wire             start = (state_reg == STATE_IDLE) && active_reg && !aborting && room && reference_ready;
+  wire reference_ready = pic_ref_complete || ref_last || (ref_rows >= rows_needed);
+  wire start = (state_reg == STATE_IDLE) && active_reg && !aborting && room && reference_ready;
 
   // Cut the next burst of the row at the 4 KB boundary
-  wire             slot_free = !ar_valid_reg || ar_ready;
-  wire [      2:0] remaining = beats_reg - beat_done_reg;
-  wire [      7:0] to_boundary = 8'd128 - {1'b0, burst_addr_reg[11:5]};
-  wire [      2:0] burst_beats = ({5'd0, remaining} <= to_boundary) ? remaining : to_boundary[2:0];
-  wire             issue = (state_reg == STATE_ISSUE) && slot_free && !aborting;
-  wire             row_end = burst_beats == remaining;
-  wire             plane_end = row_end && (rows_left_reg == 8'd1);
-  wire [   SW-1:0] stride = chroma_reg ? pic_ref_chroma_stride : pic_ref_luma_stride;
-  wire [     AW-1:0] next_row_addr = row_addr_reg + {{(AW - SW) {1'b0}}, stride};
+  wire slot_free = !ar_valid_reg || ar_ready;
+  wire [2:0] remaining = beats_reg - beat_done_reg;
+  wire [7:0] to_boundary = 8'd128 - {1'b0, burst_addr_reg[11:5]};
+  wire [2:0] burst_beats = ({5'd0, remaining} <= to_boundary) ? remaining : to_boundary[2:0];
+  wire issue = (state_reg == STATE_ISSUE) && slot_free && !aborting;
+  wire row_end = burst_beats == remaining;
+  wire plane_end = row_end && (rows_left_reg == 8'd1);
+  wire [SW-1:0] stride = chroma_reg ? pic_ref_chroma_stride : pic_ref_luma_stride;
+  wire [AW-1:0] next_row_addr = row_addr_reg + {{(AW - SW) {1'b0}}, stride};
   wire [     AW-1:0] column_offset = pic_ten_bit ? {{(AW - CW - 7) {1'b0}}, col_reg, 7'd0} :
       {{(AW - CW - 6) {1'b0}}, col_reg, 6'd0};
-  wire             last_column = (col_reg == last_col) && (row_reg == last_row);
+  wire last_column = (col_reg == last_col) && (row_reg == last_row);
 
   // Sequence the columns
   always @(posedge clk) begin
@@ -165,7 +165,7 @@ module jv_refc_fetch (
                 chroma_reg <= 1'b1;
                 rows_left_reg <= chroma_rows_reg;
               end else if (plane_end) begin
-                state_reg <= STATE_IDLE;
+                state_reg  <= STATE_IDLE;
                 chroma_reg <= 1'b0;
                 if (last_column) begin
                   active_reg <= 1'b0;
@@ -193,7 +193,7 @@ module jv_refc_fetch (
       beats_reg <= beats;
     end
     if (state_reg == STATE_MULTIPLY) begin
-      luma_offset_reg <= luma_first_reg * pic_ref_luma_stride;
+      luma_offset_reg   <= luma_first_reg * pic_ref_luma_stride;
       chroma_offset_reg <= chroma_first_reg * pic_ref_chroma_stride;
     end
     if (state_reg == STATE_ADD) begin
@@ -201,10 +201,10 @@ module jv_refc_fetch (
       burst_addr_reg <= pic_ref_luma + {{(AW - DW - SW) {1'b0}}, luma_offset_reg} + column_offset;
       chroma_addr_reg <= pic_ref_chroma + {{(AW - DW - SW) {1'b0}}, chroma_offset_reg} + column_offset;
     end else if (issue && plane_end && !chroma_reg) begin
-      row_addr_reg <= chroma_addr_reg;
+      row_addr_reg   <= chroma_addr_reg;
       burst_addr_reg <= chroma_addr_reg;
     end else if (issue && row_end) begin
-      row_addr_reg <= next_row_addr;
+      row_addr_reg   <= next_row_addr;
       burst_addr_reg <= next_row_addr;
     end else if (issue) begin
       burst_addr_reg <= burst_addr_reg + {{(AW - 8) {1'b0}}, burst_beats, 5'd0};

@@ -22,31 +22,30 @@ module jv_refc_geom (
 
   localparam DW = `JV_DIM_W;
 
-  wire          top = row == {`JV_CTU_ROW_W{1'b0}};
-  wire [  DW:0] luma_y0 = {1'b0, row, 6'd0};
-  wire [  DW:0] chroma_y0 = {2'b0, row, 5'd0};
+  wire        top = row == {`JV_CTU_ROW_W{1'b0}};
+  wire [DW:0] luma_y0 = {1'b0, row, 6'd0};
+  wire [DW:0] chroma_y0 = {2'b0, row, 5'd0};
 
   // Clip the luma rows to the picture
-  wire [  DW:0] luma_window_last = luma_y0 + 13'd114;
-  wire [  DW:0] luma_picture_last = {1'b0, height} - 13'd1;
-  wire [  DW:0] luma_last_y = (luma_window_last < luma_picture_last) ? luma_window_last : luma_picture_last;
-  wire [  DW:0] luma_start = top ? {(DW + 1) {1'b0}} : luma_y0 - 13'd51;
-  wire [  DW:0] luma_count = luma_last_y - luma_start + 13'd1;
+  wire [DW:0] luma_window_last = luma_y0 + 13'd114;
+  wire [DW:0] luma_picture_last = {1'b0, height} - 13'd1;
+  wire [DW:0] luma_last_y = (luma_window_last < luma_picture_last) ? luma_window_last : luma_picture_last;
+  wire [DW:0] luma_start = top ? {(DW + 1) {1'b0}} : luma_y0 - 13'd51;
+  wire [DW:0] luma_count = luma_last_y - luma_start + 13'd1;
 
   // Clip the chroma rows to the picture
-  wire [  DW:0] chroma_window_last = chroma_y0 + 13'd56;
-  wire [  DW:0] chroma_picture_last = {2'b0, height[DW-1:1]} - 13'd1;
-  wire [  DW:0] chroma_last_y = (chroma_window_last < chroma_picture_last) ?
-      chroma_window_last : chroma_picture_last;
-  wire [  DW:0] chroma_start = top ? {(DW + 1) {1'b0}} : chroma_y0 - 13'd25;
-  wire [  DW:0] chroma_count = chroma_last_y - chroma_start + 13'd1;
+  wire [DW:0] chroma_window_last = chroma_y0 + 13'd56;
+  wire [DW:0] chroma_picture_last = {2'b0, height[DW-1:1]} - 13'd1;
+  wire [DW:0] chroma_last_y = (chroma_window_last < chroma_picture_last) ? chroma_window_last : chroma_picture_last;
+  wire [DW:0] chroma_start = top ? {(DW + 1) {1'b0}} : chroma_y0 - 13'd25;
+  wire [DW:0] chroma_count = chroma_last_y - chroma_start + 13'd1;
 
   // Measure the column width inside the picture
-  wire [  DW:0] columns_left = {1'b0, width} - {1'b0, col, 6'd0};
-  wire [   6:0] inside_count = (columns_left >= 13'd64) ? 7'd64 : columns_left[6:0];
-  wire [   6:0] inside_round = inside_count + (ten_bit ? 7'd15 : 7'd31);
+  wire [DW:0] columns_left = {1'b0, width} - {1'b0, col, 6'd0};
+  wire [ 6:0] inside_count = (columns_left >= 13'd64) ? 7'd64 : columns_left[6:0];
+  wire [ 6:0] inside_round = inside_count + (ten_bit ? 7'd15 : 7'd31);
 
-  wire unused_bits = &{1'b0, luma_count[DW:8], chroma_count[DW:8], inside_round[3:0]};
+  wire        unused_bits = &{1'b0, luma_count[DW:8], chroma_count[DW:8], inside_round[3:0]};
 
   assign luma_first_y   = luma_start[DW-1:0];
   assign luma_rows      = luma_count[7:0];

@@ -12,11 +12,11 @@ module jv_refc_own (
     input wire [`JV_CTU_COL_W-1:0] last_col,
 
     // Consumer handshakes
-    input  wire [                   3:0] win_req,
+    input  wire [                3:0] win_req,
     input  wire [4*`JV_CTU_COL_W-1:0] win_req_col,
     input  wire [4*`JV_CTU_ROW_W-1:0] win_req_row,
-    output wire [                   3:0] win_grant,
-    input  wire [                   3:0] win_free,
+    output wire [                3:0] win_grant,
+    input  wire [                3:0] win_free,
 
     // Fill progress
     input wire                     column_start,
@@ -24,24 +24,24 @@ module jv_refc_own (
     input wire [`JV_CTU_COL_W-1:0] done_col,
 
     // Window of each port
-    output wire [                 3:0] held,
+    output wire [                3:0] held,
     output wire [4*`JV_CTU_COL_W-1:0] port_col,
     output wire [4*`JV_CTU_ROW_W-1:0] port_row,
-    output wire [               4*4-1:0] port_slot,
-    output wire                          room
+    output wire [            4*4-1:0] port_slot,
+    output wire                       room
 );
 
   localparam CW = `JV_CTU_COL_W;
   localparam RW = `JV_CTU_ROW_W;
 
-  reg [       3:0] grant_reg;
-  reg [       3:0] held_reg;
+  reg [     3:0] grant_reg;
+  reg [     3:0] held_reg;
   reg [4*CW-1:0] col_reg;
   reg [4*RW-1:0] row_reg;
-  reg [   4*4-1:0] slot_reg;
-  reg [    CW-1:0] release_col_reg;
-  reg [    RW-1:0] release_row_reg;
-  reg [       3:0] occupied_reg;
+  reg [ 4*4-1:0] slot_reg;
+  reg [  CW-1:0] release_col_reg;
+  reg [  RW-1:0] release_row_reg;
+  reg [     3:0] occupied_reg;
 
   // Find the last column inside the picture that a CTU of the port needs
   function automatic [CW-1:0] reach;
@@ -49,7 +49,7 @@ module jv_refc_own (
     input integer port;
     reg [CW:0] far;
     begin
-      far = {1'b0, col} + ((port >= `JV_WIN_PORT_DECIDE) ? 7'd3 : 7'd2);
+      far   = {1'b0, col} + ((port >= `JV_WIN_PORT_DECIDE) ? 7'd3 : 7'd2);
       reach = (far > {1'b0, last_col}) ? last_col : far[CW-1:0];
     end
   endfunction

@@ -52,27 +52,27 @@ module jv_refc_pad (
   localparam [1:0] SEGMENT_CHROMA_TOP = 2'd2;
   localparam [1:0] SEGMENT_CHROMA_BOTTOM = 2'd3;
 
-  reg  [               2:0] state_reg;
-  reg  [               1:0] segment_reg;
+  reg  [              2:0] state_reg;
+  reg  [              1:0] segment_reg;
   reg  [`JV_CTU_ROW_W-1:0] row_reg;
   reg  [`JV_CTU_COL_W-1:0] col_reg;
-  reg  [               3:0] slot_reg;
-  reg  [               3:0] waiting_reg;
-  reg  [               5:0] addr_reg;
-  reg  [               5:0] dec_row_reg;
-  reg  [             639:0] edge_row_reg;
-  reg  [             179:0] dec_value_reg;
+  reg  [              3:0] slot_reg;
+  reg  [              3:0] waiting_reg;
+  reg  [              5:0] addr_reg;
+  reg  [              5:0] dec_row_reg;
+  reg  [            639:0] edge_row_reg;
+  reg  [            179:0] dec_value_reg;
 
-  wire [               7:0] luma_last_k;
-  wire [               7:0] chroma_last_k;
+  wire [              7:0] luma_last_k;
+  wire [              7:0] chroma_last_k;
   wire [    `JV_DIM_W-1:0] unused_luma_first_y;
   wire [    `JV_DIM_W-1:0] unused_chroma_first_y;
-  wire [               7:0] unused_luma_rows;
-  wire [               7:0] unused_luma_first_k;
-  wire [               7:0] unused_chroma_rows;
-  wire [               7:0] unused_chroma_first_k;
-  wire [               6:0] unused_inside_width;
-  wire [               2:0] unused_beats;
+  wire [              7:0] unused_luma_rows;
+  wire [              7:0] unused_luma_first_k;
+  wire [              7:0] unused_chroma_rows;
+  wire [              7:0] unused_chroma_first_k;
+  wire [              6:0] unused_inside_width;
+  wire [              2:0] unused_beats;
 
   jv_refc_geom u_geom (
       .row           (row_reg),
@@ -140,15 +140,15 @@ module jv_refc_pad (
     endcase
   end
 
-  wire [5:0] offset = chroma ? 6'd42 : 6'd0;
-  wire [5:0] dec_last = (segment_reg == SEGMENT_LUMA_TOP) ? 6'd11 : 6'd39;
-  wire       rows_left = addr_reg <= last_k[7:2];
-  wire       dec_left = dec_on && (dec_row_reg <= dec_last);
-  wire       last_segment = segment_reg == SEGMENT_CHROMA_BOTTOM;
+  wire    [5:0] offset = chroma ? 6'd42 : 6'd0;
+  wire    [5:0] dec_last = (segment_reg == SEGMENT_LUMA_TOP) ? 6'd11 : 6'd39;
+  wire          rows_left = addr_reg <= last_k[7:2];
+  wire          dec_left = dec_on && (dec_row_reg <= dec_last);
+  wire          last_segment = segment_reg == SEGMENT_CHROMA_BOTTOM;
 
   // Enable the banks whose row at this address lies in the segment
-  reg  [3:0] banks;
-  integer bank;
+  reg     [3:0] banks;
+  integer       bank;
   always @(*) begin
     for (bank = 0; bank < 4; bank = bank + 1) begin
       banks[bank] = rows_left && ({addr_reg, bank[1:0]} >= first_k) && ({addr_reg, bank[1:0]} <= last_k);
@@ -236,7 +236,7 @@ module jv_refc_pad (
 
   // Decimate the edge row as four equal rows
   reg [179:0] dec_value;
-  reg [ 11:0] edge_sum;
+  reg [11:0] edge_sum;
   integer lane;
   always @(*) begin
     for (lane = 0; lane < 16; lane = lane + 1) begin

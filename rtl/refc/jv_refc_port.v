@@ -9,8 +9,8 @@ module jv_refc_port #(
     input wire rst_n,
 
     // Read request
-    input wire                    rd_en,
-    input wire                    rd_plane,
+    input wire                     rd_en,
+    input wire                     rd_plane,
     input wire [`JV_WIN_COL_W-1:0] rd_col,
     input wire [`JV_WIN_ROW_W-1:0] rd_row,
 
@@ -20,9 +20,9 @@ module jv_refc_port #(
     input wire [`JV_CTU_COL_W-1:0] last_col,
 
     // Slot RAM access
-    output wire          ram_en,
-    output wire [   5:0] ram_addr,
-    output wire [   9:0] ram_slots,
+    output wire                                    ram_en,
+    output wire [                             5:0] ram_addr,
+    output wire [                             9:0] ram_slots,
     input  wire [10*((PORT == 0) ? 180 : 640)-1:0] slot_data,
 
     output wire [`JV_WIN_DATA_W-1:0] rd_data
@@ -34,22 +34,22 @@ module jv_refc_port #(
   localparam SLOT_W = (PORT == 0) ? 180 : 640;
   localparam POSITION_W = (PORT == 0) ? 160 : 640;
 
-  reg  [POSITIONS*4-1:0] select_reg;
-  reg  [  POSITIONS-1:0] left_reg;
-  reg  [  POSITIONS-1:0] right_reg;
-  reg                    chroma_reg;
-  reg                    valid_reg;
-  reg [`JV_WIN_DATA_W-1:0] data_reg;
+  reg        [   POSITIONS*4-1:0] select_reg;
+  reg        [     POSITIONS-1:0] left_reg;
+  reg        [     POSITIONS-1:0] right_reg;
+  reg                             chroma_reg;
+  reg                             valid_reg;
+  reg        [`JV_WIN_DATA_W-1:0] data_reg;
 
   // Map each column to its slot, a column outside the picture to the nearest one inside
-  reg  [POSITIONS*4-1:0] select;
-  reg  [  POSITIONS-1:0] left;
-  reg  [  POSITIONS-1:0] right;
-  reg  [            9:0] slots;
-  reg signed [8:0] column;
-  reg signed [7:0] clamped;
-  reg signed [7:0] slot;
-  integer position;
+  reg        [   POSITIONS*4-1:0] select;
+  reg        [     POSITIONS-1:0] left;
+  reg        [     POSITIONS-1:0] right;
+  reg        [               9:0] slots;
+  reg signed [               8:0] column;
+  reg signed [               7:0] clamped;
+  reg signed [               7:0] slot;
+  integer                         position;
   always @(*) begin
     slots = 10'd0;
     for (position = 0; position < POSITIONS; position = position + 1) begin
@@ -98,10 +98,9 @@ module jv_refc_port #(
           data[(position*16+sample)*SAMPLE_W+:SAMPLE_W] = left_reg[position] ? raw[16*SAMPLE_W+:SAMPLE_W] :
               right_reg[position] ? raw[17*SAMPLE_W+:SAMPLE_W] : raw[sample*SAMPLE_W+:SAMPLE_W];
         end else if (left_reg[position]) begin
-          data[(position*64+sample)*SAMPLE_W+:SAMPLE_W] = raw[((chroma_reg ? sample % 2 : 0))*SAMPLE_W+:SAMPLE_W];
+          data[(position*64+sample)*SAMPLE_W+:SAMPLE_W] = raw[((chroma_reg?sample%2 : 0))*SAMPLE_W+:SAMPLE_W];
         end else if (right_reg[position]) begin
-          data[(position*64+sample)*SAMPLE_W+:SAMPLE_W] =
-              raw[((chroma_reg ? 62 + sample % 2 : 63))*SAMPLE_W+:SAMPLE_W];
+          data[(position*64+sample)*SAMPLE_W+:SAMPLE_W] = raw[((chroma_reg?62+sample%2 : 63))*SAMPLE_W+:SAMPLE_W];
         end else begin
           data[(position*64+sample)*SAMPLE_W+:SAMPLE_W] = raw[sample*SAMPLE_W+:SAMPLE_W];
         end

@@ -40,50 +40,50 @@ module jv_refc_recv (
   localparam LANES = 18;
   localparam SUM_W = 14;
 
-  reg  [`JV_CTU_ROW_W-1:0] row_reg;
-  reg  [`JV_CTU_COL_W-1:0] col_reg;
-  reg  [              3:0] slot_reg;
-  reg                      chroma_reg;
-  reg  [              7:0] count_reg;
-  reg  [              2:0] beat_reg;
-  reg  [        ROW_W-1:0] assembly_reg;
+  reg  [ `JV_CTU_ROW_W-1:0] row_reg;
+  reg  [ `JV_CTU_COL_W-1:0] col_reg;
+  reg  [               3:0] slot_reg;
+  reg                       chroma_reg;
+  reg  [               7:0] count_reg;
+  reg  [               2:0] beat_reg;
+  reg  [         ROW_W-1:0] assembly_reg;
 
-  reg                      complete_valid_reg;
-  reg  [        ROW_W-1:0] complete_reg;
-  reg  [              3:0] complete_slot_reg;
-  reg                      complete_chroma_reg;
-  reg  [              7:0] complete_k_reg;
-  reg  [              6:0] complete_inside_reg;
-  reg                      complete_end_reg;
+  reg                       complete_valid_reg;
+  reg  [         ROW_W-1:0] complete_reg;
+  reg  [               3:0] complete_slot_reg;
+  reg                       complete_chroma_reg;
+  reg  [               7:0] complete_k_reg;
+  reg  [               6:0] complete_inside_reg;
+  reg                       complete_end_reg;
 
-  reg                      write_valid_reg;
-  reg  [        ROW_W-1:0] write_data_reg;
-  reg  [              3:0] write_slot_reg;
-  reg                      write_chroma_reg;
-  reg  [              7:0] write_k_reg;
-  reg                      write_end_reg;
+  reg                       write_valid_reg;
+  reg  [         ROW_W-1:0] write_data_reg;
+  reg  [               3:0] write_slot_reg;
+  reg                       write_chroma_reg;
+  reg  [               7:0] write_k_reg;
+  reg                       write_end_reg;
 
-  reg                      sum_valid_reg;
-  reg  [LANES*12-1:0] sum_reg;
-  reg  [              3:0] sum_slot_reg;
-  reg  [              7:0] sum_k_reg;
-  reg  [LANES*SUM_W-1:0] accumulator_reg;
+  reg                       sum_valid_reg;
+  reg  [      LANES*12-1:0] sum_reg;
+  reg  [               3:0] sum_slot_reg;
+  reg  [               7:0] sum_k_reg;
+  reg  [   LANES*SUM_W-1:0] accumulator_reg;
 
-  reg                      dec_valid_reg;
-  reg  [              3:0] dec_slot_reg;
-  reg  [              5:0] dec_row_reg;
+  reg                       dec_valid_reg;
+  reg  [               3:0] dec_slot_reg;
+  reg  [               5:0] dec_row_reg;
   reg  [LANES*SAMPLE_W-1:0] dec_data_reg;
 
-  wire [              7:0] luma_rows;
-  wire [              7:0] luma_first_k;
-  wire [              7:0] chroma_rows;
-  wire [              7:0] chroma_first_k;
-  wire [              6:0] inside_width;
-  wire [              2:0] beats;
-  wire [    `JV_DIM_W-1:0] unused_luma_first_y;
-  wire [    `JV_DIM_W-1:0] unused_chroma_first_y;
-  wire [              7:0] unused_luma_last_k;
-  wire [              7:0] unused_chroma_last_k;
+  wire [               7:0] luma_rows;
+  wire [               7:0] luma_first_k;
+  wire [               7:0] chroma_rows;
+  wire [               7:0] chroma_first_k;
+  wire [               6:0] inside_width;
+  wire [               2:0] beats;
+  wire [     `JV_DIM_W-1:0] unused_luma_first_y;
+  wire [     `JV_DIM_W-1:0] unused_chroma_first_y;
+  wire [               7:0] unused_luma_last_k;
+  wire [               7:0] unused_chroma_last_k;
 
   jv_refc_geom u_geom (
       .row           (row_reg),
@@ -104,16 +104,16 @@ module jv_refc_recv (
   );
 
   // Locate the beat in the column
-  wire       take = r_valid && !aborting;
-  wire       row_done = beat_reg == beats - 3'd1;
-  wire [7:0] plane_rows = chroma_reg ? chroma_rows : luma_rows;
-  wire       plane_done = row_done && (count_reg == plane_rows - 8'd1);
-  wire       column_done = plane_done && chroma_reg;
-  wire [7:0] beat_k = (chroma_reg ? chroma_first_k : luma_first_k) + count_reg;
+  wire                take = r_valid && !aborting;
+  wire                row_done = beat_reg == beats - 3'd1;
+  wire    [      7:0] plane_rows = chroma_reg ? chroma_rows : luma_rows;
+  wire                plane_done = row_done && (count_reg == plane_rows - 8'd1);
+  wire                column_done = plane_done && chroma_reg;
+  wire    [      7:0] beat_k = (chroma_reg ? chroma_first_k : luma_first_k) + count_reg;
 
   // Place the beat's samples into the row
-  reg  [ROW_W-1:0] merged;
-  integer lane;
+  reg     [ROW_W-1:0] merged;
+  integer             lane;
   always @(*) begin
     for (lane = 0; lane < 64; lane = lane + 1) begin
       merged[lane*SAMPLE_W+:SAMPLE_W] = assembly_reg[lane*SAMPLE_W+:SAMPLE_W];
@@ -137,7 +137,7 @@ module jv_refc_recv (
     end else if (take) begin
       beat_reg <= row_done ? 3'd0 : beat_reg + 3'd1;
       if (plane_done) begin
-        count_reg <= 8'd0;
+        count_reg  <= 8'd0;
         chroma_reg <= !chroma_reg;
       end else if (row_done) begin
         count_reg <= count_reg + 8'd1;
@@ -186,7 +186,7 @@ module jv_refc_recv (
   wire [SAMPLE_W-1:0] edge_luma = complete_reg[luma_edge*SAMPLE_W+:SAMPLE_W];
   wire [SAMPLE_W-1:0] edge_cb = complete_reg[pair_edge*SAMPLE_W+:SAMPLE_W];
   wire [SAMPLE_W-1:0] edge_cr = complete_reg[luma_edge*SAMPLE_W+:SAMPLE_W];
-  reg  [ROW_W-1:0] padded;
+  reg [ROW_W-1:0] padded;
   always @(*) begin
     for (lane = 0; lane < 64; lane = lane + 1) begin
       if (lane < complete_inside_reg) begin

@@ -7,15 +7,15 @@ module jv_refc_store (
     input wire [1:0] phase,
 
     // Reads of ports 1 to 3, port p in bits p
-    input wire [ 4-1:0] rd_en,
+    input wire [4-1:0] rd_en,
     input wire [4*6-1:0] rd_addr,
     input wire [4*10-1:0] rd_slots,
     output wire [4*10*640-1:0] rd_data,
 
     // Decimated reads of port 0
-    input  wire            dec_rd_en,
-    input  wire [     5:0] dec_rd_row,
-    input  wire [     9:0] dec_rd_slots,
+    input  wire              dec_rd_en,
+    input  wire [       5:0] dec_rd_row,
+    input  wire [       9:0] dec_rd_slots,
     output wire [10*180-1:0] dec_rd_data,
 
     // Row writes of arriving data
@@ -47,11 +47,11 @@ module jv_refc_store (
   localparam ROW_W = 640;
   localparam DEC_W = 180;
 
-  wire [SLOTS*4*ROW_W-1:0] bank_data;
-  reg  [            4*2-1:0] bank_reg;
+  wire    [SLOTS*4*ROW_W-1:0] bank_data;
+  reg     [          4*2-1:0] bank_reg;
 
   // Register the bank that serves each port, for the data of the next cycle
-  integer port;
+  integer                     port;
   always @(posedge clk) begin
     for (port = 0; port < 4; port = port + 1) begin
       bank_reg[port*2+:2] <= port[1:0] - phase;
@@ -107,8 +107,7 @@ module jv_refc_store (
 
       // Show each port the slot through its bank
       for (reader = 0; reader < 4; reader = reader + 1) begin : g_reader
-        assign rd_data[(reader*SLOTS+slot)*ROW_W+:ROW_W] =
-            bank_data[{SLOT, bank_reg[reader*2+:2]}*ROW_W+:ROW_W];
+        assign rd_data[(reader*SLOTS+slot)*ROW_W+:ROW_W] = bank_data[{SLOT, bank_reg[reader*2+:2]}*ROW_W+:ROW_W];
       end
     end
   endgenerate
