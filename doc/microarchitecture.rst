@@ -337,8 +337,9 @@ bits, sample ``j`` at luma ``x = 64 * (col - 1) + j`` or, for chroma, pair ``j /
 ``x = 32 * (col - 1) + j / 2``. A read of port 0 returns the five columns ``col - 2`` to ``col + 2`` of the
 decimated row, 80 samples in the low 800 bits, sample ``j`` at ``i = 16 * (col - 2) + j``. Columns outside the
 picture read as the padded reference of row ``r``, so a port never needs a slot for them. Every column that a
-read returns lies in its CTU's range or outside the picture, so the middle column of port 0 is ``n`` and that
-of ports 1 to 3 lies between ``n - k + 1`` and ``n + k - 1``. The padding of a column outside the picture is
+read returns lies in its CTU's range, counted as a column number also left or right of the picture, so the
+middle column of port 0 is ``n``, that of port 1 lies between ``n - 1`` and ``n + 1`` and that of ports 2 and 3
+between ``n - 2`` and ``n + 2``. The padding of a column outside the picture is
 formed from the slot of the nearest column inside the picture, which then lies in the range too. The
 decimated samples left and right of the picture are the decimation of the padded luma, which differs from the
 nearest stored decimated sample, so the slots of the first and the last column of a row also keep, for every
