@@ -22,9 +22,10 @@ Structure
    * - ``jv_refc_pad``
      - Padding rows above and below the picture, written after a column has arrived
    * - ``jv_refc_store``
-     - Slot RAMs, their access multiplexers and the bank selection of each port
+     - Slot RAMs, their access multiplexers and the bank selection of each bank reader
    * - ``jv_refc_port``
-     - Column-to-slot decoding of a read and the replication of columns outside the picture
+     - Column-to-slot decoding of a read, the replication of columns outside the picture, and the second lane
+       of DECIDE
    * - ``jv_refc_own``
      - Grants, the CTU of each port and the release of slots
    * - ``jv_refc_geom``
@@ -82,6 +83,8 @@ add in two cycles at the start of a column, and later rows add the stride.
 
 The reference rows of a column in CTU row ``r`` are ready when ``ref_rows >= min(r + 2, R)``, or ``ref_last`` or
 ``pic_ref_complete`` is set. In an I picture (``pic_inter`` low at ``pic_start``) nothing is fetched.
+``pic_start`` only arms the fetch, and the first column can start in the next cycle, so the progress inputs are
+first looked at in the cycle after ``pic_start``.
 
 Read data has no backpressure. ``jv_refc`` needs no receive buffer for it, because every beat of a burst belongs to
 a column whose slot was allocated before the burst was issued, and the beat is written into that slot at once.
@@ -133,16 +136,24 @@ Slot store
 
 All are single-port ``jv_ram_sp`` RAMs, which the synthesis flow maps to ``fakeram7_64x256`` macros (three per
 slot bank and one per decimated RAM, 130 in all). A slot is written only while no port holds it, so writes never
-meet reads in one RAM, and a slot bank is read by at most one port in a cycle by the phase rule. The padding part
+meet reads in one RAM, and a slot bank is read by at most one port or lane in a cycle by the phase rule. The padding part
 and the receive path write different slots, because the padding lags the arrival by less than ten columns.
 
 Read ports
 ----------
 
+Each slot bank has four readers, and bank ``b`` serves reader ``(b - win_phase) mod 4``. Readers 1 to 3 are
+ports 1 to 3, and reader 0, which port 0 does not need because it reads the decimated RAMs, is the second lane
+of DECIDE. A port whose rows ascend by one a cycle therefore meets the bank of its next row in the next cycle.
+
 In the request cycle each port decodes its three columns (five for port 0) into slots and edge flags and enables
 those slots' RAMs in the bank that the phase assigns to it. In the next cycle the port picks its columns from the
 RAM outputs, replicates the edge sample of any column outside the picture, and registers the result, which is
 ``win_rd_data`` two cycles after the request. The output holds until the port's next read.
+
+DECIDE decodes its columns once for both lanes. Its second lane addresses ``win_rd_row_b`` in the banks of
+reader 0, picks the same columns from their outputs and registers ``win_rd_data_b`` in the same cycle as
+``win_rd_data``.
 
 Abort, reset and idle
 ---------------------
@@ -158,19 +169,23 @@ Verification
 
 ``dv/checkers/jv_refc_chk.sv`` is bound to ``jv_refc`` and asserts:
 
-- the bank phase rule of ports 1 to 3, and that the phase counts up from 0 after reset;
-- that a port reads only while it holds a CTU, and only columns of its range or outside the picture with the
-  nearest column in the range;
+- the bank phase rule of ports 1 to 3 and of the second lane of DECIDE, and that the phase counts up from 0
+  after reset;
+- that no port requests the window in an I picture;
+- that a port reads only while it holds a CTU, and only columns of its range;
 - that requests name the next CTU in raster order;
 - that no slot is written, by the receive path or the padding, while a port holds it;
 - that a grant is given only when every column of the range inside the picture is filled;
 - that bursts are aligned, at most 16 beats, within 4 KB, held until accepted and not started while aborting.
 
 The unit test ``dv/tests/refc`` runs ``jv_refc`` with ``jv_axi`` and the AXI memory model. ``gen.py`` writes a
-reference picture and, for every CTU and port, random reads with the model's ``window_read`` result, and the
-model's ``window_fetch_bytes``. The testbench drives four consumers that take the CTUs in raster order with random
-pacing, compares every read two cycles after its request, checks that every burst reads only reported reference
-rows and compares the bytes requested on ID 0 with the model.
+reference picture and, for every CTU and port, reads with the model's ``window_read`` result, and the model's
+``window_fetch_bytes``. Half of the reads are single rows at random, and the others are ascending runs of 2 to 8
+rows. Every read of DECIDE also names a random row of its second lane with the residue that the phase rule
+allows, which ascends with the first lane in a run. The testbench drives four consumers that take the CTUs in
+raster order with random pacing, waits for the phase only at the start of a run and issues the rest of the run
+one row a cycle, compares both lanes two cycles after the request, checks that every burst reads only reported
+reference rows and compares the bytes requested on ID 0 with the model.
 
 .. list-table:: Runs of ``make test T=refc``
    :header-rows: 1
@@ -204,6 +219,9 @@ rows and compares the bytes requested on ID 0 with the model.
      - Abort while the consumers hold CTUs and read, then the picture again with its rows reported late
    * - ``reset_busy_s14``
      - Reset while the consumers hold CTUs and read, then the picture from the first cycle after reset
+   * - ``intra_first_8bit_s15``
+     - An I picture of 3,000 cycles with every reference row reported, in which no burst and no grant may
+       occur, then a P picture whose rows are reported late, starting in the cycle after ``pic_start``
 
 ``dv/tests/refc/long_runs`` lists two 3840x2160 runs that ``make test`` does not read, because they take about
 50 s (8 bits) and 150 s (10 bits). In every run the bytes requested on ID 0 equal the model's

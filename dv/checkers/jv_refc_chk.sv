@@ -6,6 +6,7 @@ module jv_refc_chk (
     input wire rst_n,
     input wire aborting,
     input wire pic_start,
+    input wire pic_inter,
     input wire [`JV_CTU_COL_W-1:0] last_col,
     input wire [1:0] win_phase,
     input wire [3:0] win_req,
@@ -16,6 +17,7 @@ module jv_refc_chk (
     input wire [3:0] win_rd_en,
     input wire [4*`JV_WIN_COL_W-1:0] win_rd_col,
     input wire [4*`JV_WIN_ROW_W-1:0] win_rd_row,
+    input wire [`JV_WIN_ROW_W-1:0] win_rd_row_b,
     input wire [3:0] held,
     input wire [4*`JV_CTU_COL_W-1:0] port_col,
     input wire [4*`JV_CTU_ROW_W-1:0] port_row,
@@ -58,6 +60,17 @@ module jv_refc_chk (
     end
   end
 
+  // Picture kind, taken at pic_start
+  logic inter_reg;
+  always @(posedge clk) begin
+    if (!rst_n) inter_reg <= 1'b0;
+    else if (pic_start) inter_reg <= pic_inter;
+  end
+  wire inter_picture = pic_start ? pic_inter : inter_reg;
+
+  assert property (@(posedge clk) disable iff (!rst_n || aborting) win_req != 4'd0 |-> inter_picture)
+  else $error("jv_refc: window requested outside a P picture");
+
   // Slots that the held CTUs cover
   logic [9:0] owned;
   always_comb begin
@@ -89,19 +102,11 @@ module jv_refc_chk (
     wire signed [`JV_WIN_COL_W-1:0] middle = win_rd_col[port*`JV_WIN_COL_W+:`JV_WIN_COL_W];
     wire [`JV_WIN_ROW_W-1:0] row = win_rd_row[port*`JV_WIN_ROW_W+:`JV_WIN_ROW_W];
 
+    // Every column of the read inside the range, counted past the picture edges too
     function automatic bit columns_allowed();
       int half;
       half = (port == 0) ? 2 : 1;
-      for (int step = -half; step <= half; step++) begin
-        int column;
-        int nearest;
-        column = int'(middle) + step;
-        nearest = column < 0 ? 0 : column > int'(last_col) ? int'(last_col) : column;
-        if (nearest < int'(ctu_col) - reach(port) || nearest > int'(ctu_col) + reach(port)) return 1'b0;
-        if (column >= 0 && column <= int'(last_col) &&
-            (column < int'(ctu_col) - reach(port) || column > int'(ctu_col) + reach(port))) return 1'b0;
-      end
-      return 1'b1;
+      return int'(middle) >= int'(ctu_col) - reach(port) + half && int'(middle) <= int'(ctu_col) + reach(port) - half;
     endfunction
 
     // Requests name the next CTU in raster order
@@ -125,10 +130,15 @@ module jv_refc_chk (
 
     // Bank phase rule of ports 1 to 3
     if (port != 0) begin : g_phase
-      assert property (@(posedge clk) disable iff (!rst_n) win_rd_en[port] |-> ((row + win_phase) & 2'd3) == port)
+      assert property (@(posedge clk) disable iff (!rst_n) win_rd_en[port] |-> 2'(row - win_phase) == port)
       else $error("jv_refc: port %0d reads row %0d in phase %0d", port, row, win_phase);
     end
   end
+
+  // Bank phase rule of the second lane of DECIDE
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_rd_en[`JV_WIN_PORT_DECIDE] |-> 2'(win_rd_row_b - win_phase) == 2'd0)
+  else $error("jv_refc: DECIDE reads row %0d on its second lane in phase %0d", win_rd_row_b, win_phase);
 
   // Bank phase counts up from zero after reset
   assert property (@(posedge clk) !rst_n |=> win_phase == 2'd0);
@@ -150,6 +160,7 @@ bind jv_refc jv_refc_chk u_jv_refc_chk (
     .rst_n        (rst_n),
     .aborting     (aborting),
     .pic_start    (pic_start),
+    .pic_inter    (pic_inter),
     .last_col     (last_col),
     .win_phase    (win_phase),
     .win_req      (win_req),
@@ -160,6 +171,7 @@ bind jv_refc jv_refc_chk u_jv_refc_chk (
     .win_rd_en    (win_rd_en),
     .win_rd_col   (win_rd_col),
     .win_rd_row   (win_rd_row),
+    .win_rd_row_b (win_rd_row_b),
     .held         (held),
     .port_col     (port_col),
     .port_row     (port_row),

@@ -43,6 +43,8 @@ module jv_refc (
     input  wire [ 4*`JV_WIN_COL_W-1:0] win_rd_col,
     input  wire [ 4*`JV_WIN_ROW_W-1:0] win_rd_row,
     output wire [4*`JV_WIN_DATA_W-1:0] win_rd_data,
+    input  wire [   `JV_WIN_ROW_W-1:0] win_rd_row_b,
+    output wire [  `JV_WIN_DATA_W-1:0] win_rd_data_b,
     output wire [                 1:0] win_phase,
 
     output wire idle
@@ -95,6 +97,7 @@ module jv_refc (
 
   wire [         3:0] ram_en;
   wire [     4*6-1:0] ram_addr;
+  wire [         5:0] lane_b_addr;
   wire [    4*10-1:0] ram_slots;
   wire [4*10*640-1:0] slot_data;
   wire [  10*180-1:0] dec_data;
@@ -232,33 +235,61 @@ module jv_refc (
   genvar port;
   generate
     for (port = 1; port < 4; port = port + 1) begin : g_port
-      jv_refc_port #(
-          .PORT(port)
-      ) u_port (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .rd_en    (win_rd_en[port]),
-          .rd_plane (win_rd_plane[port]),
-          .rd_col   (win_rd_col[port*`JV_WIN_COL_W+:`JV_WIN_COL_W]),
-          .rd_row   (win_rd_row[port*`JV_WIN_ROW_W+:`JV_WIN_ROW_W]),
-          .ctu_col  (port_col[port*CW+:CW]),
-          .ctu_slot (port_slot[port*4+:4]),
-          .last_col (last_col),
-          .ram_en   (ram_en[port]),
-          .ram_addr (ram_addr[port*6+:6]),
-          .ram_slots(ram_slots[port*10+:10]),
-          .slot_data(slot_data[port*6400+:6400]),
-          .rd_data  (win_rd_data[port*`JV_WIN_DATA_W+:`JV_WIN_DATA_W])
-      );
+      if (port == `JV_WIN_PORT_DECIDE) begin : g_two_lanes
+        // Read the second lane of DECIDE through the bank readers that port 0 leaves free
+        jv_refc_port #(
+            .PORT (port),
+            .LANES(2)
+        ) u_port (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .rd_en    (win_rd_en[port]),
+            .rd_plane (win_rd_plane[port]),
+            .rd_col   (win_rd_col[port*`JV_WIN_COL_W+:`JV_WIN_COL_W]),
+            .rd_row   ({win_rd_row_b, win_rd_row[port*`JV_WIN_ROW_W+:`JV_WIN_ROW_W]}),
+            .ctu_col  (port_col[port*CW+:CW]),
+            .ctu_slot (port_slot[port*4+:4]),
+            .last_col (last_col),
+            .ram_en   (ram_en[port]),
+            .ram_addr ({lane_b_addr, ram_addr[port*6+:6]}),
+            .ram_slots(ram_slots[port*10+:10]),
+            .slot_data({slot_data[0+:6400], slot_data[port*6400+:6400]}),
+            .rd_data  ({win_rd_data_b, win_rd_data[port*`JV_WIN_DATA_W+:`JV_WIN_DATA_W]})
+        );
+      end else begin : g_one_lane
+        jv_refc_port #(
+            .PORT(port)
+        ) u_port (
+            .clk      (clk),
+            .rst_n    (rst_n),
+            .rd_en    (win_rd_en[port]),
+            .rd_plane (win_rd_plane[port]),
+            .rd_col   (win_rd_col[port*`JV_WIN_COL_W+:`JV_WIN_COL_W]),
+            .rd_row   (win_rd_row[port*`JV_WIN_ROW_W+:`JV_WIN_ROW_W]),
+            .ctu_col  (port_col[port*CW+:CW]),
+            .ctu_slot (port_slot[port*4+:4]),
+            .last_col (last_col),
+            .ram_en   (ram_en[port]),
+            .ram_addr (ram_addr[port*6+:6]),
+            .ram_slots(ram_slots[port*10+:10]),
+            .slot_data(slot_data[port*6400+:6400]),
+            .rd_data  (win_rd_data[port*`JV_WIN_DATA_W+:`JV_WIN_DATA_W])
+        );
+      end
     end
   endgenerate
+
+  // Feed bank reader 0 from the second lane of DECIDE
+  wire [ 3:0] bank_rd_en = {ram_en[3:1], ram_en[`JV_WIN_PORT_DECIDE]};
+  wire [23:0] bank_rd_addr = {ram_addr[23:6], lane_b_addr};
+  wire [39:0] bank_rd_slots = {ram_slots[39:10], ram_slots[`JV_WIN_PORT_DECIDE*10+:10]};
 
   jv_refc_store u_store (
       .clk            (clk),
       .phase          (phase_reg),
-      .rd_en          ({ram_en[3:1], 1'b0}),
-      .rd_addr        (ram_addr),
-      .rd_slots       (ram_slots),
+      .rd_en          (bank_rd_en),
+      .rd_addr        (bank_rd_addr),
+      .rd_slots       (bank_rd_slots),
       .rd_data        (slot_data),
       .dec_rd_en      (ram_en[0]),
       .dec_rd_row     (ram_addr[5:0]),
@@ -287,7 +318,7 @@ module jv_refc (
   );
 
   // Keep the ownership state visible to the checker
-  wire unused_state = &{1'b0, held, port_row, column_filled, slot_data[0+:6400]};
+  wire unused_state = &{1'b0, held, port_row, column_filled};
 
   assign win_phase = phase_reg;
   assign idle      = fetch_idle && recv_idle && pad_idle;

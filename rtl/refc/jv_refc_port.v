@@ -3,16 +3,17 @@
 `include "jv_defs.vh"
 
 module jv_refc_port #(
-    parameter PORT = 1
+    parameter PORT  = 1,
+    parameter LANES = 1
 ) (
     input wire clk,
     input wire rst_n,
 
     // Read request
-    input wire                     rd_en,
-    input wire                     rd_plane,
-    input wire [`JV_WIN_COL_W-1:0] rd_col,
-    input wire [`JV_WIN_ROW_W-1:0] rd_row,
+    input wire                           rd_en,
+    input wire                           rd_plane,
+    input wire [      `JV_WIN_COL_W-1:0] rd_col,
+    input wire [LANES*`JV_WIN_ROW_W-1:0] rd_row,
 
     // Granted CTU
     input wire [`JV_CTU_COL_W-1:0] ctu_col,
@@ -20,12 +21,12 @@ module jv_refc_port #(
     input wire [`JV_CTU_COL_W-1:0] last_col,
 
     // Slot RAM access
-    output wire                                    ram_en,
-    output wire [                             5:0] ram_addr,
-    output wire [                             9:0] ram_slots,
-    input  wire [10*((PORT == 0) ? 180 : 640)-1:0] slot_data,
+    output wire                                          ram_en,
+    output wire [                           LANES*6-1:0] ram_addr,
+    output wire [                                   9:0] ram_slots,
+    input  wire [LANES*10*((PORT == 0) ? 180 : 640)-1:0] slot_data,
 
-    output wire [`JV_WIN_DATA_W-1:0] rd_data
+    output wire [LANES*`JV_WIN_DATA_W-1:0] rd_data
 );
 
   localparam SAMPLE_W = `JV_SAMPLE_W;
@@ -34,22 +35,22 @@ module jv_refc_port #(
   localparam SLOT_W = (PORT == 0) ? 180 : 640;
   localparam POSITION_W = (PORT == 0) ? 160 : 640;
 
-  reg        [   POSITIONS*4-1:0] select_reg;
-  reg        [     POSITIONS-1:0] left_reg;
-  reg        [     POSITIONS-1:0] right_reg;
-  reg                             chroma_reg;
-  reg                             valid_reg;
-  reg        [`JV_WIN_DATA_W-1:0] data_reg;
+  reg        [         POSITIONS*4-1:0] select_reg;
+  reg        [           POSITIONS-1:0] left_reg;
+  reg        [           POSITIONS-1:0] right_reg;
+  reg                                   chroma_reg;
+  reg                                   valid_reg;
+  reg        [LANES*`JV_WIN_DATA_W-1:0] data_reg;
 
   // Map each column to its slot, a column outside the picture to the nearest one inside
-  reg        [   POSITIONS*4-1:0] select;
-  reg        [     POSITIONS-1:0] left;
-  reg        [     POSITIONS-1:0] right;
-  reg        [               9:0] slots;
-  reg signed [               8:0] column;
-  reg signed [               7:0] clamped;
-  reg signed [               7:0] slot;
-  integer                         position;
+  reg        [         POSITIONS*4-1:0] select;
+  reg        [           POSITIONS-1:0] left;
+  reg        [           POSITIONS-1:0] right;
+  reg        [                     9:0] slots;
+  reg signed [                     8:0] column;
+  reg signed [                     7:0] clamped;
+  reg signed [                     7:0] slot;
+  integer                               position;
   always @(*) begin
     slots = 10'd0;
     for (position = 0; position < POSITIONS; position = position + 1) begin
@@ -86,23 +87,29 @@ module jv_refc_port #(
   end
 
   // Pick each column and replicate the edge sample outside the picture
-  reg [`JV_WIN_DATA_W-1:0] data;
+  reg [LANES*`JV_WIN_DATA_W-1:0] data;
   reg [SLOT_W-1:0] raw;
+  integer lane;
+  integer base;
   integer sample;
   always @(*) begin
-    data = {`JV_WIN_DATA_W{1'b0}};
-    for (position = 0; position < POSITIONS; position = position + 1) begin
-      raw = slot_data[select_reg[position*4+:4]*SLOT_W+:SLOT_W];
-      for (sample = 0; sample < POSITION_W / SAMPLE_W; sample = sample + 1) begin
-        if (PORT == 0) begin
-          data[(position*16+sample)*SAMPLE_W+:SAMPLE_W] = left_reg[position] ? raw[16*SAMPLE_W+:SAMPLE_W] :
-              right_reg[position] ? raw[17*SAMPLE_W+:SAMPLE_W] : raw[sample*SAMPLE_W+:SAMPLE_W];
-        end else if (left_reg[position]) begin
-          data[(position*64+sample)*SAMPLE_W+:SAMPLE_W] = raw[((chroma_reg?sample%2 : 0))*SAMPLE_W+:SAMPLE_W];
-        end else if (right_reg[position]) begin
-          data[(position*64+sample)*SAMPLE_W+:SAMPLE_W] = raw[((chroma_reg?62+sample%2 : 63))*SAMPLE_W+:SAMPLE_W];
-        end else begin
-          data[(position*64+sample)*SAMPLE_W+:SAMPLE_W] = raw[sample*SAMPLE_W+:SAMPLE_W];
+    data = {LANES * `JV_WIN_DATA_W{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      base = lane * `JV_WIN_DATA_W;
+      for (position = 0; position < POSITIONS; position = position + 1) begin
+        raw = slot_data[(lane*10+{28'd0, select_reg[position*4+:4]})*SLOT_W+:SLOT_W];
+        for (sample = 0; sample < POSITION_W / SAMPLE_W; sample = sample + 1) begin
+          if (PORT == 0) begin
+            data[base+(position*16+sample)*SAMPLE_W+:SAMPLE_W] = left_reg[position] ? raw[16*SAMPLE_W+:SAMPLE_W] :
+                right_reg[position] ? raw[17*SAMPLE_W+:SAMPLE_W] : raw[sample*SAMPLE_W+:SAMPLE_W];
+          end else if (left_reg[position]) begin
+            data[base+(position*64+sample)*SAMPLE_W+:SAMPLE_W] = raw[((chroma_reg?sample%2 : 0))*SAMPLE_W+:SAMPLE_W];
+          end else if (right_reg[position]) begin
+            data[base+(position*64+sample)*SAMPLE_W+:SAMPLE_W] =
+                raw[((chroma_reg?62+sample%2 : 63))*SAMPLE_W+:SAMPLE_W];
+          end else begin
+            data[base+(position*64+sample)*SAMPLE_W+:SAMPLE_W] = raw[sample*SAMPLE_W+:SAMPLE_W];
+          end
         end
       end
     end
@@ -114,8 +121,16 @@ module jv_refc_port #(
     end
   end
 
+  // Address each lane's row, chroma rows above the luma
+  genvar address_lane;
+  generate
+    for (address_lane = 0; address_lane < LANES; address_lane = address_lane + 1) begin : g_address
+      wire [`JV_WIN_ROW_W-1:0] row = rd_row[address_lane*`JV_WIN_ROW_W+:`JV_WIN_ROW_W];
+      assign ram_addr[address_lane*6+:6] = (PORT == 0) ? row[5:0] : (rd_plane ? 6'd42 : 6'd0) + row[7:2];
+    end
+  endgenerate
+
   assign ram_en    = rd_en;
-  assign ram_addr  = (PORT == 0) ? rd_row[5:0] : (rd_plane ? 6'd42 : 6'd0) + rd_row[7:2];
   assign ram_slots = rd_en ? slots : 10'd0;
   assign rd_data   = data_reg;
 

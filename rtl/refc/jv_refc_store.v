@@ -6,7 +6,7 @@ module jv_refc_store (
     input wire       clk,
     input wire [1:0] phase,
 
-    // Reads of ports 1 to 3, port p in bits p
+    // Reads of ports 1 to 3 in bits p, and of the second lane of port 2 in bits 0
     input wire [4-1:0] rd_en,
     input wire [4*6-1:0] rd_addr,
     input wire [4*10-1:0] rd_slots,
@@ -50,11 +50,11 @@ module jv_refc_store (
   wire    [SLOTS*4*ROW_W-1:0] bank_data;
   reg     [          4*2-1:0] bank_reg;
 
-  // Register the bank that serves each port, for the data of the next cycle
-  integer                     port;
+  // Register the bank that serves each reader, for the data of the next cycle
+  integer                     reader_index;
   always @(posedge clk) begin
-    for (port = 0; port < 4; port = port + 1) begin
-      bank_reg[port*2+:2] <= port[1:0] - phase;
+    for (reader_index = 0; reader_index < 4; reader_index = reader_index + 1) begin
+      bank_reg[reader_index*2+:2] <= reader_index[1:0] + phase;
     end
   end
 
@@ -62,9 +62,9 @@ module jv_refc_store (
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
       for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
-        // Give the writers priority, then the port that the phase assigns to this bank
+        // Give the writers priority, then the reader that the phase assigns to this bank
         localparam [1:0] BANK = bank;
-        wire [1:0] serving = phase + BANK;
+        wire [1:0] serving = BANK - phase;
         wire arrival = wr_en && (wr_slot == slot) && (wr_bank == bank);
         wire pad_write = pad_wr_en && (pad_slot == slot) && pad_wr_banks[bank];
         wire pad_read = pad_rd_en && (pad_slot == slot) && (pad_bank == bank);
@@ -105,7 +105,7 @@ module jv_refc_store (
           .rdata(dec_rd_data[slot*DEC_W+:DEC_W])
       );
 
-      // Show each port the slot through its bank
+      // Show each reader the slot through its bank
       for (reader = 0; reader < 4; reader = reader + 1) begin : g_reader
         assign rd_data[(reader*SLOTS+slot)*ROW_W+:ROW_W] = bank_data[{SLOT, bank_reg[reader*2+:2]}*ROW_W+:ROW_W];
       end

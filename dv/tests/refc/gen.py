@@ -33,22 +33,22 @@ def plane(rng, width, height, bitdepth, content):
     return np.clip(pattern, 0, top).astype(np.int64)
 
 
-def legal_columns(port, n, columns):
-    """Middle columns whose named columns are in the CTU's range or outside the picture."""
-    result = []
-    for middle in range(n - 6, n + 7):
-        named = range(middle - HALF[port], middle + HALF[port] + 1)
-        if all(c < 0 or c >= columns or abs(c - n) <= REACH[port] for c in named):
-            nearest = [min(max(c, 0), columns - 1) for c in named]
-            if all(abs(c - n) <= REACH[port] for c in nearest):
-                result.append(middle)
-    return result
+def legal_columns(port, n):
+    """Middle columns whose three or five columns lie in the CTU's range."""
+    return list(range(n - REACH[port] + HALF[port], n + REACH[port] - HALF[port] + 1))
 
 
 def pick_row(rng, limit):
     if rng.random() < 0.3:
         return int(rng.choice([0, 1, 2, 3, limit - 4, limit - 3, limit - 2, limit - 1]))
     return int(rng.integers(0, limit))
+
+
+def pack(samples):
+    word = 0
+    for index, sample in enumerate(samples):
+        word |= int(sample) << (10 * index)
+    return word
 
 
 def main():
@@ -78,26 +78,34 @@ def main():
         handle.write("\n".join(f"{int(v):03x}" for v in np.concatenate([luma.reshape(-1), chroma.reshape(-1)])))
         handle.write("\n")
 
-    # Random reads of every port for every CTU
+    # Random reads and ascending runs of every port for every CTU, with the second lane of DECIDE
     count = 0
     with open(os.path.join(rundir, "reads.hex"), "w") as handle:
         for row in range(rows):
             for n in range(columns):
                 ctu = row * columns + n
                 for port in range(4):
-                    middles = legal_columns(port, n, columns)
+                    middles = legal_columns(port, n)
                     for _ in range(reads):
                         chroma_read = port != 0 and rng.random() < 0.4
                         limit = 40 if port == 0 else (82 if chroma_read else 166)
                         middle = int(rng.choice(middles))
-                        window_row = pick_row(rng, limit)
-                        samples = motion.window_read(reference, row, port, int(chroma_read), middle, window_row)
-                        word = 0
-                        for index, sample in enumerate(samples):
-                            word |= int(sample) << (10 * index)
-                        handle.write(f"{port} {ctu} {int(chroma_read)} {middle} {window_row} "
-                                     f"{word:0{DATA_BITS // 4}x}\n")
-                        count += 1
+                        length = 1 if rng.random() < 0.5 else int(rng.integers(2, 9))
+                        first = pick_row(rng, limit - length + 1)
+                        first_b = 0
+                        if port == 2:
+                            residue = (first + 2) % 4
+                            first_b = int(rng.choice([k for k in range(limit - length + 1) if k % 4 == residue]))
+                        for step in range(length):
+                            window_row = first + step
+                            word = pack(motion.window_read(reference, row, port, int(chroma_read), middle, window_row))
+                            row_b = first_b + step if port == 2 else 0
+                            word_b = 0
+                            if port == 2:
+                                word_b = pack(motion.window_read(reference, row, port, int(chroma_read), middle, row_b))
+                            handle.write(f"{port} {ctu} {int(chroma_read)} {middle} {window_row} {row_b} "
+                                         f"{int(step > 0)} {word:0{DATA_BITS // 4}x} {word_b:0{DATA_BITS // 4}x}\n")
+                            count += 1
             print(f"gen: CTU row {row} has its reads", flush=True)
     print(f"gen: wrote {count} expected reads", flush=True)
 

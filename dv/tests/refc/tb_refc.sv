@@ -43,6 +43,8 @@ module tb_refc;
   logic [4*`JV_WIN_COL_W-1:0] win_rd_col;
   logic [4*`JV_WIN_ROW_W-1:0] win_rd_row;
   logic [4*DW-1:0] win_rd_data;
+  logic [`JV_WIN_ROW_W-1:0] win_rd_row_b;
+  logic [DW-1:0] win_rd_data_b;
   logic [1:0] win_phase;
   logic idle;
 
@@ -99,6 +101,8 @@ module tb_refc;
     .win_rd_col           (win_rd_col),
     .win_rd_row           (win_rd_row),
     .win_rd_data          (win_rd_data),
+    .win_rd_row_b         (win_rd_row_b),
+    .win_rd_data_b        (win_rd_data_b),
     .win_phase            (win_phase),
     .idle                 (idle)
   );
@@ -279,6 +283,7 @@ module tb_refc;
   logic [RW-1:0] req_row_drive[4];
   logic [`JV_WIN_COL_W-1:0] rd_col_drive[4];
   logic [`JV_WIN_ROW_W-1:0] rd_row_drive[4];
+  logic [`JV_WIN_ROW_W-1:0] rd_row_b_drive;
   logic req_drive[4];
   logic free_drive[4];
   logic rd_en_drive[4];
@@ -291,14 +296,18 @@ module tb_refc;
   assign win_req_row = {req_row_drive[3], req_row_drive[2], req_row_drive[1], req_row_drive[0]};
   assign win_rd_col = {rd_col_drive[3], rd_col_drive[2], rd_col_drive[1], rd_col_drive[0]};
   assign win_rd_row = {rd_row_drive[3], rd_row_drive[2], rd_row_drive[1], rd_row_drive[0]};
+  assign win_rd_row_b = rd_row_b_drive;
 
-  // Expected reads from the reference model, per port in CTU order
+  // Expected reads from the reference model, per port in CTU order, with the second lane of DECIDE
   typedef struct {
     int ctu;
     int plane;
     int col;
     int row;
+    int row_b;
+    int follow;
     logic [DW-1:0] data;
+    logic [DW-1:0] data_b;
   } read_t;
   read_t script[4][$];
 
@@ -335,8 +344,8 @@ module tb_refc;
     while (!$feof(handle)) begin
       read_t entry;
       int port;
-      if ($fscanf(handle, "%d %d %d %d %d %h\n", port, entry.ctu, entry.plane, entry.col, entry.row,
-                  entry.data) != 6) break;
+      if ($fscanf(handle, "%d %d %d %d %d %d %d %h %h\n", port, entry.ctu, entry.plane, entry.col, entry.row,
+                  entry.row_b, entry.follow, entry.data, entry.data_b) != 9) break;
       script[port].push_back(entry);
       count++;
     end
@@ -344,7 +353,8 @@ module tb_refc;
     $display("tb: loaded a %0dx%0d reference at %0d bits and %0d expected reads", width, height, bits, count);
   endfunction
 
-  // Read checks two cycles after each request
+  // Read checks two cycles after each request, lane 4 being the second lane of DECIDE
+  localparam int LANE_B = 4;
   typedef struct {
     longint unsigned due;
     logic [DW-1:0] data;
@@ -353,8 +363,9 @@ module tb_refc;
     int row;
     int plane;
   } pending_t;
-  pending_t pending[4][$];
+  pending_t pending[5][$];
   int reads_checked;
+  int lane_b_checked;
 
   logic [3:0] issued_once;
   logic [3:0] issued_twice;
@@ -368,22 +379,28 @@ module tb_refc;
   end
 
   always @(negedge clk) begin
-    for (int port = 0; port < 4; port++) begin
+    for (int lane = 0; lane < 5; lane++) begin
+      int port;
+      string name;
+      logic [DW-1:0] got;
+      port = (lane == LANE_B) ? 2 : lane;
+      name = (lane == LANE_B) ? "port 2 lane b" : $sformatf("port %0d", port);
+      got = (lane == LANE_B) ? win_rd_data_b : win_rd_data[port*DW+:DW];
       if (issued_twice[port] === 1'b1) begin
         pending_t entry;
-        if (pending[port].size() == 0) begin
-          fail($sformatf("port %0d: read data with no expected read", port));
+        if (pending[lane].size() == 0) begin
+          fail($sformatf("%s: read data with no expected read", name));
         end else begin
-          entry = pending[port].pop_front();
-          if (win_rd_data[port*DW+:DW] !== entry.data) begin
-            fail($sformatf("port %0d CTU %0d plane %0d col %0d row %0d: read differs from the model", port,
-                           entry.ctu, entry.plane, entry.col, entry.row));
+          entry = pending[lane].pop_front();
+          if (got !== entry.data) begin
+            fail($sformatf("%s CTU %0d plane %0d col %0d row %0d: read differs from the model", name, entry.ctu,
+                           entry.plane, entry.col, entry.row));
             if (failures <= 3) begin
               int shown;
               shown = 0;
               for (int sample = 0; sample < 192 && shown < 6; sample++) begin
-                if (win_rd_data[port*DW+sample*10+:10] !== entry.data[sample*10+:10]) begin
-                  $display("  sample %0d: got %0d, expected %0d", sample, win_rd_data[port*DW+sample*10+:10],
+                if (got[sample*10+:10] !== entry.data[sample*10+:10]) begin
+                  $display("  sample %0d: got %0d, expected %0d", sample, got[sample*10+:10],
                            entry.data[sample*10+:10]);
                   shown++;
                 end
@@ -391,6 +408,7 @@ module tb_refc;
             end
           end
           reads_checked++;
+          if (lane == LANE_B) lane_b_checked++;
         end
       end
     end
@@ -432,9 +450,10 @@ module tb_refc;
       while (index < script[port].size() && script[port][index].ctu == ctu) begin
         read_t entry;
         entry = script[port][index];
-        if (port != 0) begin
-          // The phase seen here is the one before the edge, so the request lands one phase later
-          while (((entry.row + int'(win_phase) + 1) & 3) != port) @(posedge clk);
+        // Wait for the phase at the start of a run, whose later rows then follow one a cycle. The phase seen
+        // here is the one before the edge, so the request lands one phase later.
+        if (port != 0 && !entry.follow) begin
+          while (((entry.row - int'(win_phase) - 1) & 3) != port) @(posedge clk);
         end
         rd_en_drive[port] <= 1'b1;
         rd_plane_drive[port] <= entry.plane[0];
@@ -442,9 +461,18 @@ module tb_refc;
         rd_row_drive[port] <= `JV_WIN_ROW_W'(entry.row);
         pending[port].push_back('{due: cycle, data: entry.data, ctu: ctu, col: entry.col, row: entry.row,
                                   plane: entry.plane});
+        if (port == 2) begin
+          rd_row_b_drive <= `JV_WIN_ROW_W'(entry.row_b);
+          pending[LANE_B].push_back('{due: cycle, data: entry.data_b, ctu: ctu, col: entry.col, row: entry.row_b,
+                                      plane: entry.plane});
+        end
+        index++;
+        if (index < script[port].size() && script[port][index].follow != 0) begin
+          @(posedge clk);
+          continue;
+        end
         @(posedge clk);
         rd_en_drive[port] <= 1'b0;
-        index++;
         if (rng.chance(500)) repeat (rng.range(0, read_gap)) @(posedge clk);
       end
       if (pipeline) begin
@@ -465,6 +493,7 @@ module tb_refc;
   // abort is still accepted during it)
   longint unsigned bytes_requested;
   int error_beats;
+  int intra_activity;
   always @(posedge clk) begin
     if (rst_n && ref_ar_valid && ref_ar_ready) begin
       longint unsigned addr;
@@ -483,6 +512,7 @@ module tb_refc;
         fail($sformatf("burst at %h reads line %0d with %0d CTU rows reported", addr, line, ref_rows));
     end
     if (rst_n && ref_r_valid && ref_r_error) error_beats++;
+    if (rst_n && !pic_inter && (ref_ar_valid || win_grant != 4'd0)) intra_activity++;
   end
 
   assign progress = (ref_r_valid === 1'b1) || (win_grant !== 4'd0) || (win_free !== 4'd0) || (win_rd_en !== 4'd0);
@@ -502,6 +532,7 @@ module tb_refc;
   task automatic reset_inputs();
     aborting <= 1'b0;
     pic_start <= 1'b0;
+    rd_row_b_drive <= '0;
     for (int port = 0; port < 4; port++) begin
       req_col_drive[port] <= '0;
       req_row_drive[port] <= '0;
@@ -532,7 +563,8 @@ module tb_refc;
       consumer(2);
       consumer(3);
     join
-    while (pending[0].size() + pending[1].size() + pending[2].size() + pending[3].size() != 0) @(posedge clk);
+    while (pending[0].size() + pending[1].size() + pending[2].size() + pending[3].size() + pending[LANE_B].size() != 0)
+      @(posedge clk);
   endtask
 
   task automatic wait_idle();
@@ -587,15 +619,17 @@ module tb_refc;
       $display("tb: idle after abort at cycle %0d", cycle);
     end
     @(negedge clk);
-    for (int port = 0; port < 4; port++) pending[port].delete();
+    for (int lane = 0; lane < 5; lane++) pending[lane].delete();
   endtask
 
   initial begin
     rng = new("tb_refc");
     failures = 0;
     reads_checked = 0;
+    lane_b_checked = 0;
     bytes_requested = 0;
     error_beats = 0;
+    intra_activity = 0;
     grant_wait_max = 0;
     grant_wait_full = 0;
     recon_period_max = 0;
@@ -640,9 +674,25 @@ module tb_refc;
       interrupt(scenario == "reset", jv_plusarg_int("busy", 0) != 0);
     end
 
-    // The first cycle after reset starts the picture and requests the first CTU
+    // Start an I picture with the last picture's progress still reported, then expect no burst and no grant
+    if (scenario == "intra") begin
+      rst_n <= 1'b1;
+      pic_inter <= 1'b0;
+      ref_rows <= (RW + 1)'(rows);
+      ref_last <= 1'b1;
+      @(posedge clk);
+      start_picture();
+      repeat (3000) @(posedge clk);
+      $display("tb: I picture ran 3000 cycles, %0d cycles with a burst or a grant", intra_activity);
+      if (intra_activity != 0) fail("an I picture fetched or granted");
+      if (!idle) fail("not idle in an I picture");
+    end
+
+    // The first cycle after reset starts the picture and requests the first CTU, while an earlier picture's
+    // progress may still be reported in it
     $display("tb: %s picture %0dx%0d at %0d bits, %0d CTUs", scenario, width, height, bits, columns * rows);
     rst_n <= 1'b1;
+    pic_inter <= 1'b1;
     pic_start <= 1'b1;
     req_drive[0] <= 1'b1;
     @(posedge clk);
@@ -651,7 +701,8 @@ module tb_refc;
     run_picture();
     wait_idle();
 
-    $display("tb: %0d reads compared with the model", reads_checked);
+    $display("tb: %0d reads compared with the model, %0d of them on the second lane of DECIDE", reads_checked,
+             lane_b_checked);
     $display("tb: bytes requested on ID 0: %0d, reference bytes %0d", bytes_requested,
              (bits == 10 ? 2 : 1) * width * height * 3 / 2);
     $display("tb: largest grant wait %0d cycles, after the pipeline filled %0d cycles", grant_wait_max,
@@ -676,6 +727,7 @@ module tb_refc;
     if (jv_plusarg_int("error", 0) != 0 && error_beats == 0) fail("the error response was never seen");
     if (pipeline && grant_wait_full > 4) fail("a grant held a consumer after the pipeline filled");
     if (reads_checked == 0 && jv_plusarg_int("reads", 1) != 0) fail("no read was compared");
+    if (lane_b_checked == 0 && jv_plusarg_int("reads", 1) != 0) fail("no read of the second lane was compared");
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", failures);
     $finish;
