@@ -252,10 +252,12 @@ with the remaining arguments of the line in ``long_runs``.
      - 3,006 cycles
    * - Cells, macros and area of ``jv_refc`` (``make synth TOP=jv_refc``)
      -
-     - 408,302 cells, 130 ``fakeram7_64x256`` macros, 236,969 um2
+     - 568,916 cells, 130 ``fakeram7_64x256`` macros, 253,552 um2
    * - Worst setup slack (slow corner) and hold slack (fast corner), same run
      - 0 ps or more
-     - +425.0 ps and +19.5 ps
+     - +386.6 ps and +19.5 ps
 
-The worst setup path runs from ``pic_height`` through the padding geometry to a slot RAM's enable, in 23 logic
-levels. The run reports no breakdown of the cells by module.
+The worst setup path runs from ``pic_height`` through the padding geometry to a slot RAM's enable, in 25 logic
+levels. The previous run gave 408,302 cells, and the only RTL change since then is the second lane of DECIDE,
+with a column selection of its own, and the new bank phase. The run reports no breakdown of the cells by
+module.
