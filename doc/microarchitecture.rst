@@ -287,10 +287,13 @@ a P picture, intra-only CTUs included.
      - luma, chroma
      - ``n - 3`` to ``n + 3``
 
-In an I picture no port requests the window. Otherwise a port names its CTU on ``win_req`` with ``win_req_col`` and ``win_req_row`` and holds the request until
-``win_grant`` rises, which happens once every column of its range that lies in the picture is filled.
-``jv_refc`` takes reference progress for a new picture from the cycle after ``pic_start``. The port
-may read the window from the grant until it pulses ``win_free``, which ends its use of that CTU. A slot is
+In an I picture no port requests the window. Otherwise a port names its CTU on ``win_req`` with
+``win_req_col`` and ``win_req_row`` and holds the request until ``win_grant`` rises, which happens once every
+column of its range that lies in the picture is filled. ``win_grant`` is high for one cycle, in which the
+request is taken, and the port raises ``win_req`` for its next CTU only after it has freed this one.
+``jv_refc`` takes reference progress for a new picture from the cycle after ``pic_start``. The port may read
+the window from the grant cycle up to the cycle in which it pulses ``win_free``, which ends its use of that
+CTU. After every ``pic_start`` each port starts again at CTU ``(0, 0)``. A slot is
 free again when every port has freed every CTU whose range contains its column. The waits for a grant are
 waits on an external port and are not counted as busy.
 
@@ -334,12 +337,14 @@ bits, sample ``j`` at luma ``x = 64 * (col - 1) + j`` or, for chroma, pair ``j /
 ``x = 32 * (col - 1) + j / 2``. A read of port 0 returns the five columns ``col - 2`` to ``col + 2`` of the
 decimated row, 80 samples in the low 800 bits, sample ``j`` at ``i = 16 * (col - 2) + j``. Columns outside the
 picture read as the padded reference of row ``r``, so a port never needs a slot for them. Every column that a
-read returns lies in its CTU's range or outside the picture, so the middle column of port 0 is ``n`` and that
-of ports 1 to 3 lies between ``n - k + 1`` and ``n + k - 1``. The decimated samples left and right of the
-picture are the decimation of the padded luma, which differs from the nearest stored decimated sample, so the
-slots of the first and the last column of a row also keep, for every decimated row, the decimated value of
-the luma column ``x = 0`` and ``x = W - 1`` repeated four times (``(4 * (p[y][x] + p[y+1][x] + p[y+2][x] +
-p[y+3][x]) + 8) >> 4``).
+read returns lies in its CTU's range, counted as a column number also left or right of the picture, so the
+middle column of port 0 is ``n``, that of port 1 lies between ``n - 1`` and ``n + 1`` and that of ports 2 and 3
+between ``n - 2`` and ``n + 2``. The padding of a column outside the picture is
+formed from the slot of the nearest column inside the picture, which then lies in the range too. The
+decimated samples left and right of the picture are the decimation of the padded luma, which differs from the
+nearest stored decimated sample, so the slots of the first and the last column of a row also keep, for every
+decimated row, the decimated value of the luma column ``x = 0`` and ``x = W - 1`` repeated four times
+(``(4 * (p[y][x] + p[y+1][x] + p[y+2][x] + p[y+3][x]) + 8) >> 4``).
 
 The luma and chroma of each slot are held in four banks, window row ``k`` in bank ``k mod 4``, and in every
 cycle bank ``b`` serves only the port, or the lane, whose number is ``(b - win_phase) mod 4``. Port ``p`` of 1
