@@ -221,21 +221,21 @@ module jv_md_eval (
   wire [6:0] e5_pu  = e5_info_reg[6:0];
   wire [4:0] e5_key = {e5_info_reg[10:8], e5_info_reg[7] ? 2'd2 : 2'd1};
 
-  reg [39:0] best_j_reg[0:84];
-  reg [4:0]  best_key_reg[0:84];
-  reg [19:0] best_rate_reg[0:84];
+  reg [40*85-1:0] best_j_reg;
+  reg [5*85-1:0]  best_key_reg;
+  reg [20*85-1:0] best_rate_reg;
   reg [84:0] has_reg;
   reg [8:0]  done_reg;
 
-  wire [39:0] old_j   = best_j_reg[e5_pu];
-  wire [4:0]  old_key = best_key_reg[e5_pu];
+  wire [39:0] old_j   = best_j_reg[40*e5_pu+:40];
+  wire [4:0]  old_key = best_key_reg[5*e5_pu+:5];
   wire        better  = !has_reg[e5_pu] || (e5_j_reg < old_j) || (e5_j_reg == old_j && e5_key < old_key);
 
   always @(posedge clk) begin
     if (e5_valid_reg && better) begin
-      best_j_reg[e5_pu]    <= e5_j_reg;
-      best_key_reg[e5_pu]  <= e5_key;
-      best_rate_reg[e5_pu] <= e5_rate_reg;
+      best_j_reg[40*e5_pu+:40]    <= e5_j_reg;
+      best_key_reg[5*e5_pu+:5]    <= e5_key;
+      best_rate_reg[20*e5_pu+:20] <= e5_rate_reg;
     end
   end
 
@@ -252,9 +252,9 @@ module jv_md_eval (
   genvar cu;
   generate
     for (cu = 0; cu < 85; cu = cu + 1) begin : g_best
-      assign best_j[40*cu+:40]    = best_j_reg[cu];
-      assign best_key[5*cu+:5]    = best_key_reg[cu];
-      assign best_rate[20*cu+:20] = best_rate_reg[cu];
+      assign best_j[40*cu+:40]    = best_j_reg[40*cu+:40];
+      assign best_key[5*cu+:5]    = best_key_reg[5*cu+:5];
+      assign best_rate[20*cu+:20] = best_rate_reg[20*cu+:20];
     end
   endgenerate
 

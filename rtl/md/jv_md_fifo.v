@@ -22,7 +22,7 @@ module jv_md_fifo #(
   localparam [ADDR_W-1:0]  SLOT_LAST  = LAST_INDEX[ADDR_W-1:0];
   localparam [COUNT_W-1:0] COUNT_FULL = DEPTH[COUNT_W-1:0];
 
-  reg [WIDTH-1:0]   memory[0:DEPTH-1];
+  reg [DEPTH*WIDTH-1:0] memory;
   reg [ADDR_W-1:0]  write_reg;
   reg [ADDR_W-1:0]  read_reg;
   reg [COUNT_W-1:0] count_reg;
@@ -33,7 +33,7 @@ module jv_md_fifo #(
   // Store the entry
   always @(posedge clk) begin
     if (do_push) begin
-      memory[write_reg] <= push_data;
+      memory[write_reg*WIDTH+:WIDTH] <= push_data;
     end
   end
 
@@ -58,7 +58,7 @@ module jv_md_fifo #(
     end
   end
 
-  assign head  = memory[read_reg];
+  assign head  = memory[read_reg*WIDTH+:WIDTH];
   assign empty = (count_reg == {COUNT_W{1'b0}});
   assign full  = (count_reg == COUNT_FULL);
   assign count = count_reg;

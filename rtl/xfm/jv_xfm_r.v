@@ -231,7 +231,7 @@ module jv_xfm_r #(
 
   // Sum the terms of every output in a tree whose nodes add or subtract by sign
   wire signed [W_OUT-1:0] node_sum[0:POINTS*NODES-1];
-  reg signed  [W_OUT-1:0] node_reg[0:POINTS*NODES-1];
+  wire signed [W_OUT-1:0] node_out[0:POINTS*NODES-1];
 
   for (n = 0; n < POINTS; n = n + 1) begin : g_output
     for (node = 1; node < POINTS; node = node + 1) begin : g_node
@@ -247,16 +247,8 @@ module jv_xfm_r #(
         assign left  = products[(LEFT-POINTS)*CONSTANTS+product_index(n, LEFT-POINTS)];
         assign right = products[(RIGHT-POINTS)*CONSTANTS+product_index(n, RIGHT-POINTS)];
       end else begin : g_inner
-        if (registered(LEFT)) begin : g_left_reg
-          assign left = node_reg[n*NODES+LEFT-1];
-        end else begin : g_left_sum
-          assign left = node_sum[n*NODES+LEFT-1];
-        end
-        if (registered(RIGHT)) begin : g_right_reg
-          assign right = node_reg[n*NODES+RIGHT-1];
-        end else begin : g_right_sum
-          assign right = node_sum[n*NODES+RIGHT-1];
-        end
+        assign left  = node_out[n*NODES+LEFT-1];
+        assign right = node_out[n*NODES+RIGHT-1];
       end
 
       if (LEFT_NEGATIVE == RIGHT_NEGATIVE) begin : g_add
@@ -267,10 +259,17 @@ module jv_xfm_r #(
         assign node_sum[INDEX] = left - right;
       end
 
+      // Keep each pipeline register in its own block, so synthesis never sees a memory
       if (registered(node)) begin : g_reg
+        reg signed [W_OUT-1:0] sum_reg;
+
         always @(posedge clk) begin
-          node_reg[INDEX] <= node_sum[INDEX];
+          sum_reg <= node_sum[INDEX];
         end
+
+        assign node_out[INDEX] = sum_reg;
+      end else begin : g_comb
+        assign node_out[INDEX] = node_sum[INDEX];
       end
     end
 
