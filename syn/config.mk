@@ -33,9 +33,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
-# RAM macros behind jv_ram_sp
+# RAM macros behind jv_ram_sp and jv_ram_1r1w
 JV_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \
-  fakeram7_256x256 fakeram7_2048x39
+  fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(JV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(JV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -14,23 +14,183 @@ module jv_ram_1r1w #(
     output wire [ WIDTH-1:0] rdata
 );
 
-  reg [WIDTH-1:0] memory[0:DEPTH-1];
-  reg [WIDTH-1:0] rdata_reg;
+  localparam BITS = WIDTH * DEPTH;
 
-  // Write port
-  always @(posedge clk) begin
-    if (we) begin
-      memory[waddr] <= wdata;
+  // Register-file shapes: 0 is 128x64, 1 is 64x64, 2 is 32x46
+  function integer shape_depth(input integer shape);
+    begin
+      shape_depth = (shape == 0) ? 128 : (shape == 1) ? 64 : 32;
     end
-  end
+  endfunction
 
-  // Read port, old data on a same-address write
-  always @(posedge clk) begin
-    if (re) begin
-      rdata_reg <= memory[raddr];
+  function integer shape_width(input integer shape);
+    begin
+      shape_width = (shape == 2) ? 46 : 64;
     end
-  end
+  endfunction
 
-  assign rdata = rdata_reg;
+  // Footprint with the 2 um placement halo, in units of 0.01 um2
+  function integer shape_footprint(input integer shape);
+    begin
+      shape_footprint = (shape == 0) ? 46474 : (shape == 1) ? 39552 : 20966;
+    end
+  endfunction
+
+  function integer shape_tiles(input integer shape);
+    begin
+      shape_tiles = ((DEPTH + shape_depth(shape) - 1) / shape_depth(shape)) *
+          ((WIDTH + shape_width(shape) - 1) / shape_width(shape));
+    end
+  endfunction
+
+  // Pick the shape whose tiling covers the array in the least area
+  function integer best_shape(input integer shapes);
+    integer shape;
+    integer chosen;
+    begin
+      chosen = 0;
+      for (shape = 1; shape < shapes; shape = shape + 1) begin
+        if (shape_tiles(shape) * shape_footprint(shape) <
+            shape_tiles(chosen) * shape_footprint(chosen)) begin
+          chosen = shape;
+        end
+      end
+      best_shape = chosen;
+    end
+  endfunction
+
+  // Map arrays over 4,096 bits to macros only when the synthesis flow asks for it
+`ifdef JV_ASAP7_MACROS
+  localparam MACROS = 1;
+`else
+  localparam MACROS = 0;
+`endif
+  localparam USE_MACRO = MACROS && (BITS > 4096);
+
+  generate
+    if (USE_MACRO) begin : g_macro
+`ifdef JV_ASAP7_MACROS
+      localparam SHAPE = best_shape(3);
+      localparam MACRO_DEPTH = shape_depth(SHAPE);
+      localparam MACRO_WIDTH = shape_width(SHAPE);
+      localparam MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+      localparam COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+      localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+      localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+      wire [COLUMNS*MACRO_WIDTH-1:0] wide_wdata;
+      wire [ROWS*COLUMNS*MACRO_WIDTH-1:0] wide_rdata;
+      wire [ROW_W-1:0] write_row;
+      wire [ROW_W-1:0] read_row;
+      wire [MACRO_ADDR_W-1:0] macro_waddr;
+      wire [MACRO_ADDR_W-1:0] macro_raddr;
+      reg [ROW_W-1:0] read_row_reg;
+
+      // Pad the data to whole macros
+      if (COLUMNS * MACRO_WIDTH > WIDTH) begin : g_pad_data
+        assign wide_wdata = {{(COLUMNS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata};
+      end else begin : g_full_data
+        assign wide_wdata = wdata;
+      end
+
+      // Split the addresses into macro row and word
+      if (ROWS > 1) begin : g_rows
+        assign write_row   = waddr[ADDR_W-1:MACRO_ADDR_W];
+        assign read_row    = raddr[ADDR_W-1:MACRO_ADDR_W];
+        assign macro_waddr = waddr[MACRO_ADDR_W-1:0];
+        assign macro_raddr = raddr[MACRO_ADDR_W-1:0];
+      end else if (MACRO_ADDR_W > ADDR_W) begin : g_pad_address
+        assign write_row   = 1'b0;
+        assign read_row    = 1'b0;
+        assign macro_waddr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, waddr};
+        assign macro_raddr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, raddr};
+      end else begin : g_full_address
+        assign write_row   = 1'b0;
+        assign read_row    = 1'b0;
+        assign macro_waddr = waddr;
+        assign macro_raddr = raddr;
+      end
+
+      // Remember which row answers the read
+      always @(posedge clk) begin
+        if (re) begin
+          read_row_reg <= read_row;
+        end
+      end
+
+      genvar row, column;
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        wire row_we = we && (write_row == row);
+        wire row_re = re && (read_row == row);
+
+        for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+          wire [MACRO_WIDTH-1:0] macro_wdata = wide_wdata[column*MACRO_WIDTH+:MACRO_WIDTH];
+          wire [MACRO_WIDTH-1:0] macro_rdata;
+
+          if (SHAPE == 0) begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .wclk     (clk),
+                .wen_in   (row_we),
+                .waddr_in (macro_waddr),
+                .wdata_in (macro_wdata),
+                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (row_re),
+                .raddr_in (macro_raddr),
+                .rdata_out(macro_rdata)
+            );
+          end else if (SHAPE == 1) begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .wclk     (clk),
+                .wen_in   (row_we),
+                .waddr_in (macro_waddr),
+                .wdata_in (macro_wdata),
+                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (row_re),
+                .raddr_in (macro_raddr),
+                .rdata_out(macro_rdata)
+            );
+          end else begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .wclk     (clk),
+                .wen_in   (row_we),
+                .waddr_in (macro_waddr),
+                .wdata_in (macro_wdata),
+                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .rclk     (clk),
+                .ren_in   (row_re),
+                .raddr_in (macro_raddr),
+                .rdata_out(macro_rdata)
+            );
+          end
+
+          assign wide_rdata[(row*COLUMNS+column)*MACRO_WIDTH+:MACRO_WIDTH] = macro_rdata;
+        end
+      end
+
+      assign rdata = wide_rdata[read_row_reg*COLUMNS*MACRO_WIDTH+:WIDTH];
+`endif
+    end else begin : g_model
+      reg [WIDTH-1:0] memory[0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
+
+      // Write port
+      always @(posedge clk) begin
+        if (we) begin
+          memory[waddr] <= wdata;
+        end
+      end
+
+      // Read port, old data on a same-address write
+      always @(posedge clk) begin
+        if (re) begin
+          rdata_reg <= memory[raddr];
+        end
+      end
+
+      assign rdata = rdata_reg;
+    end
+  endgenerate
 
 endmodule

@@ -1,0 +1,31 @@
+// Simulation model of the fakeregfile_32x46 macro
+
+module fakeregfile_32x46 (
+    input  wire        wclk,
+    input  wire        wen_in,
+    input  wire [4:0]  waddr_in,
+    input  wire [45:0] wdata_in,
+    input  wire [45:0] wmask_in,
+    input  wire        rclk,
+    input  wire        ren_in,
+    input  wire [4:0]  raddr_in,
+    output reg  [45:0] rdata_out
+);
+
+  reg [45:0] memory[0:31];
+
+  // Write the masked bits
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      memory[waddr_in] <= (memory[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // Read old data on a same-address write, and hold the output between reads
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= memory[raddr_in];
+    end
+  end
+
+endmodule

@@ -1,0 +1,130 @@
+// RAM wrapper testbench on the macro models
+module tb_ram;
+
+  localparam int CASES = 7;
+  localparam int DEPTHS[CASES] = '{132, 8, 768, 64, 85, 16, 16};
+  localparam int WIDTHS[CASES] = '{80, 2063, 256, 133, 60, 320, 8};
+
+  logic clk = 1'b0;
+  always #5 clk = !clk;
+
+  int cycles;
+  int seed;
+  int cycle = 0;
+  int checked[CASES];
+  int errors[CASES];
+
+  initial begin
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_ram: seed %0d, %0d cycles, %0d shapes", seed, cycles, CASES);
+  end
+
+  for (genvar index = 0; index < CASES; index++) begin : g_case
+    localparam int DEPTH = DEPTHS[index];
+    localparam int WIDTH = WIDTHS[index];
+    localparam int ADDR_W = $clog2(DEPTH);
+
+    logic we;
+    logic [ADDR_W-1:0] waddr;
+    logic [WIDTH-1:0] wdata;
+    logic re;
+    logic [ADDR_W-1:0] raddr;
+    logic [WIDTH-1:0] rdata;
+
+    jv_ram_1r1w #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) dut (
+        .clk  (clk),
+        .we   (we),
+        .waddr(waddr),
+        .wdata(wdata),
+        .re   (re),
+        .raddr(raddr),
+        .rdata(rdata)
+    );
+
+    // Reference array and the value the read port must show
+    logic [WIDTH-1:0] memory[DEPTH];
+    logic [WIDTH-1:0] expected;
+    logic written[DEPTH];
+    logic expected_known = 1'b0;
+
+    function automatic logic [WIDTH-1:0] random_word();
+      logic [WIDTH-1:0] word = '0;
+      for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+        word = (word << 32) | WIDTH'($urandom);
+      end
+      return word;
+    endfunction
+
+    initial begin
+      for (int row = 0; row < DEPTH; row++) written[row] = 1'b0;
+      we = 1'b0;
+      re = 1'b0;
+      waddr = '0;
+      raddr = '0;
+      wdata = '0;
+    end
+
+    // Check the read port, including the held output between reads
+    always @(posedge clk) begin
+      if (expected_known) begin
+        if (rdata !== expected) begin
+          errors[index]++;
+          if (errors[index] <= 5) begin
+            $display("tb_ram: %0dx%0d mismatch at cycle %0d: got %h expected %h", DEPTH, WIDTH, cycle, rdata,
+                     expected);
+          end
+        end else begin
+          checked[index]++;
+        end
+      end
+    end
+
+    // Follow the access that the RAM takes at this edge, reads see the old data
+    always @(posedge clk) begin
+      if (re) begin
+        expected <= memory[raddr];
+        expected_known <= written[raddr];
+      end
+      if (we) begin
+        memory[waddr]  <= wdata;
+        written[waddr] <= 1'b1;
+      end
+    end
+
+    // Drive random accesses, a quarter of the reads on the address being written
+    always @(posedge clk) begin
+      logic [ADDR_W-1:0] next_waddr;
+      next_waddr = ADDR_W'($urandom % DEPTH);
+      we    <= ($urandom % 2) == 0;
+      waddr <= next_waddr;
+      wdata <= random_word();
+      re    <= ($urandom % 3) == 0;
+      raddr <= (($urandom % 4) == 0) ? next_waddr : ADDR_W'($urandom % DEPTH);
+    end
+  end
+
+  // Finish and report
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == cycles) begin
+      int total_errors = 0;
+      int total_checked = 0;
+      for (int index = 0; index < CASES; index++) begin
+        $display("tb_ram: %0dx%0d, %0d cycles checked, %0d mismatches", DEPTHS[index], WIDTHS[index],
+                 checked[index], errors[index]);
+        total_errors += errors[index];
+        total_checked += checked[index];
+        if (checked[index] == 0) total_errors++;
+      end
+      if (total_errors == 0 && total_checked > 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d mismatches", total_errors);
+      $finish;
+    end
+  end
+
+endmodule
