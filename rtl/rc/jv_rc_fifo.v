@@ -27,6 +27,9 @@ module jv_rc_fifo #(
   reg [1:0] held_reg;
   reg [WIDTH-1:0] head_reg;
   reg [WIDTH-1:0] next_reg;
+  reg write_valid_reg;
+  reg [PTR_W-1:0] write_address_reg;
+  reg [WIDTH-1:0] write_data_reg;
 
   wire [WIDTH-1:0] ram_data;
 
@@ -34,16 +37,26 @@ module jv_rc_fifo #(
   wire take = pop && held_reg != 2'd0;
   wire [1:0] kept = held_reg - {1'b0, take};
   wire do_push = push && ram_count_reg != COUNT_FULL;
-  wire fetch = ram_count_reg != {COUNT_W{1'b0}} && ({1'b0, kept} + {2'd0, read_pending_reg}) < 3'd2;
+  wire [COUNT_W-1:0] written = ram_count_reg - {{(COUNT_W - 1) {1'b0}}, write_valid_reg};
+  wire fetch = written != {COUNT_W{1'b0}} && ({1'b0, kept} + {2'd0, read_pending_reg}) < 3'd2;
+
+  // Register the record before the RAM write. The port would otherwise drive the macro inputs with no logic
+  // in between and miss their hold time at the fast corner. A record is fetched only once it is written.
+  always @(posedge clk) begin
+    if (do_push) begin
+      write_address_reg <= write_ptr_reg;
+      write_data_reg    <= push_data;
+    end
+  end
 
   jv_ram_1r1w #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_ram (
       .clk  (clk),
-      .we   (do_push),
-      .waddr(write_ptr_reg),
-      .wdata(push_data),
+      .we   (write_valid_reg),
+      .waddr(write_address_reg),
+      .wdata(write_data_reg),
       .re   (fetch),
       .raddr(read_ptr_reg),
       .rdata(ram_data)
@@ -56,6 +69,7 @@ module jv_rc_fifo #(
       ram_count_reg    <= {COUNT_W{1'b0}};
       read_pending_reg <= 1'b0;
       held_reg         <= 2'd0;
+      write_valid_reg  <= 1'b0;
     end else begin
       if (do_push) begin
         write_ptr_reg <= write_ptr_reg + 1'b1;
@@ -70,6 +84,7 @@ module jv_rc_fifo #(
       end
       read_pending_reg <= fetch;
       held_reg         <= kept + {1'b0, read_pending_reg};
+      write_valid_reg  <= do_push;
     end
   end
 
