@@ -2,7 +2,7 @@
 
 # Count cells and macros
 set all_cells [get_cells *]
-set macros [get_cells -quiet -filter "ref_name =~ fakeram*" *]
+set macros [get_cells -quiet -filter "ref_name =~ fake*" *]
 puts "jv_cells [llength $all_cells]"
 puts "jv_macros [llength $macros]"
 
