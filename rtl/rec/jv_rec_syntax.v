@@ -268,14 +268,33 @@ module jv_rec_syntax (
     end
   endfunction
 
+  // Register the level write before the RAM. The port would otherwise drive the macro inputs with no logic in
+  // between and miss their hold time at the fast corner. The CU event that reads these levels comes at least
+  // two cycles after the write, through the written count and the event FIFO.
+  reg                     level_we_reg;
+  reg [9:0]               level_waddr_reg;
+  reg [16*`JV_COEF_W-1:0] level_wdata_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_we_reg <= 1'b0;
+    end else begin
+      level_we_reg <= lv_wr_en;
+    end
+    if (lv_wr_en) begin
+      level_waddr_reg <= level_address(lv_wr_bank, lv_wr_comp, lv_wr_x4, lv_wr_y4);
+      level_wdata_reg <= lv_wr_data;
+    end
+  end
+
   jv_ram_1r1w #(
       .WIDTH(16 * `JV_COEF_W),
       .DEPTH(768)
   ) u_levels (
       .clk  (clk),
-      .we   (lv_wr_en),
-      .waddr(level_address(lv_wr_bank, lv_wr_comp, lv_wr_x4, lv_wr_y4)),
-      .wdata(lv_wr_data),
+      .we   (level_we_reg),
+      .waddr(level_waddr_reg),
+      .wdata(level_wdata_reg),
       .re   (rd_en),
       .raddr(level_address(seq_bank, rd_comp, rd_x4, rd_y4)),
       .rdata(rd_data)
