@@ -13,14 +13,15 @@ synth:
 	  if [ $$rc -ne 0 ]; then failed="$$failed $$top"; fi; \
 	done; \
 	echo; \
-	printf "%-16s %10s %18s %18s %8s\n" top cells "WC setup slack ps" "BC hold slack ps" "time s"; \
+	printf "%-16s %10s %12s %7s %18s %18s %8s\n" top cells "area um2" macros "WC setup slack ps" "BC hold slack ps" "time s"; \
 	for top in $(SYNTH_TOPS); do \
 	  summary=build/synth/$$top/summary.txt; \
 	  if [ -f $$summary ]; then \
-	    awk -v top=$$top '{ value[$$1] = $$2 } END { printf "%-16s %10s %18s %18s %8s\n", top, value["cells"], \
-	      value["wc_setup_slack_ps"], value["bc_hold_slack_ps"], value["total_seconds"] }' $$summary; \
+	    awk -v top=$$top '{ value[$$1] = $$2 } END { printf "%-16s %10s %12s %7s %18s %18s %8s\n", top, value["cells"], \
+	      value["area_um2"], value["macros"], value["wc_setup_slack_ps"], value["bc_hold_slack_ps"], \
+	      value["total_seconds"] }' $$summary; \
 	  else \
-	    printf "%-16s %10s %18s %18s %8s\n" $$top - "no result" "no result" -; \
+	    printf "%-16s %10s %12s %7s %18s %18s %8s\n" $$top - - - "no result" "no result" -; \
 	  fi; \
 	done; \
 	if [ -n "$$failed" ]; then echo "synth FAILED:$$failed"; exit 1; fi; \
