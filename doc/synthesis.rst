@@ -11,8 +11,9 @@ Running it
 ----------
 
 Run ``make synth TOP=jv_quant`` for one unit. Without ``TOP`` every unit that has a file list is run in
-turn, and a table of cells, WC setup slack and BC hold slack is printed at the end. The target needs Yosys,
-OpenSTA (``sta``) and the flow scripts in ``$FLOW_HOME``. It uses three cores and runs one unit at a time.
+turn, and a table of cells, area, macros, WC setup slack and BC hold slack is printed at the end. The target
+needs Yosys, OpenSTA (``sta``) and the flow scripts in ``$FLOW_HOME``. It uses three cores and runs one unit
+at a time.
 
 ``syn/synth.sh <top>`` does the work for one unit. It runs the flow's ``synth`` step in ``build/synth/<top>``,
 times the netlist at both corners, writes ``summary.txt`` there and prints it. ``syn/synth.sh <top>
@@ -33,6 +34,15 @@ times the netlist at both corners, writes ``summary.txt`` there and prints it. `
 
 ``make synth`` fails when any unit ends with a status other than 0.
 
+Landing rule
+------------
+
+A unit lands with its ``make synth`` figures: cells, area, macros, WC setup slack and BC hold slack, taken
+from ``summary.txt`` of a run on the sources that land. Every unit that contains it is run again as well,
+because a change in a shared unit moves their figures too. A negative slack is fixed in the RTL by
+pipelining or restructuring, never by changing the clock, the port delays or the memory limit of the flow. A
+run that cannot finish is listed with the time it ran.
+
 Flow settings
 -------------
 
@@ -46,17 +56,145 @@ Flow settings
    * - ``SYNTH_ARGS``
      - ``-noabc`` (the flow still maps the netlist with its own ABC script)
    * - ``VERILOG_DEFINES``
-     - ``-DJV_ASAP7_MACROS``, so ``jv_ram_sp`` places fakeram macros for arrays over 4,096 bits
+     - ``-DJV_ASAP7_MACROS``, so ``jv_ram_sp`` and ``jv_ram_1r1w`` place macros for arrays over 4,096 bits
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - The six fakeram7 shapes that ``jv_ram_sp`` can place
+     - The six fakeram7 shapes that ``jv_ram_sp`` can place and the three fakeregfile shapes that
+       ``jv_ram_1r1w`` can place
    * - ``CORNER``, ``CORNERS``
      - ``WC``, ``WC BC``
    * - ``MACRO_PLACE_HALO``, ``GDS_ALLOW_EMPTY``, ``ADDER_MAP_FILE``
      - ``2 2``, ``fake.*``, empty
 
-The flow refuses any memory over 4,096 bits that is not a macro. Only ``jv_ram_sp`` maps to macros.
-``jv_ram_1r1w`` is always built from registers, so a unit whose 1R1W arrays are larger than 4,096 bits
-stops in synthesis (see the results below).
+``SYNTH_MEMORY_MAX_BITS`` keeps the flow's default of 4,096 bits.
+
+Memories
+--------
+
+Every RAM sits behind ``jv_ram_sp`` (one port) or ``jv_ram_1r1w`` (one read and one write port). With
+``JV_ASAP7_MACROS`` defined, which only the synthesis flow does, a wrapper whose array holds more than 4,096
+bits is built from PDK macros. Smaller arrays, and every simulation and lint build, use the behavioral array
+inside the wrapper.
+
+``jv_ram_1r1w`` tiles one of the PDK's three 1R1W register-file macros (``fakeregfile_128x64``,
+``fakeregfile_64x64`` and ``fakeregfile_32x46``). It picks the shape whose tiling takes the least area,
+counting the 2 um halo that the flow keeps around every macro. A word is split across macro columns, and
+the upper address bits select a macro row, whose number is registered with the read so that the output
+multiplexer switches one cycle later. Padding bits are written as zero, and the write mask is tied high.
+
+.. list-table:: 1R1W arrays placed as macros
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Words x bits
+     - Count
+     - Shape
+     - Macros each
+   * - ``jv_src``
+     - Source slot main banks (``jv_src_slot``)
+     - 132 x 80
+     - 48
+     - 128x64
+     - 4
+   * - ``jv_ipre``
+     - Source store (``jv_ipre_store``)
+     - 16 x 640
+     - 4
+     - 32x46
+     - 14
+   * - ``jv_ipre``
+     - Edge store (``jv_ipre_store``)
+     - 16 x 320
+     - 4
+     - 32x46
+     - 7
+   * - ``jv_ipre``
+     - Best modes (``jv_ipre_cand``)
+     - 66 x 102
+     - 4
+     - 128x64
+     - 2
+   * - ``jv_md``
+     - Source copy (``jv_md_store``)
+     - 96 x 160
+     - 4
+     - 128x64
+     - 3
+   * - ``jv_md``
+     - Decisions of the CTU row above (``jv_md_nbr``)
+     - 240 x 92
+     - 1
+     - 128x64
+     - 4
+   * - ``jv_md``
+     - Decision record ring (``jv_md``)
+     - 32 x 256
+     - 1
+     - 32x46
+     - 6
+   * - ``jv_md``
+     - Chroma pass results (``jv_md_eval``)
+     - 85 x 60
+     - 1
+     - 128x64
+     - 1
+   * - ``jv_rc``
+     - Syntax record FIFO (``jv_rc_fifo``)
+     - 64 x 133
+     - 1
+     - 64x64
+     - 3
+   * - ``jv_rec_core``
+     - Line buffers (``jv_rec_line``)
+     - 120 x 320
+     - 2
+     - 128x64
+     - 5
+   * - ``jv_rec_core``
+     - Source beats (``jv_rec_src``) and the prediction queue (``jv_rec_feed``)
+     - 64 x 320
+     - 2
+     - 64x64
+     - 5
+   * - ``jv_rec_core``
+     - Dequantized beat queue (``jv_rec_feed``)
+     - 64 x 518
+     - 1
+     - 64x64
+     - 9
+   * - ``jv_rec_core``
+     - Level groups (``jv_rec_level``)
+     - 8 x 2,063
+     - 1
+     - 32x46
+     - 45
+   * - ``jv_rec_syntax``
+     - Level RAM (``jv_rec_syntax``)
+     - 768 x 256
+     - 1
+     - 128x64
+     - 24
+
+``jv_frame`` contains the arrays of ``jv_src``, and ``jv_rec`` those of ``jv_rec_core`` and ``jv_rec_syntax``.
+No ``jv_ram_sp`` array is large enough for a macro at present.
+
+The PDK ships no simulation models for its fake macros, so ``dv/macros`` holds behavioral models of the three
+register-file shapes. They define the behavior that the wrapper relies on, which is that of the behavioral
+array: read data appears in the cycle after ``ren_in`` and holds until the next read, and a read of the word
+written in the same cycle returns the old word. The testbench ``ram`` (``make test T=ram``) builds the wrapper
+with ``JV_ASAP7_MACROS`` on these models, for every shape and for multi-row, padded and unpadded tilings, and
+compares each read, and the held output in every cycle, with a reference array.
+
+Register arrays
+---------------
+
+The flow counts every array that Yosys infers as a memory, whether or not it is a RAM, and rounds its rows
+up to a power of two (85 rows count as 128). It refuses any such array over 4,096 bits. Pipeline registers
+and small tables are therefore written as packed vectors or as registers declared inside generate blocks,
+whenever the array would count as more than 4,096 bits. The adder-tree registers of ``jv_xfm_r`` (240 x 28 in
+the 16-point block), the best-option table of ``jv_md_eval`` (85 x 40) and the register FIFO ``jv_md_fifo``
+(6 x 519 in ``jv_md_pred``) are written that way. Smaller register arrays stay as they are and are built from
+flip-flops.
 
 Constraints
 -----------
@@ -91,19 +229,24 @@ reported slacks cover data paths only, that is every path that starts at a regis
 than ``rst_n``. The reset net is not buffered before placement, so its paths are not representative. Their
 WC setup slack is written to ``summary.txt`` (``wc_reset_setup_slack_ps``) for information only and does not
 decide the exit status. Logic levels count the cells on the worst path after its launching register,
-buffers included.
+buffers included. Cells count standard cells and macros, and the area is the flow's own figure for the
+synthesized netlist, macros included.
 
 In the fast-corner library of the PDK, some XOR, XNOR and half-adder cells have timing arcs that the
 slow-corner library does not have, and OpenSTA warns about them (STA-1111) when it reads both corners. Those
-cells are timed with the arcs that both libraries share.
+cells are timed with the arcs that both libraries share. The macro libraries have a single corner, which is
+used for both.
 
 Results
 -------
 
-The figures below were measured with ``make synth``, one unit at a time (``TOP=<top>``). For ``jv_x4`` the
-script that the target runs for each unit (``syn/synth.sh jv_x4``) was started directly. Times are the wall
-clock of the flow's synthesis step on a shared machine. None of the units below contains a memory that maps
-to a macro, so every cell count is standard cells only.
+The figures below were measured with ``make synth``, one unit at a time (``TOP=<top>``), on a machine shared
+with other work (load average about 14 to 20 on 8 cores), so the times are long and vary. Cells and area
+include the macros. The figures of ``jv_quant`` and ``jv_x4`` were measured on the same sources before the
+macro mapping was added, which does not touch them. A run marked stopped was ended by hand after the time
+given, with no netlist. ``jv_frame`` is measured as it stands, with the stages after LOAD not connected.
+Synthesis removes the logic whose results reach no output, among it the source slots and their macros, so its
+figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
 
 .. list-table:: Unit results at 384 MHz
    :header-rows: 1
@@ -111,91 +254,175 @@ to a macro, so every cell count is standard cells only.
    * - Unit
      - Cells
      - Area (um2)
+     - Macros
      - WC setup slack (ps)
      - BC hold slack (ps)
      - Synthesis time (s)
+   * - ``jv_ring``
+     - 29
+     - 4
+     - 0
+     - +1645.7
+     - +20.1
+     - 24
+   * - ``jv_axi``
+     - 47,494
+     - 6,696
+     - 0
+     - +675.1
+     - +19.2
+     - 201
+   * - ``jv_rc``
+     - 2,368
+     - 1,064
+     - 3
+     - +987.2
+     - -1.9
+     - 24
+   * - ``jv_recw``
+     - stopped
+     - stopped
+     - stopped
+     - stopped
+     - stopped
+     - 2,402, stopped
+   * - ``jv_src``
+     - 283,325
+     - 89,810
+     - 192
+     - +432.1
+     - +19.2
+     - 766
+   * - ``jv_frame``
+     - 27,772
+     - 3,825
+     - 0
+     - +870.0
+     - +19.6
+     - 122
+   * - ``jv_ipre``
+     - stopped
+     - stopped
+     - stopped
+     - stopped
+     - stopped
+     - 1,205, stopped
    * - ``jv_quant``
      - 138,553
      - 16,954
-     - 734.6
-     - 19.2
+     - 0
+     - +734.6
+     - +19.2
      - 742
    * - ``jv_x4``
      - 187,273
      - 22,440
-     - 107.9
-     - 19.2
+     - 0
+     - +107.9
+     - +19.2
      - 1,165
    * - ``jv_xfm``
-     - refused
-     - refused
-     - no result
-     - no result
-     - 22
+     - stopped
+     - stopped
+     - stopped
+     - stopped
+     - stopped
+     - 2,708, stopped
    * - ``jv_md``
-     - refused
-     - refused
-     - no result
-     - no result
-     - 58
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``jv_rec_syntax``
+     - 40,068
+     - 11,916
+     - 24
+     - +807.7
+     - +13.4
+     - 203
+   * - ``jv_rec_core``
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``jv_rec``
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
 
-.. list-table:: Worst setup paths at WC
+.. list-table:: Worst paths
    :header-rows: 1
 
    * - Unit
-     - Start point
-     - End point
+     - Worst setup path
      - Logic levels
+     - Worst hold path
+   * - ``jv_ring``
+     - ``count[1]`` to ``cons_valid``
+     - 2
+     - ``prod_slot`` to ``prod_slot``
+   * - ``jv_axi``
+     - input ``rec_aw_valid`` to ``rec_aw_ready``
+     - 9
+     - ``err_addr[0]`` to ``err_addr[0]``
+   * - ``jv_rc``
+     - input ``m_se_tready`` to ``se_abort_ready``
+     - 1
+     - ``u_fifo.write_data_reg[0]`` to ``u_fifo.u_ram`` macro pin ``wdata_in[0]``
+   * - ``jv_src``
+     - input ``rd_slot[3]`` to ``u_store.g_slot[0].u_slot.g_main[0].u_ram`` macro pin ``raddr_in[3]``
+     - 7
+     - ``u_busy.stat_valid`` to ``stat_valid``
+   * - ``jv_frame``
+     - input ``s_apb_psel`` to ``s_apb_prdata[10]``
+     - 3
+     - ``u_axi.u_rd.m_axi_araddr[0]`` to ``m_axi_araddr[0]``
    * - ``jv_quant``
-     - ``u_est.square_reg[547]``
-     - ``u_est.sum_dist_reg[70]``
+     - ``u_est.square_reg[547]`` to ``u_est.sum_dist_reg[70]``
      - 36
+     - register to output ``m_est_valid``
    * - ``jv_x4``
-     - input ``s_pred[121]``
-     - ``row_sum_reg[299]``
+     - input ``s_pred[121]`` to ``row_sum_reg[299]``
      - 34
+     - register to output ``m_dist[0]``
+   * - ``jv_rec_syntax``
+     - input ``aborting`` to ``cu_ready``
+     - 5
+     - ``level_wdata_reg[0]`` to ``u_levels`` macro pin ``wdata_in[0]``
 
-The worst hold paths of ``jv_quant`` and ``jv_x4`` both end at a registered output (``m_est_valid`` and
-``m_dist[0]``), where the 26 ps that the SDC asks for is met by the flop's own clock-to-output time.
+Known misses
+~~~~~~~~~~~~
 
-The worst setup path of ``jv_x4`` starts at an input port, so its 107.9 ps of slack rests on the 780 ps
-input budget. It runs from ``s_pred`` through the residual subtraction and the forward row pass
-(stage 1) to the first register.
-If the neighboring unit drives ``s_pred`` from logic rather than straight from a register, this path fails.
+* ``jv_rc`` misses BC hold by 1.9 ps, from ``write_data_reg`` of ``jv_rc_fifo`` to ``wdata_in`` of its
+  register-file macros. The record FIFO first wrote its RAM straight from the ``se_*`` inputs, which missed by
+  16.8 ps. The record is now registered before the write, and the rest is the gap between the fast-corner
+  clock-to-output time of the flop on a falling edge (48.1 ps) and the flat 50 ps hold time of the fake macro
+  library. No path in the RTL is shorter than one flop, so the hold repair of the layout flow, which inserts a
+  delay cell, must close it. ``jv_rec_syntax`` registers its level writes in the same way and meets hold by
+  13.4 ps, because its write register drives six macro rows.
+* ``jv_xfm`` was stopped after 2,708 s and ``jv_recw`` after 2,402 s, both in the flow's final ABC mapping
+  (463,565 gates in for ``jv_xfm``). ``jv_ipre`` was stopped after 1,205 s, in the optimization that follows
+  the memory check, when the time for these runs ran out. All three passed the flow's memory check, but none
+  has a figure yet.
+* ``jv_md``, ``jv_rec_core`` and ``jv_rec`` have not been run. Each contains ``jv_xfm``, whose synthesis alone
+  did not finish in 45 minutes on this machine. A Yosys run by hand of the steps in which the flow counts
+  memories (``read_slang`` and ``synth -run :fine`` with the flow's options) finds no array over 4,096 bits in
+  any file list, so the flow no longer refuses a unit, but these three have no timing figure yet.
 
-Memories refused in ``jv_xfm`` and ``jv_md``
---------------------------------------------
+Inputs of ``jv_x4``
+~~~~~~~~~~~~~~~~~~~
 
-The flow stops ``jv_xfm`` and ``jv_md`` before mapping, with the message
-``Error: Synthesized memory size 4096 exceeds SYNTH_MEMORY_MAX_BITS``. Yosys has not yet turned arrays into
-registers at that point, so the check also counts register arrays that are not RAMs. The arrays over 4,096
-bits are listed below, with the shape that the flow reports (it rounds the rows of a register array up to a
-power of two).
-
-.. list-table:: Arrays over 4,096 bits
-   :header-rows: 1
-
-   * - Unit
-     - Array
-     - Rows x width
-     - Kind
-   * - ``jv_xfm``, ``jv_md``
-     - ``node_reg`` of ``jv_xfm_r`` (16-point instance ``u_core.u_r16``)
-     - 256 x 28
-     - Register array, 240 adder-tree nodes
-   * - ``jv_md``
-     - ``best_j_reg`` of ``jv_md_eval``
-     - 128 x 40
-     - Register array, 85 entries
-   * - ``jv_md``
-     - ``jv_ram_1r1w`` in ``jv_md_eval`` (``u_chroma``)
-     - 85 x 60
-     - 1R1W RAM
-   * - ``jv_md``
-     - ``jv_ram_1r1w`` in ``jv_md_store``, four banks
-     - 96 x 160
-     - 1R1W RAM
-
-A register array passes once it is declared as a packed vector or as separate registers, because the flow
-then never sees a memory. A 1R1W RAM passes only as a macro, and ``jv_ram_1r1w`` has no macro mapping yet.
-Until both are changed, ``jv_xfm``, ``jv_md`` and every build that contains them cannot be synthesized.
+The worst setup path of ``jv_x4`` on its own starts at the ``s_pred`` input and runs through the residual
+subtraction and the forward row pass (stage 1) to ``row_sum_reg``, so its slack rests on the 780 ps input
+budget. In ``jv_rec_core`` and ``jv_rec``, ``s_pred``, ``s_source`` and the block attributes come straight from
+the registers of ``jv_rec_pred`` (``out_pred_reg``, ``out_source_reg``, ``out_comp_reg`` and
+``out_intra_reg``), so this path has the whole period there, which their figures will show once they are
+run. A register inside ``jv_x4`` would add one cycle to
+the 4x4 path and break the 10-cycle chain of intra 4x4 TUs, so none is added.

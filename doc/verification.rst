@@ -594,6 +594,10 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - ``tpm``: 8 runs; ``make formal`` (``tpm``)
      - Transposed reads of every size against the testbench's own transpose; the proof that the mapping is conflict-free and a permutation
      - passed
+   * - RAM wrapper on macros
+     - ``ram``: 2 runs
+     - ``jv_ram_1r1w`` built with ``JV_ASAP7_MACROS`` on the macro models of ``dv/macros``, in seven shapes that cover the three macro shapes, multi-row, padded and unpadded tilings and the behavioral array. Every read, the held output and reads of the word being written against a reference array
+     - passed
    * - Quantizer
      - ``quant``: 8 runs
      - Levels, dequantized values and estimates against the model for every QP, size, component and bit depth, the 16-bit clips, estimate timing
