@@ -332,9 +332,10 @@ picture read as the padded reference of row ``r``, so a port never needs a slot 
 columns of its CTU's range, or columns outside the picture.
 
 The luma and chroma of each slot are held in four banks, window row ``k`` in bank ``k mod 4``, and in every
-cycle bank ``b`` serves only port ``(b + win_phase) mod 4``. A port ``p`` of 1 to 3 may therefore request window
-row ``k`` only in a cycle where ``(k + win_phase) mod 4 = p``. A port that reads consecutive rows one a cycle
-keeps to this rule once it starts on the right phase, and waits at most three cycles at the start of a run.
+cycle bank ``b`` serves only port ``(b - win_phase) mod 4``. A port ``p`` of 1 to 3 may therefore request window
+row ``k`` only in a cycle where ``(k - win_phase) mod 4 = p``. Because the row and the phase then both count up
+by one, a port that reads consecutive rows one a cycle keeps to this rule once it starts on the right phase, and
+waits at most three cycles at the start of a run.
 Port 0 has a store of its own and no phase rule. The checker asserts both rules.
 
 ``jv_refc`` issues bursts of whole 32-byte beats (INCR, at most 16 beats, never across 4 KB) and pads the
