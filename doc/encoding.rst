@@ -199,9 +199,10 @@ figure, so no stage needs more than 2,964 cycles and every stage meets the 3,000
      - ``max(35 * (4 * n32 + n16 + g) + 3 * g, 1625)``, and the jv_ipre term alone for intra-only CTUs
      - 1,728
    * - REFINE
-     - 578 positions, ``ceil(h / 16)`` cycles each
-     - ``578 * ceil(h / 16)``, and 0 for intra-only CTUs
-     - 2,312
+     - The CTU's 64 luma blocks from the source slot, one a cycle, then 578 positions, ``ceil(h / 16)`` cycles
+       each
+     - ``64 + 578 * ceil(h / 16)``, and 0 for intra-only CTUs
+     - 2,376
    * - DECIDE
      - jv_fme (22 cycles per 16x16 group and PU size) ahead of jv_md, whose time counter ends within its
        effective budget
@@ -213,6 +214,9 @@ figure, so no stage needs more than 2,964 cycles and every stage meets the 3,000
        TUs (10 cycles each) or one intra 8x8 TU (40 cycles)
      - at most ``40 * n8``
      - at most 2,560
+
+REFINE reads the source before its first position, because every position needs all rows of the CTU within
+its first ``ceil(h / 16)`` cycles, and the block port delivers one 8x8 block a cycle.
 
 SEARCH takes 1,728 cycles rather than the 1,680 of the 35-mode sweep alone, because the NxN phase lets each
 4x4 PU choose among the three modes of its 8x8 PU. jv_fme spends 17 of its 22 cycles per group on its own
