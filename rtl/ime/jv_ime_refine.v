@@ -574,17 +574,16 @@ module jv_ime_refine (
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Busy count: waits for the window grant after the source is in are not counted
+  // Busy count: cycles before the window grant are waits, even while the source is read
   // ---------------------------------------------------------------------------------------------
 
-  wire busy = !skip_reg && (state_reg == STATE_DRAIN ||
-      state_reg == STATE_RUN && !(source_done && !granted_reg && !freed_reg));
+  wire busy = !skip_reg && (state_reg == STATE_DRAIN || state_reg == STATE_RUN && (granted_reg || freed_reg));
 
   jv_busy u_busy (
       .clk        (clk),
       .rst_n      (rst_n && !abort),
       .start      (accept),
-      .busy       (busy || accept && !accept_skip),
+      .busy       (busy),
       .done       (commit),
       .stat_valid (stat_valid),
       .stat_cycles(stat_cycles)

@@ -69,6 +69,7 @@ def main():
     qp_high = int(options.get("qp_high", "51"))
     refresh_width = int(options.get("refresh_width", "0"))
     refresh = (int(options.get("refresh_column", "0")), refresh_width) if refresh_width else None
+    inter = int(options.get("inter", "1"))
     rng = np.random.default_rng(seed)
 
     columns = -(-width // CTU)
@@ -104,9 +105,13 @@ def main():
     write_hex(os.path.join(rundir, "window1.hex"), port1, 3)
     print(f"gen: wrote {len(port0)} decimated and {len(port1)} luma window samples", flush=True)
 
-    # Expected words, coarse results, QPs and kinds
-    results = motion.picture_motion(src, ref, qps, bitdepth, refresh,
-                                    progress=lambda text: print(f"gen: {text}", flush=True))
+    # Expected words, coarse results, QPs and kinds; an I picture has intra-only CTUs and zero words
+    if inter:
+        results = motion.picture_motion(src, ref, qps, bitdepth, refresh,
+                                        progress=lambda text: print(f"gen: {text}", flush=True))
+    else:
+        results = [{"qp": int(qps[address]), "kind": "intra", "coarse": None, "imv_words": [0] * motion.IMV_WORDS}
+                   for address in range(count)]
     words = []
     coarse = []
     ctus = []

@@ -657,7 +657,9 @@ module tb_ime;
         automatic string shape = $sformatf("%0dx%0d", ctu_width(ctu), ctu_height(ctu));
         automatic int limit = ctu_intra(ctu) ? 0 : SEARCH_LIMIT;
         $display("tb_ime: CTU %0d (%s) SEARCH busy %0d cycles, bound %0d", ctu, shape, stat_search_cycles, limit);
-        if (int'(stat_search_cycles) > limit) fail($sformatf("CTU %0d SEARCH took %0d busy cycles", ctu, stat_search_cycles));
+        if (int'(stat_search_cycles) > limit || !ctu_intra(ctu) && int'(stat_search_cycles) < 1625) begin
+          fail($sformatf("CTU %0d SEARCH took %0d busy cycles", ctu, stat_search_cycles));
+        end
         if (!ctu_intra(ctu) && (!search_max.exists(shape) || search_max[shape] < int'(stat_search_cycles))) begin
           search_max[shape] = int'(stat_search_cycles);
         end
@@ -670,7 +672,8 @@ module tb_ime;
         automatic string shape = $sformatf("%0dx%0d", ctu_width(ctu), ctu_height(ctu));
         automatic int limit = ctu_intra(ctu) ? 0 : refine_schedule(ctu) + FILL_LIMIT;
         $display("tb_ime: CTU %0d (%s) REFINE busy %0d cycles, bound %0d", ctu, shape, stat_refine_cycles, limit);
-        if (int'(stat_refine_cycles) > limit || int'(stat_refine_cycles) > BUSY_BOUND) begin
+        if (int'(stat_refine_cycles) > limit || int'(stat_refine_cycles) > BUSY_BOUND ||
+            !ctu_intra(ctu) && int'(stat_refine_cycles) < refine_schedule(ctu) - 64) begin
           fail($sformatf("CTU %0d REFINE took %0d busy cycles", ctu, stat_refine_cycles));
         end
         if (!ctu_intra(ctu)) begin
