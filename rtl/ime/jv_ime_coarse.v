@@ -262,9 +262,10 @@ module jv_ime_coarse (
   // Free the window once every row has landed, or at once for a CTU without a search
   assign win_free = granted_reg && (skip_reg || window_done);
 
-  reg [ROW_BITS-1:0] strip_reg[0:SIDE-1];
+  // Flat vectors rather than arrays, so that synthesis keeps them as registers
+  reg [SIDE*ROW_BITS-1:0] strip_reg;
   reg [ROW_BITS-1:0] next_reg;
-  reg [ROW_BITS-1:0] work_reg[0:SIDE-1];
+  reg [SIDE*ROW_BITS-1:0] work_reg;
 
   reg signed [6:0] dx_reg;
   reg signed [4:0] dy_reg;
@@ -295,10 +296,7 @@ module jv_ime_coarse (
 
   always @(posedge clk) begin
     if (to_strip || step_row) begin
-      for (row = 0; row < SIDE - 1; row = row + 1) begin
-        strip_reg[row] <= strip_reg[row+1];
-      end
-      strip_reg[SIDE-1] <= to_strip ? win_rd_data[ROW_BITS-1:0] : next_reg;
+      strip_reg <= {to_strip ? win_rd_data[ROW_BITS-1:0] : next_reg, strip_reg[SIDE*ROW_BITS-1:ROW_BITS]};
     end
     if (to_next) begin
       next_reg <= win_rd_data[ROW_BITS-1:0];
@@ -308,17 +306,12 @@ module jv_ime_coarse (
   // Load the working copy at the start of a row of positions, slide it by one sample per position
   always @(posedge clk) begin
     if (start_search) begin
-      for (row = 0; row < SIDE; row = row + 1) begin
-        work_reg[row] <= strip_reg[row];
-      end
+      work_reg <= strip_reg;
     end else if (step_row) begin
-      for (row = 0; row < SIDE - 1; row = row + 1) begin
-        work_reg[row] <= strip_reg[row+1];
-      end
-      work_reg[SIDE-1] <= next_reg;
+      work_reg <= {next_reg, strip_reg[SIDE*ROW_BITS-1:ROW_BITS]};
     end else if (issue) begin
       for (row = 0; row < SIDE; row = row + 1) begin
-        work_reg[row] <= {{SAMPLE_W{1'b0}}, work_reg[row][ROW_BITS-1:SAMPLE_W]};
+        work_reg[row*ROW_BITS+:ROW_BITS] <= {{SAMPLE_W{1'b0}}, work_reg[row*ROW_BITS+SAMPLE_W+:ROW_BITS-SAMPLE_W]};
       end
     end
   end
@@ -373,7 +366,7 @@ module jv_ime_coarse (
     for (y = 0; y < SIDE; y = y + 1) begin
       for (x = 0; x < SIDE; x = x + 1) begin
         source_sample = source_reg[(y*SIDE+x)*SAMPLE_W+:SAMPLE_W];
-        reference_sample = work_reg[y][x*SAMPLE_W+:SAMPLE_W];
+        reference_sample = work_reg[y*ROW_BITS+x*SAMPLE_W+:SAMPLE_W];
         if (x >= width4_reg || y >= height4_reg) begin
           diff_next[(y*SIDE+x)*SAMPLE_W+:SAMPLE_W] = {SAMPLE_W{1'b0}};
         end else if (source_sample >= reference_sample) begin
