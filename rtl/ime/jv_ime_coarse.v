@@ -183,18 +183,22 @@ module jv_ime_coarse (
       cycle_reg <= READ_LAST + 7'd2;
 
   reg [SIDE*SIDE*SAMPLE_W-1:0] source_reg;
-  integer y;
-  integer x;
-  always @(posedge clk) begin
-    if (source_land) begin
-      for (y = 0; y < 8; y = y + 1) begin
-        for (x = 0; x < 8; x = x + 1) begin
-          source_reg[((8*land_step[1]+y)*SIDE+8*land_step[0]+x)*SAMPLE_W+:SAMPLE_W] <=
-              rd_data[(8*y+x)*SAMPLE_W+:SAMPLE_W];
+
+  genvar block;
+  genvar line;
+  generate
+    for (block = 0; block < 4; block = block + 1) begin : g_block
+      wire hit = source_land && land_step == block;
+      for (line = 0; line < 8; line = line + 1) begin : g_line
+        always @(posedge clk) begin
+          if (hit) begin
+            source_reg[((8*(block/2)+line)*SIDE+8*(block%2))*SAMPLE_W+:8*SAMPLE_W] <=
+                rd_data[8*line*SAMPLE_W+:8*SAMPLE_W];
+          end
         end
       end
     end
-  end
+  endgenerate
 
   // ---------------------------------------------------------------------------------------------
   // Window rows: a strip of 16 rows, one spare row, and the working copy that slides along dx
@@ -350,6 +354,8 @@ module jv_ime_coarse (
   // Differences, sums and costs
   // ---------------------------------------------------------------------------------------------
 
+  integer y;
+  integer x;
   reg [SIDE*SIDE*SAMPLE_W-1:0] diff_reg;
   reg [SIDE*14-1:0] row_sum_reg;
   reg [17:0] sad_reg;

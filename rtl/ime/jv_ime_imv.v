@@ -68,12 +68,19 @@ module jv_ime_imv (
   end
 
   wire [SLOT_BITS-1:0] slot_words = rd_slot_reg ? slot1_reg : slot0_reg;
-  always @(posedge clk) begin
-    if (rd_pu_reg <= `JV_IMV_CTU) begin
-      rd_data_reg <= slot_words[rd_pu_reg*`JV_IMV_W+:`JV_IMV_W];
-    end else begin
-      rd_data_reg <= {`JV_IMV_W{1'b0}};
+  reg [`JV_IMV_W-1:0] word;
+  integer index;
+  always @(*) begin
+    word = {`JV_IMV_W{1'b0}};
+    for (index = 0; index < WORDS; index = index + 1) begin
+      if (rd_pu_reg == index[`JV_PU_W-1:0]) begin
+        word = slot_words[index*`JV_IMV_W+:`JV_IMV_W];
+      end
     end
+  end
+
+  always @(posedge clk) begin
+    rd_data_reg <= word;
   end
 
   assign rd_data = rd_data_reg;

@@ -114,10 +114,28 @@ module jv_ime_rows (
   wire [6:0] land_offset = pipe_strip_reg[2] ? offset1 : offset0;
   wire [(192+32)*SAMPLE_W-1:0] padded = {{32 * SAMPLE_W{1'b0}}, win_rd_data};
 
+  reg [96*SAMPLE_W-1:0] coarse_next;
+  reg [ROW_BITS-1:0] fine_next;
+  integer step;
+  always @(*) begin
+    coarse_next = padded[0+:96*SAMPLE_W];
+    for (step = 1; step < 8; step = step + 1) begin
+      if (land_offset[6:4] == step[2:0]) begin
+        coarse_next = padded[16*step*SAMPLE_W+:96*SAMPLE_W];
+      end
+    end
+    fine_next = coarse_reg[0+:ROW_BITS];
+    for (step = 1; step < 16; step = step + 1) begin
+      if (fine_offset_reg == step[3:0]) begin
+        fine_next = coarse_reg[step*SAMPLE_W+:ROW_BITS];
+      end
+    end
+  end
+
   always @(posedge clk) begin
-    coarse_reg <= padded[16*land_offset[6:4]*SAMPLE_W+:96*SAMPLE_W];
+    coarse_reg <= coarse_next;
     fine_offset_reg <= land_offset[3:0];
-    fine_reg <= coarse_reg[fine_offset_reg*SAMPLE_W+:ROW_BITS];
+    fine_reg <= fine_next;
   end
 
   // ---------------------------------------------------------------------------------------------

@@ -40,16 +40,25 @@ module jv_ime_sad (
   // ---------------------------------------------------------------------------------------------
 
   reg [64*64*SAMPLE_W-1:0] source_reg;
-  always @(posedge clk) begin
-    if (source_we) begin
-      for (row = 0; row < 8; row = row + 1) begin
-        for (column = 0; column < 8; column = column + 1) begin
-          source_reg[((8*source_block_y+row)*64+8*source_block_x+column)*SAMPLE_W+:SAMPLE_W] <=
-              source_data[(8*row+column)*SAMPLE_W+:SAMPLE_W];
+
+  genvar block_row;
+  genvar block_column;
+  genvar line;
+  generate
+    for (block_row = 0; block_row < 8; block_row = block_row + 1) begin : g_block_row
+      for (block_column = 0; block_column < 8; block_column = block_column + 1) begin : g_block_column
+        wire hit = source_we && source_block_y == block_row && source_block_x == block_column;
+        for (line = 0; line < 8; line = line + 1) begin : g_line
+          always @(posedge clk) begin
+            if (hit) begin
+              source_reg[((8*block_row+line)*64+8*block_column)*SAMPLE_W+:8*SAMPLE_W] <=
+                  source_data[8*line*SAMPLE_W+:8*SAMPLE_W];
+            end
+          end
         end
       end
     end
-  end
+  endgenerate
 
   // ---------------------------------------------------------------------------------------------
   // Stage 1: quarter rows of the source, and the reference rows at a multiple of four columns
@@ -65,22 +74,56 @@ module jv_ime_sad (
   reg [1:0] quarter5_reg;
   reg [5:1] valid_reg;
 
-  wire [64*800-1:0] strip_rows = issue_center ? strip1_rows : strip0_rows;
-  wire [2:0] coarse = issue_offset[4:2];
+  localparam integer QUARTER_BITS = LANES * STRIP_W * SAMPLE_W;
+  localparam integer SOURCE_QUARTER_BITS = LANES * 64 * SAMPLE_W;
 
-  reg [STRIP_W*SAMPLE_W-1:0] strip_row;
+  // Quarter rows of the chosen center
+  reg [QUARTER_BITS-1:0] quarter_rows;
+  reg [SOURCE_QUARTER_BITS-1:0] source_rows;
+  always @(*) begin
+    case ({issue_center, issue_quarter})
+      3'd0: quarter_rows = strip0_rows[0*QUARTER_BITS+:QUARTER_BITS];
+      3'd1: quarter_rows = strip0_rows[1*QUARTER_BITS+:QUARTER_BITS];
+      3'd2: quarter_rows = strip0_rows[2*QUARTER_BITS+:QUARTER_BITS];
+      3'd3: quarter_rows = strip0_rows[3*QUARTER_BITS+:QUARTER_BITS];
+      3'd4: quarter_rows = strip1_rows[0*QUARTER_BITS+:QUARTER_BITS];
+      3'd5: quarter_rows = strip1_rows[1*QUARTER_BITS+:QUARTER_BITS];
+      3'd6: quarter_rows = strip1_rows[2*QUARTER_BITS+:QUARTER_BITS];
+      default: quarter_rows = strip1_rows[3*QUARTER_BITS+:QUARTER_BITS];
+    endcase
+    case (issue_quarter)
+      2'd0: source_rows = source_reg[0*SOURCE_QUARTER_BITS+:SOURCE_QUARTER_BITS];
+      2'd1: source_rows = source_reg[1*SOURCE_QUARTER_BITS+:SOURCE_QUARTER_BITS];
+      2'd2: source_rows = source_reg[2*SOURCE_QUARTER_BITS+:SOURCE_QUARTER_BITS];
+      default: source_rows = source_reg[3*SOURCE_QUARTER_BITS+:SOURCE_QUARTER_BITS];
+    endcase
+  end
+
+  // Columns from a multiple of four
   reg [LANES*WIDE*SAMPLE_W-1:0] reference_lane_next;
   always @(*) begin
     for (row = 0; row < LANES; row = row + 1) begin
-      strip_row = strip_rows[(16*issue_quarter+row)*STRIP_W*SAMPLE_W+:STRIP_W*SAMPLE_W];
-      reference_lane_next[row*WIDE*SAMPLE_W+:WIDE*SAMPLE_W] = strip_row[4*coarse*SAMPLE_W+:WIDE*SAMPLE_W];
+      case (issue_offset[4:2])
+        3'd0: reference_lane_next[row*WIDE*SAMPLE_W+:WIDE*SAMPLE_W] =
+            quarter_rows[(row*STRIP_W+0)*SAMPLE_W+:WIDE*SAMPLE_W];
+        3'd1: reference_lane_next[row*WIDE*SAMPLE_W+:WIDE*SAMPLE_W] =
+            quarter_rows[(row*STRIP_W+4)*SAMPLE_W+:WIDE*SAMPLE_W];
+        3'd2: reference_lane_next[row*WIDE*SAMPLE_W+:WIDE*SAMPLE_W] =
+            quarter_rows[(row*STRIP_W+8)*SAMPLE_W+:WIDE*SAMPLE_W];
+        3'd3: reference_lane_next[row*WIDE*SAMPLE_W+:WIDE*SAMPLE_W] =
+            quarter_rows[(row*STRIP_W+12)*SAMPLE_W+:WIDE*SAMPLE_W];
+
+        // Offset 16 needs no finer shift, so the four spare columns are zero
+        default: reference_lane_next[row*WIDE*SAMPLE_W+:WIDE*SAMPLE_W] =
+            {{(WIDE - 64) * SAMPLE_W{1'b0}}, quarter_rows[(row*STRIP_W+16)*SAMPLE_W+:64*SAMPLE_W]};
+      endcase
     end
   end
 
   always @(posedge clk) begin
-    source_lane_reg <= source_reg[16*issue_quarter*64*SAMPLE_W+:LANES*64*SAMPLE_W];
+    source_lane_reg <= source_rows;
     reference_lane_reg <= reference_lane_next;
-    fine_reg     <= issue_offset[1:0];
+    fine_reg <= issue_offset[1:0];
     quarter1_reg <= issue_quarter;
     valid_reg[1] <= issue;
   end
@@ -97,7 +140,12 @@ module jv_ime_sad (
     for (row = 0; row < LANES; row = row + 1) begin
       for (column = 0; column < 64; column = column + 1) begin
         source_sample = source_lane_reg[(row*64+column)*SAMPLE_W+:SAMPLE_W];
-        reference_sample = reference_lane_reg[(row*WIDE+column+{30'd0, fine_reg})*SAMPLE_W+:SAMPLE_W];
+        case (fine_reg)
+          2'd0: reference_sample = reference_lane_reg[(row*WIDE+column+0)*SAMPLE_W+:SAMPLE_W];
+          2'd1: reference_sample = reference_lane_reg[(row*WIDE+column+1)*SAMPLE_W+:SAMPLE_W];
+          2'd2: reference_sample = reference_lane_reg[(row*WIDE+column+2)*SAMPLE_W+:SAMPLE_W];
+          default: reference_sample = reference_lane_reg[(row*WIDE+column+3)*SAMPLE_W+:SAMPLE_W];
+        endcase
         if (source_sample >= reference_sample) begin
           diff_next[(row*64+column)*SAMPLE_W+:SAMPLE_W] = source_sample - reference_sample;
         end else begin
