@@ -40,15 +40,25 @@ module jv_ime_bits #(
     end
   endfunction
 
+  reg [11:0] diff_x_reg;
+  reg [11:0] diff_y_reg;
+  reg [22:0] lambda_in_reg;
   reg [5:0] rate_reg;
   reg [22:0] lambda_reg;
+
+  // Register the differences, which arrive at the end of an add
+  always @(posedge clk) begin
+    diff_x_reg <= diff_x;
+    diff_y_reg <= diff_y;
+    lambda_in_reg <= lambda;
+  end
   reg [PRODUCT_W-1:0] product_reg;
   reg [13:0] term_reg;
 
   // Count the bins
   always @(posedge clk) begin
-    rate_reg   <= {1'b0, component_bits(diff_x)} + {1'b0, component_bits(diff_y)};
-    lambda_reg <= lambda;
+    rate_reg   <= {1'b0, component_bits(diff_x_reg)} + {1'b0, component_bits(diff_y_reg)};
+    lambda_reg <= lambda_in_reg;
   end
 
   // Weigh them

@@ -97,7 +97,7 @@ module jv_ime_coarse (
   reg freed_reg;
   reg searching_reg;
   reg started_reg;
-  reg [3:0] tag_valid_reg;
+  reg [4:0] tag_valid_reg;
   wire window_done;
 
   wire source_done = cycle_reg >= SOURCE_DONE;
@@ -119,7 +119,7 @@ module jv_ime_coarse (
           end
         end
         STATE_DRAIN: begin
-          if (tag_valid_reg == 4'd0 && window_done) begin
+          if (tag_valid_reg == 5'd0 && window_done) begin
             state_reg <= STATE_HOLD;
           end
         end
@@ -359,9 +359,10 @@ module jv_ime_coarse (
   reg [SIDE*SIDE*SAMPLE_W-1:0] diff_reg;
   reg [SIDE*14-1:0] row_sum_reg;
   reg [17:0] sad_reg;
+  reg [17:0] sad_delay_reg;
   reg [19:0] cost_reg;
-  reg signed [6:0] tag_dx_reg[1:4];
-  reg signed [4:0] tag_dy_reg[1:4];
+  reg signed [6:0] tag_dx_reg[1:5];
+  reg signed [4:0] tag_dy_reg[1:5];
 
   reg [SIDE*SIDE*SAMPLE_W-1:0] diff_next;
   reg [SIDE*14-1:0] row_sum_next;
@@ -415,24 +416,26 @@ module jv_ime_coarse (
       .term  (term)
   );
 
+  // The bit term comes four cycles after the issue, one after the SAD
   always @(posedge clk) begin
-    cost_reg <= {2'd0, sad_reg} + {6'd0, term};
+    sad_delay_reg <= sad_reg;
+    cost_reg <= {2'd0, sad_delay_reg} + {6'd0, term};
   end
 
   // Tag of the position along the pipeline
   integer stage;
   always @(posedge clk) begin
     if (!rst_n || abort) begin
-      tag_valid_reg <= 4'd0;
+      tag_valid_reg <= 5'd0;
     end else begin
-      tag_valid_reg <= {tag_valid_reg[2:0], issue};
+      tag_valid_reg <= {tag_valid_reg[3:0], issue};
     end
   end
 
   always @(posedge clk) begin
     tag_dx_reg[1] <= dx_reg;
     tag_dy_reg[1] <= dy_reg;
-    for (stage = 2; stage <= 4; stage = stage + 1) begin
+    for (stage = 2; stage <= 5; stage = stage + 1) begin
       tag_dx_reg[stage] <= tag_dx_reg[stage-1];
       tag_dy_reg[stage] <= tag_dy_reg[stage-1];
     end
@@ -449,11 +452,11 @@ module jv_ime_coarse (
       best_valid_reg <= 1'b0;
       best_dx_reg    <= 7'sd0;
       best_dy_reg    <= 5'sd0;
-    end else if (tag_valid_reg[3] && (!best_valid_reg || cost_reg < best_cost_reg)) begin
+    end else if (tag_valid_reg[4] && (!best_valid_reg || cost_reg < best_cost_reg)) begin
       best_valid_reg <= 1'b1;
       best_cost_reg  <= cost_reg;
-      best_dx_reg    <= tag_dx_reg[4];
-      best_dy_reg    <= tag_dy_reg[4];
+      best_dx_reg    <= tag_dx_reg[5];
+      best_dy_reg    <= tag_dy_reg[5];
     end
   end
 

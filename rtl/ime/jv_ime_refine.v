@@ -481,7 +481,6 @@ module jv_ime_refine (
   reg [7:0] tag_allowed_reg[1:TAG_LAST];
   reg [8:0] tag_x_reg[1:TAG_LAST];
   reg [6:0] tag_y_reg[1:TAG_LAST];
-  reg [13:0] term4_reg;
   reg [13:0] term5_reg;
   reg [13:0] term6_reg;
   integer stage;
@@ -505,8 +504,7 @@ module jv_ime_refine (
       tag_x_reg[stage] <= tag_x_reg[stage-1];
       tag_y_reg[stage] <= tag_y_reg[stage-1];
     end
-    term4_reg <= term;
-    term5_reg <= term4_reg;
+    term5_reg <= term;
     term6_reg <= term5_reg;
   end
 
