@@ -108,9 +108,10 @@ displacements of one row of the CTU, so the stage reads the 40 window rows once,
 The search starts once the source is in and the strip holds its first 16 rows. Each cycle compares the first
 16 columns of ``work_reg`` with the source, rows and columns beyond ``h / 4`` and ``w / 4`` masked. After
 ``dx = 32`` the strip moves up by one row, taking ``next_reg``, and ``work_reg`` reloads from it, so the row
-step costs no cycle. The window row for ``next_reg`` has 65 cycles to arrive. The pipeline is four stages deep
-(differences, row sums, SAD, cost) and the last stage keeps the first lowest cost. The bit term
-``(lambda_satd * R_mv(16 dx, 16 dy) + 2^19) >> 20`` is formed in ``jv_ime_bits`` in three stages alongside.
+step costs no cycle. The window row for ``next_reg`` has 65 cycles to arrive. The pipeline is five stages deep
+(differences, row sums, SAD, a wait for the bit term, cost) and the last stage keeps the first lowest cost. The
+bit term ``(lambda_satd * R_mv(16 dx, 16 dy) + 2^19) >> 20`` is formed in ``jv_ime_bits`` in four stages
+alongside (the registered differences, the bin count, the product and the rounding).
 
 The result (``dx``, ``dy``) goes into the coarse ring of two slots, which REFINE frees when it accepts the
 CTU. An intra-only CTU is not searched: in a P picture its window grant is taken and freed at once, and a zero
@@ -221,15 +222,15 @@ ring slot or the output register. Intra-only CTUs count zero cycles. The figures
      - REFINE
      - REFINE schedule
    * - 64x64
-     - 1,698
+     - 1,699
      - 2,393
      - 2,376
    * - 64x56
-     - 1,693
+     - 1,694
      - 2,393
      - 2,376
    * - 64x8
-     - 1,696
+     - 1,697
      - 658
      - 642
 
