@@ -75,8 +75,8 @@ Ports
 
 The top level joins ``srch_valid`` and ``srch_ready`` with the handshake of ``jv_ipre``, and forms the SEARCH to
 REFINE handshake from ``srch_done_valid`` and the output of ``jv_ipre``. ``srch_ready``, ``refine_ready``,
-``srch_done_valid`` and ``out_valid`` are low while ``rst_n`` or ``abort`` is high, and a CTU offered in the
-first cycle after reset is accepted.
+``srch_done_valid`` and ``out_valid`` are low while ``rst_n`` is low or ``abort`` is high, and a CTU offered in
+the first cycle after reset is accepted.
 
 Coarse search
 -------------

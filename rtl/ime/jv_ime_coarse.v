@@ -481,7 +481,7 @@ module jv_ime_coarse (
   // ---------------------------------------------------------------------------------------------
 
   assign srch_ready = rst_n && !abort && state_reg == STATE_IDLE;
-  assign srch_done_valid = rst_n && done_valid_reg;
+  assign srch_done_valid = rst_n && !abort && done_valid_reg;
   assign idle = state_reg == STATE_IDLE && !done_valid_reg;
 
   assign rd_en = source_read;

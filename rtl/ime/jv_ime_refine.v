@@ -609,7 +609,7 @@ module jv_ime_refine (
   assign imv_commit = commit;
   assign imv_words = {ctu_word, words};
 
-  assign out_valid = rst_n && out_valid_reg;
+  assign out_valid = rst_n && !abort && out_valid_reg;
   assign out_desc = out_desc_reg;
   assign out_src_slot = out_src_slot_reg;
   assign out_cand_slot = out_cand_slot_reg;
