@@ -200,7 +200,8 @@ figure, so no stage needs more than 2,964 cycles and every stage meets the 3,000
        CTUs. The coarse search starts after its source reads in cycles 65 to 68
      - 1,728
    * - REFINE
-     - The source load, then 578 positions, ``ceil(h / 16)`` cycles each
+     - The CTU's 64 luma blocks from the source slot, one a cycle, then 578 positions, ``ceil(h / 16)`` cycles
+       each
      - ``64 + 578 * ceil(h / 16)``, and 0 for intra-only CTUs
      - 2,376
    * - DECIDE
@@ -214,6 +215,9 @@ figure, so no stage needs more than 2,964 cycles and every stage meets the 3,000
        TUs (10 cycles each) or one intra 8x8 TU (40 cycles)
      - at most ``40 * n8``
      - at most 2,560
+
+REFINE reads the source before its first position, because every position needs all rows of the CTU within
+its first ``ceil(h / 16)`` cycles, and the block port delivers one 8x8 block a cycle.
 
 SEARCH takes 1,728 cycles rather than the 1,680 of the 35-mode sweep alone, because the NxN phase lets each
 4x4 PU choose among the three modes of its 8x8 PU. jv_fme spends 17 of its 22 cycles per group on its own
