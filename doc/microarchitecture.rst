@@ -373,8 +373,8 @@ Motion search results
 ``jv_ime`` runs in two stages. In SEARCH it accepts each CTU together with ``jv_ipre`` and reads the CTU's
 decimated luma on block port 0 in the cycles 65 to 68 after the accept (the accept cycle is cycle 0), which
 ``jv_ipre`` leaves free after its copy in cycles 1 to 64. In REFINE it owns block port 1 and reads the CTU's
-luma there. The coarse result goes from SEARCH to REFINE in a ring of two slots inside ``jv_ime``. The refinement writes the integer-motion ring of two slots
-(REFINE to DECIDE), one word of ``JV_IMV_W`` bits per PU index of ``JV_PU_*``, and one more word, index 85,
+luma there. The coarse result goes from SEARCH to REFINE in a ring of two slots inside ``jv_ime``. The
+refinement writes the integer-motion ring of two slots (REFINE to DECIDE), one word of ``JV_IMV_W`` bits per PU index of ``JV_PU_*``, and one more word, index 85,
 that holds the search predictor ``c2`` of the CTU (before it is moved into the range) with its valid bit set
 and a zero SAD field.
 A PU without an allowed position, a PU outside the picture, and every PU of an intra-only CTU have a zero
