@@ -125,6 +125,7 @@ module jv_frame (
   wire                       abort_units;
   wire                       axi_idle;
   wire                       src_idle;
+  wire                       units_idle;
 
   // Statistics and errors
   wire [     `JV_STAGES-1:0] stat_valid;
@@ -145,55 +146,160 @@ module jv_frame (
   wire                       src_r_last;
   wire                       src_r_error;
 
-  // LOAD outputs without a consumer yet
-  wire                       load_out_valid;
-  wire [     `JV_DESC_W-1:0] load_out_desc;
-  wire [                2:0] load_out_slot;
+  // LOAD to SEARCH
+  wire                       load_valid;
+  wire                       load_ready;
+  wire [     `JV_DESC_W-1:0] load_desc;
+  wire [                2:0] load_src_slot;
   wire                       src_cons_valid;
   wire [                2:0] src_cons_slot;
-  wire [             2559:0] src_rd_data;
-  wire [              319:0] src_nb_data;
 
-  // Clients without a unit yet
+  // SEARCH to DECIDE
+  wire                       search_valid;
+  wire                       search_ready;
+  wire [     `JV_DESC_W-1:0] search_desc;
+  wire [                2:0] search_src_slot;
+  wire [                1:0] search_cand_slot;
+  wire                       search_stat_valid;
+  wire [             CW-1:0] search_stat_cycles;
+  wire                       ipre_idle;
+
+  // DECIDE to RECON
+  wire                       decide_valid;
+  wire                       decide_ready;
+  wire [     `JV_DESC_W-1:0] decide_desc;
+  wire [                2:0] decide_src_slot;
+  wire                       decide_dec_slot;
+  wire                       decide_stat_valid;
+  wire [             CW-1:0] decide_stat_cycles;
+  wire                       rctu_valid;
+  wire [     `JV_RCTU_W-1:0] rctu_value;
+  wire [               29:0] md_passes;
+  wire                       md_idle;
+
+  // Source slot ports: 0 SEARCH, 1 REFINE, 2 DECIDE, 3 RECON
+  wire [                3:0] src_rd_en;
+  wire [               11:0] src_rd_slot;
+  wire [                7:0] src_rd_plane;
+  wire [               11:0] src_rd_block_x;
+  wire [               11:0] src_rd_block_y;
+  wire [             2559:0] src_rd_data;
+  wire [                3:0] src_nb_en;
+  wire [               11:0] src_nb_slot;
+  wire [               11:0] src_nb_line;
+  wire [               19:0] src_nb_group;
+  wire [              319:0] src_nb_data;
+  wire                       src_release;
+
+  // Intra candidates
+  wire                       cand_rd_en;
+  wire [                1:0] cand_rd_slot;
+  wire [       `JV_PU_W-1:0] cand_rd_pu;
+  wire [     `JV_CAND_W-1:0] cand_rd_data;
+  wire                       cand_release;
+
+  // Decision words
+  wire                       dec_rd_en;
+  wire                       dec_rd_slot;
+  wire [                5:0] dec_rd_block;
+  wire [      `JV_DEC_W-1:0] dec_rd_data;
+  wire                       dec_release;
+
+  // RECON
+  wire                       recon_stat_valid;
+  wire [             CW-1:0] recon_stat_cycles;
+  wire                       rec_idle;
+  wire                       ro_ready;
+  wire                       ro_slot;
+  wire                       ro_wr_en;
+  wire [                1:0] ro_wr_plane;
+  wire [                5:0] ro_wr_y;
+  wire [                1:0] ro_wr_x16;
+  wire [               15:0] ro_wr_mask;
+  wire [16*`JV_SAMPLE_W-1:0] ro_wr_data;
+  wire                       ro_side_en;
+  wire [                1:0] ro_side_beat;
+  wire [ `JV_AXI_DATA_W-1:0] ro_side_data;
+  wire                       ro_commit;
+  wire [     `JV_DESC_W-1:0] ro_desc;
+  wire                       se_valid;
+  wire                       se_ready;
+  wire [  `JV_SE_DATA_W-1:0] se_data;
+  wire [  `JV_SE_TYPE_W-1:0] se_type;
+  wire                       se_last;
+
+  // Writer, packer and done records
+  wire                       recw_idle;
+  wire                       rc_idle;
+  wire                       rec_done_valid;
+  wire                       rec_done_ready;
+  wire [`JV_DONE_DATA_W-1:0] rec_done_data;
+  wire                       se_abort_valid;
+  wire                       se_abort_ready;
+
+  // Reconstruction and side-data writes
+  wire                       rec_aw_valid;
+  wire                       rec_aw_ready;
+  wire [     `JV_ADDR_W-1:0] rec_aw_addr;
+  wire [                3:0] rec_aw_len;
+  wire                       rec_w_valid;
+  wire                       rec_w_ready;
+  wire [ `JV_AXI_DATA_W-1:0] rec_w_data;
+  wire [ `JV_AXI_STRB_W-1:0] rec_w_strb;
+  wire                       rec_w_last;
+  wire                       rec_b_valid;
+  wire                       rec_b_error;
+  wire                       side_aw_valid;
+  wire                       side_aw_ready;
+  wire [     `JV_ADDR_W-1:0] side_aw_addr;
+  wire [                3:0] side_aw_len;
+  wire                       side_w_valid;
+  wire                       side_w_ready;
+  wire [ `JV_AXI_DATA_W-1:0] side_w_data;
+  wire [ `JV_AXI_STRB_W-1:0] side_w_strb;
+  wire                       side_w_last;
+  wire                       side_b_valid;
+  wire                       side_b_error;
+
+  // Reference client without a unit yet
   wire                       ref_ar_ready;
   wire                       ref_r_valid;
   wire [ `JV_AXI_DATA_W-1:0] ref_r_data;
   wire                       ref_r_last;
   wire                       ref_r_error;
-  wire                       rec_aw_ready;
-  wire                       rec_w_ready;
-  wire                       rec_b_valid;
-  wire                       rec_b_error;
-  wire                       side_aw_ready;
-  wire                       side_w_ready;
-  wire                       side_b_valid;
-  wire                       side_b_error;
-  wire                       rec_done_ready;
-  wire                       se_abort_valid;
   wire [    `JV_CTU_ROW_W:0] ref_rows;
   wire                       ref_last;
 
-  // Hold the syntax port idle until the packer exists
-  assign m_se_tvalid = 1'b0;
-  assign m_se_tdata  = {`JV_SE_DATA_W{1'b0}};
-  assign m_se_tuser  = {`JV_SE_TYPE_W{1'b0}};
-  assign m_se_tlast  = 1'b0;
+  // Abort completes when every unit is idle
+  assign units_idle = axi_idle && src_idle && ipre_idle && md_idle && rec_idle && recw_idle && rc_idle;
 
-  // Report LOAD only, the other stages have no counter yet
-  assign stat_valid  = {{(`JV_STAGES - 1) {1'b0}}, load_stat_valid};
-  assign stat_cycles = {{((`JV_STAGES - 1) * CW) {1'b0}}, load_stat_cycles};
+  // Stage statistics, REFINE has no unit yet
+  assign stat_valid  = {recon_stat_valid, decide_stat_valid, 1'b0, search_stat_valid, load_stat_valid};
+  assign stat_cycles = {recon_stat_cycles, decide_stat_cycles, {CW{1'b0}}, search_stat_cycles, load_stat_cycles};
+
+  // Leave the REFINE source ports unused
+  assign src_rd_en[1]         = 1'b0;
+  assign src_rd_slot[5:3]     = 3'd0;
+  assign src_rd_plane[3:2]    = 2'd0;
+  assign src_rd_block_x[5:3]  = 3'd0;
+  assign src_rd_block_y[5:3]  = 3'd0;
+  assign src_nb_en[1]         = 1'b0;
+  assign src_nb_slot[5:3]     = 3'd0;
+  assign src_nb_line[5:3]     = 3'd0;
+  assign src_nb_group[9:5]    = 5'd0;
+
+  // RECON reads no neighbor lines
+  assign src_nb_en[3]         = 1'b0;
+  assign src_nb_slot[11:9]    = 3'd0;
+  assign src_nb_line[11:9]    = 3'd0;
+  assign src_nb_group[19:15]  = 5'd0;
 
   // Collect the outputs that no unit consumes yet
-  wire unused_outputs = &{1'b0, pic_start, pic_inter, pic_forced_intra, pic_constrained_intra, pic_index,
-                          pic_intra_distance, pic_qp, pic_md_budget, pic_qp_min, pic_qp_max, pic_qp_step,
-                          pic_rate_control, pic_bits, pic_ref_complete, pic_refresh, pic_refresh_column,
-                          pic_refresh_width, pic_ref_luma, pic_ref_chroma, pic_rec_luma, pic_rec_chroma,
-                          pic_side, pic_ref_luma_stride, pic_ref_chroma_stride, pic_rec_luma_stride,
-                          pic_rec_chroma_stride, ref_ar_ready, ref_r_valid, ref_r_data, ref_r_last,
-                          ref_r_error, rec_aw_ready, rec_w_ready, rec_b_valid, rec_b_error, side_aw_ready,
-                          side_w_ready, side_b_valid, side_b_error, rec_done_ready, se_abort_valid, ref_rows,
-                          ref_last, m_se_tready, load_out_valid, load_out_desc, load_out_slot,
-                          src_cons_valid, src_cons_slot, src_rd_data, src_nb_data, pic_height};
+  wire unused_outputs = &{1'b0, pic_qp_min, pic_qp_max, pic_qp_step, pic_rate_control, pic_bits,
+                          pic_ref_complete, pic_ref_luma, pic_ref_chroma, pic_ref_luma_stride,
+                          pic_ref_chroma_stride, ref_ar_ready, ref_r_valid, ref_r_data, ref_r_last,
+                          ref_r_error, ref_rows, ref_last, src_cons_valid, src_cons_slot,
+                          src_rd_data[1279:640], src_nb_data[319:240], src_nb_data[159:80], rctu_value};
 
   jv_ctl #(
       .STREAM_BUILD(0)
@@ -248,19 +354,19 @@ module jv_frame (
       .ctu_ready            (ctu_ready),
       .ctu_desc             (ctu_desc),
       .abort_units          (abort_units),
-      .units_idle           (axi_idle && src_idle),
+      .units_idle           (units_idle),
       .stat_valid           (stat_valid),
       .stat_cycles          (stat_cycles),
-      .md_passes_valid      (1'b0),
-      .md_passes            (30'd0),
+      .md_passes_valid      (rctu_valid),
+      .md_passes            (md_passes),
       .axi_err_valid        (axi_err_valid),
       .axi_err_write        (axi_err_write),
       .axi_err_addr         (axi_err_addr),
       .stream_err_line      (1'b0),
       .stream_err_sof       (1'b0),
-      .rec_done_valid       (1'b0),
+      .rec_done_valid       (rec_done_valid),
       .rec_done_ready       (rec_done_ready),
-      .rec_done_data        ({`JV_DONE_DATA_W{1'b0}}),
+      .rec_done_data        (rec_done_data),
       .m_done_tvalid        (m_done_tvalid),
       .m_done_tready        (m_done_tready),
       .m_done_tdata         (m_done_tdata),
@@ -269,7 +375,7 @@ module jv_frame (
       .se_mon_tuser         (m_se_tuser),
       .se_mon_tdata         (m_se_tdata),
       .se_abort_valid       (se_abort_valid),
-      .se_abort_ready       (1'b1),
+      .se_abort_ready       (se_abort_ready),
       .s_bits_tvalid        (s_bits_tvalid),
       .s_bits_tready        (s_bits_tready),
       .s_bits_tdata         (s_bits_tdata),
@@ -299,26 +405,26 @@ module jv_frame (
       .src_r_data   (src_r_data),
       .src_r_last   (src_r_last),
       .src_r_error  (src_r_error),
-      .rec_aw_valid (1'b0),
+      .rec_aw_valid (rec_aw_valid),
       .rec_aw_ready (rec_aw_ready),
-      .rec_aw_addr  ({`JV_ADDR_W{1'b0}}),
-      .rec_aw_len   (4'd0),
-      .rec_w_valid  (1'b0),
+      .rec_aw_addr  (rec_aw_addr),
+      .rec_aw_len   (rec_aw_len),
+      .rec_w_valid  (rec_w_valid),
       .rec_w_ready  (rec_w_ready),
-      .rec_w_data   ({`JV_AXI_DATA_W{1'b0}}),
-      .rec_w_strb   ({`JV_AXI_STRB_W{1'b0}}),
-      .rec_w_last   (1'b0),
+      .rec_w_data   (rec_w_data),
+      .rec_w_strb   (rec_w_strb),
+      .rec_w_last   (rec_w_last),
       .rec_b_valid  (rec_b_valid),
       .rec_b_error  (rec_b_error),
-      .side_aw_valid(1'b0),
+      .side_aw_valid(side_aw_valid),
       .side_aw_ready(side_aw_ready),
-      .side_aw_addr ({`JV_ADDR_W{1'b0}}),
-      .side_aw_len  (4'd0),
-      .side_w_valid (1'b0),
+      .side_aw_addr (side_aw_addr),
+      .side_aw_len  (side_aw_len),
+      .side_w_valid (side_w_valid),
       .side_w_ready (side_w_ready),
-      .side_w_data  ({`JV_AXI_DATA_W{1'b0}}),
-      .side_w_strb  ({`JV_AXI_STRB_W{1'b0}}),
-      .side_w_last  (1'b0),
+      .side_w_data  (side_w_data),
+      .side_w_strb  (side_w_strb),
+      .side_w_last  (side_w_last),
       .side_b_valid (side_b_valid),
       .side_b_error (side_b_error),
       .m_axi_awid   (m_axi_awid),
@@ -364,7 +470,7 @@ module jv_frame (
       .idle         (axi_idle)
   );
 
-  // Consume LOAD output until SEARCH exists, so LOAD runs until its six source slots are full
+  // LOAD
   jv_src u_src (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -377,11 +483,11 @@ module jv_frame (
       .ctu_valid            (ctu_valid),
       .ctu_ready            (ctu_ready),
       .ctu_desc             (ctu_desc),
-      .out_valid            (load_out_valid),
-      .out_ready            (1'b1),
-      .out_desc             (load_out_desc),
-      .out_slot             (load_out_slot),
-      .src_release          (1'b0),
+      .out_valid            (load_valid),
+      .out_ready            (load_ready),
+      .out_desc             (load_desc),
+      .out_slot             (load_src_slot),
+      .src_release          (src_release),
       .src_cons_valid       (src_cons_valid),
       .src_cons_slot        (src_cons_slot),
       .src_ar_valid         (src_ar_valid),
@@ -392,21 +498,242 @@ module jv_frame (
       .src_r_data           (src_r_data),
       .src_r_last           (src_r_last),
       .src_r_error          (src_r_error),
-      .rd_en                (4'd0),
-      .rd_slot              (12'd0),
-      .rd_plane             (8'd0),
-      .rd_block_x           (12'd0),
-      .rd_block_y           (12'd0),
+      .rd_en                (src_rd_en),
+      .rd_slot              (src_rd_slot),
+      .rd_plane             (src_rd_plane),
+      .rd_block_x           (src_rd_block_x),
+      .rd_block_y           (src_rd_block_y),
       .rd_data              (src_rd_data),
-      .nb_en                (4'd0),
-      .nb_slot              (12'd0),
-      .nb_line              (12'd0),
-      .nb_group             (20'd0),
+      .nb_en                (src_nb_en),
+      .nb_slot              (src_nb_slot),
+      .nb_line              (src_nb_line),
+      .nb_group             (src_nb_group),
       .nb_data              (src_nb_data),
       .stat_valid           (load_stat_valid),
       .stat_cycles          (load_stat_cycles),
       .aborting             (abort_units),
       .idle                 (src_idle)
+  );
+
+  // SEARCH, connected to DECIDE until REFINE exists
+  jv_ipre u_ipre (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort_units),
+      .idle         (ipre_idle),
+      .pic_width    (pic_width),
+      .pic_ten_bit  (pic_ten_bit),
+      .in_valid     (load_valid),
+      .in_ready     (load_ready),
+      .in_desc      (load_desc),
+      .in_src_slot  (load_src_slot),
+      .out_valid    (search_valid),
+      .out_ready    (search_ready),
+      .out_desc     (search_desc),
+      .out_src_slot (search_src_slot),
+      .out_cand_slot(search_cand_slot),
+      .rd_en        (src_rd_en[0]),
+      .rd_slot      (src_rd_slot[2:0]),
+      .rd_plane     (src_rd_plane[1:0]),
+      .rd_block_x   (src_rd_block_x[2:0]),
+      .rd_block_y   (src_rd_block_y[2:0]),
+      .rd_data      (src_rd_data[639:0]),
+      .nb_en        (src_nb_en[0]),
+      .nb_slot      (src_nb_slot[2:0]),
+      .nb_line      (src_nb_line[2:0]),
+      .nb_group     (src_nb_group[4:0]),
+      .nb_data      (src_nb_data[79:0]),
+      .cand_rd_en   (cand_rd_en),
+      .cand_rd_slot (cand_rd_slot),
+      .cand_rd_pu   (cand_rd_pu),
+      .cand_rd_data (cand_rd_data),
+      .cand_release (cand_release),
+      .stat_valid   (search_stat_valid),
+      .stat_cycles  (search_stat_cycles)
+  );
+
+  // DECIDE
+  jv_md u_md (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (abort_units),
+      .idle         (md_idle),
+      .pic_width    (pic_width),
+      .pic_height   (pic_height),
+      .pic_ten_bit  (pic_ten_bit),
+      .pic_md_budget(pic_md_budget),
+      .pic_inter    (pic_inter),
+      .in_valid     (search_valid),
+      .in_ready     (search_ready),
+      .in_desc      (search_desc),
+      .in_src_slot  (search_src_slot),
+      .in_cand_slot (search_cand_slot),
+      .out_valid    (decide_valid),
+      .out_ready    (decide_ready),
+      .out_desc     (decide_desc),
+      .out_src_slot (decide_src_slot),
+      .out_dec_slot (decide_dec_slot),
+      .rd_en        (src_rd_en[2]),
+      .rd_slot      (src_rd_slot[8:6]),
+      .rd_plane     (src_rd_plane[5:4]),
+      .rd_block_x   (src_rd_block_x[8:6]),
+      .rd_block_y   (src_rd_block_y[8:6]),
+      .rd_data      (src_rd_data[1919:1280]),
+      .nb_en        (src_nb_en[2]),
+      .nb_slot      (src_nb_slot[8:6]),
+      .nb_line      (src_nb_line[8:6]),
+      .nb_group     (src_nb_group[14:10]),
+      .nb_data      (src_nb_data[239:160]),
+      .cand_rd_en   (cand_rd_en),
+      .cand_rd_slot (cand_rd_slot),
+      .cand_rd_pu   (cand_rd_pu),
+      .cand_rd_data (cand_rd_data),
+      .cand_release (cand_release),
+      .dec_rd_en    (dec_rd_en),
+      .dec_rd_slot  (dec_rd_slot),
+      .dec_rd_block (dec_rd_block),
+      .dec_rd_data  (dec_rd_data),
+      .dec_release  (dec_release),
+      .rctu_valid   (rctu_valid),
+      .rctu_value   (rctu_value),
+      .md_passes    (md_passes),
+      .stat_valid   (decide_stat_valid),
+      .stat_cycles  (decide_stat_cycles)
+  );
+
+  // RECON
+  jv_rec u_rec (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .aborting             (abort_units),
+      .idle                 (rec_idle),
+      .pic_width            (pic_width),
+      .pic_height           (pic_height),
+      .pic_ten_bit          (pic_ten_bit),
+      .pic_constrained_intra(pic_constrained_intra),
+      .pic_qp               (pic_qp),
+      .in_valid             (decide_valid),
+      .in_ready             (decide_ready),
+      .in_desc              (decide_desc),
+      .in_src_slot          (decide_src_slot),
+      .in_dec_slot          (decide_dec_slot),
+      .src_rd_en            (src_rd_en[3]),
+      .src_rd_slot          (src_rd_slot[11:9]),
+      .src_rd_plane         (src_rd_plane[7:6]),
+      .src_rd_block_x       (src_rd_block_x[11:9]),
+      .src_rd_block_y       (src_rd_block_y[11:9]),
+      .src_rd_data          (src_rd_data[2559:1920]),
+      .src_release          (src_release),
+      .dec_rd_en            (dec_rd_en),
+      .dec_rd_slot          (dec_rd_slot),
+      .dec_rd_block         (dec_rd_block),
+      .dec_rd_data          (dec_rd_data),
+      .dec_release          (dec_release),
+      .ro_ready             (ro_ready),
+      .ro_slot              (ro_slot),
+      .ro_wr_en             (ro_wr_en),
+      .ro_wr_plane          (ro_wr_plane),
+      .ro_wr_y              (ro_wr_y),
+      .ro_wr_x16            (ro_wr_x16),
+      .ro_wr_mask           (ro_wr_mask),
+      .ro_wr_data           (ro_wr_data),
+      .ro_side_en           (ro_side_en),
+      .ro_side_beat         (ro_side_beat),
+      .ro_side_data         (ro_side_data),
+      .ro_commit            (ro_commit),
+      .ro_desc              (ro_desc),
+      .se_valid             (se_valid),
+      .se_ready             (se_ready),
+      .se_data              (se_data),
+      .se_type              (se_type),
+      .se_last              (se_last),
+      .stat_valid           (recon_stat_valid),
+      .stat_cycles          (recon_stat_cycles)
+  );
+
+  // Reconstruction and side-data writer
+  jv_recw u_recw (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .abort                (abort_units),
+      .idle                 (recw_idle),
+      .pic_ten_bit          (pic_ten_bit),
+      .pic_rec_luma         (pic_rec_luma),
+      .pic_rec_chroma       (pic_rec_chroma),
+      .pic_side             (pic_side),
+      .pic_rec_luma_stride  (pic_rec_luma_stride),
+      .pic_rec_chroma_stride(pic_rec_chroma_stride),
+      .ro_ready             (ro_ready),
+      .ro_slot              (ro_slot),
+      .ro_wr_en             (ro_wr_en),
+      .ro_wr_plane          (ro_wr_plane),
+      .ro_wr_y              (ro_wr_y),
+      .ro_wr_x16            (ro_wr_x16),
+      .ro_wr_mask           (ro_wr_mask),
+      .ro_wr_data           (ro_wr_data),
+      .ro_side_en           (ro_side_en),
+      .ro_side_beat         (ro_side_beat),
+      .ro_side_data         (ro_side_data),
+      .ro_commit            (ro_commit),
+      .ro_desc              (ro_desc),
+      .rec_aw_valid         (rec_aw_valid),
+      .rec_aw_ready         (rec_aw_ready),
+      .rec_aw_addr          (rec_aw_addr),
+      .rec_aw_len           (rec_aw_len),
+      .rec_w_valid          (rec_w_valid),
+      .rec_w_ready          (rec_w_ready),
+      .rec_w_data           (rec_w_data),
+      .rec_w_strb           (rec_w_strb),
+      .rec_w_last           (rec_w_last),
+      .rec_b_valid          (rec_b_valid),
+      .rec_b_error          (rec_b_error),
+      .side_aw_valid        (side_aw_valid),
+      .side_aw_ready        (side_aw_ready),
+      .side_aw_addr         (side_aw_addr),
+      .side_aw_len          (side_aw_len),
+      .side_w_valid         (side_w_valid),
+      .side_w_ready         (side_w_ready),
+      .side_w_data          (side_w_data),
+      .side_w_strb          (side_w_strb),
+      .side_w_last          (side_w_last),
+      .side_b_valid         (side_b_valid),
+      .side_b_error         (side_b_error),
+      .rec_done_valid       (rec_done_valid),
+      .rec_done_ready       (rec_done_ready),
+      .rec_done_data        (rec_done_data)
+  );
+
+  // Syntax packer
+  jv_rc u_rc (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .abort                (abort_units),
+      .idle                 (rc_idle),
+      .pic_start            (pic_start),
+      .pic_width            (pic_width),
+      .pic_height           (pic_height),
+      .pic_ten_bit          (pic_ten_bit),
+      .pic_inter            (pic_inter),
+      .pic_forced_intra     (pic_forced_intra),
+      .pic_constrained_intra(pic_constrained_intra),
+      .pic_index            (pic_index),
+      .pic_qp               (pic_qp),
+      .pic_refresh          (pic_refresh),
+      .pic_refresh_column   (pic_refresh_column),
+      .pic_refresh_width    (pic_refresh_width),
+      .pic_intra_distance   (pic_intra_distance),
+      .se_valid             (se_valid),
+      .se_ready             (se_ready),
+      .se_data              (se_data),
+      .se_type              (se_type),
+      .se_last              (se_last),
+      .se_abort_valid       (se_abort_valid),
+      .se_abort_ready       (se_abort_ready),
+      .m_se_tvalid          (m_se_tvalid),
+      .m_se_tready          (m_se_tready),
+      .m_se_tdata           (m_se_tdata),
+      .m_se_tuser           (m_se_tuser),
+      .m_se_tlast           (m_se_tlast)
   );
 
 endmodule

@@ -733,6 +733,172 @@ module tb_top_intra;
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Invariants inside RECON: z-order availability of every TU's neighbors, and every TU's reconstruction
+  // against the model at the moment it is written into the neighbor store
+  // ---------------------------------------------------------------------------------------------
+
+  localparam int UNIT_COLUMNS = `JV_MAX_WIDTH / 4;
+  localparam int UNIT_ROWS = `JV_MAX_HEIGHT / 4;
+
+  // 4x4 units of each component that RECON has reconstructed in the current picture
+  bit decoded [3][];
+  int recon_picture;
+  longint unsigned tus_checked;
+  longint unsigned tu_samples_checked;
+  longint unsigned tu_mismatches;
+  longint unsigned neighbor_units_checked;
+  longint unsigned availability_errors;
+
+  wire       rec_in_take = dut.decide_valid && dut.decide_ready;
+  wire       rec_in_first = dut.decide_desc[`JV_DESC_FIRST];
+  wire [2:0] rec_job_pop = dut.u_rec.u_core.job_pop;
+  wire [164:0] rec_job_data = dut.u_rec.u_core.job_data;
+  wire [2:0] rec_nb_wr_en = dut.u_rec.u_core.nb_wr_en;
+  wire [5:0] rec_ctu_col = dut.u_rec.u_core.ctu_col;
+  wire [5:0] rec_ctu_row = dut.u_rec.u_core.ctu_row;
+  wire [5:0] rec_wr_x [3];
+  wire [5:0] rec_wr_y [3];
+  wire [2:0] rec_wr_log2 [3];
+  wire [4:0] rec_wr_beat [3];
+  wire [319:0] rec_wr_data [3];
+
+  for (genvar comp = 0; comp < 3; comp++) begin : g_tap
+    assign rec_wr_x[comp] = dut.u_rec.u_core.nb_wr_x[comp];
+    assign rec_wr_y[comp] = dut.u_rec.u_core.nb_wr_y[comp];
+    assign rec_wr_log2[comp] = dut.u_rec.u_core.nb_wr_log2[comp];
+    assign rec_wr_beat[comp] = dut.u_rec.u_core.nb_wr_beat[comp];
+    assign rec_wr_data[comp] = dut.u_rec.u_core.nb_wr_data[comp];
+  end
+
+  function automatic bit unit_decoded(int comp, int x, int y);
+    int plane_w = comp == 0 ? width : width / 2;
+    int plane_h = comp == 0 ? height : height / 2;
+    if (x < 0 || y < 0 || x >= plane_w || y >= plane_h) return 1'b0;
+    return decoded[comp][(y / 4) * UNIT_COLUMNS + x / 4];
+  endfunction
+
+  // Compare the availability that RECON gives a TU with the units a decoder holds at that point
+  function automatic void check_neighbors(int comp, logic [54:0] job);
+    int scale = comp == 0 ? 0 : 1;
+    int x = int'(job[5:0]) + (int'(rec_ctu_col) * 64 >> scale);
+    int y = int'(job[11:6]) + (int'(rec_ctu_row) * 64 >> scale);
+    int units = 1 << (int'(job[14:12]) - 1);
+    bit [15:0] left = job[37:22];
+    bit corner = job[38];
+    bit [15:0] top = job[54:39];
+    for (int k = 0; k < 16; k++) begin
+      bit want_left = k < units && unit_decoded(comp, x - 1, y + 4 * k);
+      bit want_top = k < units && unit_decoded(comp, x + 4 * k, y - 1);
+      neighbor_units_checked += 2;
+      if (left[k] != want_left || top[k] != want_top) begin
+        availability_errors++;
+        fail($sformatf("component %0d TU at (%0d, %0d) size %0d: %s unit %0d %s", comp, x, y, 1 << job[14:12],
+                       left[k] != want_left ? "left" : "above", k,
+                       (left[k] && !want_left) || (top[k] && !want_top) ? "used before a decoder holds it"
+                                                                        : "held by a decoder but unused"));
+      end
+    end
+    neighbor_units_checked++;
+    if (corner != unit_decoded(comp, x - 1, y - 1)) begin
+      availability_errors++;
+      fail($sformatf("component %0d TU at (%0d, %0d): corner availability %0d, a decoder holds it: %0d", comp, x,
+                     y, corner, !corner));
+    end
+  endfunction
+
+  // Compare one beat of a TU's reconstruction with the model, and mark its units decoded on the last beat
+  function automatic void check_tu_beat(int comp, int x0, int y0, int log2, int beat, logic [319:0] data);
+    int size = 1 << log2;
+    int rows = log2 == 2 ? 4 : 32 / size;
+    int scale = comp == 0 ? 0 : 1;
+    int x = x0 + (int'(rec_ctu_col) * 64 >> scale);
+    int y = y0 + (int'(rec_ctu_row) * 64 >> scale);
+    picture_c picture;
+    if (recon_picture < 0 || recon_picture >= pictures.size()) begin
+      fail("a TU was reconstructed outside a known picture");
+      return;
+    end
+    picture = pictures[recon_picture];
+    for (int r = 0; r < rows; r++) begin
+      for (int c = 0; c < size; c++) begin
+        int sample_y = y + beat * rows + r;
+        int want = int'(picture.recon.get(comp, x + c, sample_y));
+        int got = int'(data[10 * (size * r + c) +: 10]);
+        tu_samples_checked++;
+        if (got != want) begin
+          tu_mismatches++;
+          if (tu_mismatches <= 8) begin
+            fail($sformatf("picture %0d component %0d TU at (%0d, %0d) size %0d: sample (%0d, %0d) is %0d, expected %0d",
+                           picture.number, comp, x, y, size, x + c, sample_y, got, want));
+          end
+        end
+      end
+    end
+    if ((beat + 1) * rows >= size) begin
+      tus_checked++;
+      for (int uy = y / 4; uy < (y + size) / 4; uy++) begin
+        for (int ux = x / 4; ux < (x + size) / 4; ux++) decoded[comp][uy * UNIT_COLUMNS + ux] = 1'b1;
+      end
+    end
+  endfunction
+
+  initial begin
+    for (int comp = 0; comp < 3; comp++) decoded[comp] = new[UNIT_COLUMNS * UNIT_ROWS];
+    recon_picture = -1;
+  end
+
+  // Take the writes of a cycle before the TUs issued in it, because the neighbor store forwards them
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rec_in_take && rec_in_first) begin
+        recon_picture++;
+        for (int comp = 0; comp < 3; comp++) begin
+          foreach (decoded[comp][i]) decoded[comp][i] = 1'b0;
+        end
+      end
+      for (int comp = 0; comp < 3; comp++) begin
+        if (rec_nb_wr_en[comp]) begin
+          check_tu_beat(comp, int'(rec_wr_x[comp]), int'(rec_wr_y[comp]), int'(rec_wr_log2[comp]),
+                        int'(rec_wr_beat[comp]), rec_wr_data[comp]);
+        end
+      end
+      for (int comp = 0; comp < 3; comp++) begin
+        if (rec_job_pop[comp]) check_neighbors(comp, rec_job_data[55 * comp +: 55]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Busy bound of every stage, on each CTU's count as the stage reports it
+  // ---------------------------------------------------------------------------------------------
+
+  int stage_reports [5];
+  int stage_worst [5];
+
+  initial begin
+    foreach (stage_reports[stage]) begin
+      stage_reports[stage] = 0;
+      stage_worst[stage] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int stage = 0; stage < 5; stage++) begin
+        if (dut.stat_valid[stage]) begin
+          automatic int count = int'(dut.stat_cycles[16 * stage +: 16]);
+          stage_reports[stage]++;
+          if (count > stage_worst[stage]) stage_worst[stage] = count;
+          if (count > `JV_STAGE_BOUND) begin
+            fail($sformatf("%s took %0d busy cycles on one CTU, above %0d", stage_name(stage), count,
+                           `JV_STAGE_BOUND));
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Reset monitor: every valid and ready output low from the second edge of a reset on
   // ---------------------------------------------------------------------------------------------
 
@@ -1023,7 +1189,7 @@ module tb_top_intra;
              picture.number, most, picture.beats_max, longest);
   endfunction
 
-  // Busy cycles against the schedule table: exact figures plus fill and drain, RECON as a bound
+  // Busy cycles against the schedule table: LOAD and SEARCH exact plus fill and drain, DECIDE and RECON as bounds
   task automatic check_stages(int worst [5], int last [5], bit exact_max);
     logic [31:0] value;
     string line = "stage busy cycles (last/max):";
@@ -1038,9 +1204,14 @@ module tb_top_intra;
       checks += 2;
       if (seen_max > `JV_STAGE_BOUND) fail($sformatf("STAGE_MAX%0d is %0d, above %0d", stage, seen_max,
                                                      `JV_STAGE_BOUND));
-      if (stage == 4) begin
-        if (seen_max > worst[4] + STAGE_FILL || seen_max == 0) begin
-          fail($sformatf("RECON STAGE_MAX %0d outside 1..%0d", seen_max, worst[4] + STAGE_FILL));
+      if (stage == `JV_STAGE_DECIDE || stage == `JV_STAGE_RECON) begin
+        if (seen_last > last[stage] + STAGE_FILL || seen_last == 0) begin
+          fail($sformatf("STAGE_LAST%0d (%s) %0d outside 1..%0d", stage, stage_name(stage), seen_last,
+                         last[stage] + STAGE_FILL));
+        end
+        if (seen_max > worst[stage] + STAGE_FILL || seen_max == 0) begin
+          fail($sformatf("STAGE_MAX%0d (%s) %0d outside 1..%0d", stage, stage_name(stage), seen_max,
+                         worst[stage] + STAGE_FILL));
         end
       end else begin
         if (seen_last < last[stage] || seen_last > last[stage] + STAGE_FILL) begin
@@ -1165,6 +1336,8 @@ module tb_top_intra;
     section = "abort";
     $display("[%0d] abort with %0d read bursts in flight, %0d done records and %0d records in", cycle, reads_outstanding,
              done_position - first.done_start, record_position - first.record_start);
+    checks++;
+    if (reads_outstanding == 0) fail("no read burst in flight at the abort, the picture is too small");
     write_reg(`JV_REG_CTRL, 32'h1);
     wait_abort_done();
     repeat (4) @(posedge clk);
@@ -1202,6 +1375,8 @@ module tb_top_intra;
     section = "reset";
     $display("[%0d] reset with %0d read bursts in flight, %0d done records and %0d records in", cycle,
              reads_outstanding, done_position - first.done_start, record_position - first.record_start);
+    checks++;
+    if (reads_outstanding == 0) fail("no read burst in flight at the reset, the picture is too small");
     @(negedge clk);
     checker_pause = 1'b1;
     while (se.records.size() > 0) check_record(se.records.pop_front());
@@ -1307,6 +1482,19 @@ module tb_top_intra;
     if (se.errors != 0) fail($sformatf("%0d framing errors seen by the syntax sink", se.errors));
     if (flt.errors != 0) fail($sformatf("%0d order errors seen by the filter model", flt.errors));
     mem.print_counts();
+    $display("TU check: %0d TUs, %0d samples, %0d differing; availability of %0d neighbor units, %0d wrong", tus_checked,
+             tu_samples_checked, tu_mismatches, neighbor_units_checked, availability_errors);
+    if (tus_checked == 0 || neighbor_units_checked == 0) fail("the TU and availability monitors saw no TU");
+    begin
+      string line = "busy cycles per CTU, worst of every report:";
+      for (int stage = 0; stage < 5; stage++) begin
+        line = {line, $sformatf(" %s %0d (%0d CTUs)", stage_name(stage), stage_worst[stage], stage_reports[stage])};
+        if (stage != `JV_STAGE_REFINE && stage_reports[stage] == 0) begin
+          fail($sformatf("no busy count of %s was reported", stage_name(stage)));
+        end
+      end
+      $display("%s", line);
+    end
     $display("checks: %0d, records compared %0d (%0d mismatched), cycles %0d", checks, records_checked,
              record_mismatches, cycle);
     if (failures == 0) $display("TEST PASSED");
