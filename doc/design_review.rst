@@ -39,16 +39,20 @@ for it.
      - Every CU before the first coded residual of the CTU takes the predicted QP, and the side data reports
        QpY per CU. ``cu_qp_delta`` is coded modulo ``52 + QpBdOffsetY``.
      - Unit level: the ``rec_syntax`` runs of CTUs without residual, with QPs from -12 to 51, check the coded
-       delta and the side-data QP against the model, whose own tests cover the worked cases. The case with skip
-       CUs waits for inter prediction, and the top level is not yet run
+       delta and the side-data QP against the model, whose own tests cover the worked cases. At the top level,
+       every ``top_intra`` run compares the records and the side-data QP of ``jv_frame`` with the model at slice
+       QPs from -12 to 51, with one QP per picture because rate control is not built. The case with skip CUs
+       waits for inter prediction
    * - An abort at CTU 998 while bit counts lag to CTU 992. The late counts of CTUs 993 to 998 are booked
        against the next picture, and the filter engine waits for the rest of the aborted picture.
      - Medium-high
      - Bit counts carry the picture index and CTU address, and the counts of an aborted picture are dropped
        without error. ``m_done_*`` sends a record for every acknowledged CTU and then an abort record.
-     - Partly: ``top_regs/abort_s7`` aborts with reads outstanding and the sink stalled, drops a bit count of
-       the aborted picture without error and checks the abort record. Lagging counts of finished CTUs wait for
-       the connected pipeline: not yet run
+     - ``top_regs/abort_s7`` aborts with reads outstanding and the sink stalled, drops a bit count of the
+       aborted picture without error and checks the abort record. ``top_intra/abort_8b_q22`` aborts a
+       twelve-CTU picture after its first CTU is done, with reads in flight and the sink's bit counts lagging by
+       up to three CTUs. It checks the done records before the abort record, the abort PIC_END, the memory of
+       every acknowledged CTU, no bit-count error, and a following picture against the model
    * - A P picture at 1280x720 after a 1920x1080 picture reads a crop of the old reference, and a width of
        4096 overruns the line buffers.
      - Medium
@@ -77,15 +81,16 @@ for it.
      - Source slots deliver 64 samples a read, and DECIDE splits the port between jv_fme and jv_md by a fixed
        alternating schedule.
      - Unit level: every ``md`` run compares the evaluations completed per pass with the model, at budgets
-       1,728, 2,300 and 2,900. The top-level MD_PASSES check of ``top_intra`` is known failing until the stages
-       are connected
+       1,728, 2,300 and 2,900. At the top level, every ``top_intra`` run compares MD_PASSES of the last CTU with
+       the model
    * - Two 128-bit records carry a coefficient group's sixteen 16-bit levels exactly, so a record has no room
        for its type and the sink cannot parse the stream.
      - Low
      - ``tuser`` carries the record type. The worst case is about 1,700 beats per CTU.
      - Unit level: ``rec_syntax`` sends the 1,622 records of a noise CTU at QP 0 with every TU 4x4 in 1,628
-       cycles, and ``rc`` checks every record by type through the packer. The top-level noise runs of
-       ``top_intra`` are known failing until the stages are connected
+       cycles, and ``rc`` checks every record by type through the packer. At the top level, the sink model parses
+       every record of ``jv_frame`` by type, and ``top_intra/worst_noise_10b_qm12`` sends a noise CTU of 1,615
+       records in 2,610 cycles with a ready sink
    * - Reference-row reports carry no picture index. A report for the picture being encoded (the next
        reference) or for an aborted picture is credited to the reference in use, so a window column can be
        fetched before its rows are written.
@@ -110,7 +115,9 @@ for it.
        1,728 to 2,900 cycles.
      - Unit level: the ``md`` runs at budget 1,728 (``smooth10_qp51_s4``, ``noise8_qp0_s5``, and ``short_s11`` on
        a 136x72 picture whose last row and column are 8 samples high and wide) complete pass 1 and compare every
-       decision and pass count with the model. The top level is not yet run
+       decision and pass count with the model. At the top level, ``top_intra/budget1728_8b_q37`` encodes a
+       192x120 picture, whose last CTU row is 56 lines high, at budget 1,728 and compares every output and
+       MD_PASSES with the model
    * - With two above-line pairs, the last lines of row ``r + 2`` overwrite the pair of row ``r`` while row
        ``r + 1``, which needs it, is still loading from a back-to-back source.
      - High: wrong above neighbors in the stream build

@@ -536,6 +536,35 @@ including the first, the valid and ready outputs are low. The X properties can f
 simulator, because Verilator is two-state; under Verilator they are present but cannot fail. The burst-count
 properties are computed by helper logic and report one cycle after the transfer at fault.
 
+Invariants in the top-level test
+--------------------------------
+
+``top_intra`` checks the three invariants of the requirements while the pictures run, from taps inside RECON and
+on the stage statistics of ``jv_frame``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Where it is observed
+     - Check
+   * - Every prediction uses only samples that a decoder holds at that point in z-order
+     - The TU jobs that ``jv_rec_pred`` issues, with the availability of each 4-sample unit of the left and
+       above neighbors and of the corner
+     - The testbench keeps the 4x4 units of each component that RECON has reconstructed in the picture. A unit
+       marked available must be inside the picture and reconstructed, and a unit inside the picture and
+       reconstructed must be marked available, because constrained intra prediction is off in I pictures.
+       Writes of the issue cycle count as reconstructed, because the neighbor store forwards them
+   * - Each chosen TU reconstructs exactly to ``clip(pred + inverse(dequant(quant(forward(residual)))))``
+     - Every beat that RECON writes into its neighbor store, which is the TU's final reconstruction
+     - Every sample against the model's reconstruction of the picture, which the model computes per TU by that
+       formula. The run fails if no TU was seen
+   * - A budget assertion holds in every stage
+     - ``stat_valid`` and ``stat_cycles`` of every stage at the ``jv_ctl`` inputs
+     - Every count against 3,000, and STAGE_LAST and STAGE_MAX against the schedule table of the encoding
+       specification (LOAD and SEARCH exact plus 64 cycles of fill and drain, DECIDE and RECON as upper bounds
+       plus 64). The run fails if a stage other than REFINE reports nothing
+
 Self-test of the models
 -----------------------
 
@@ -615,9 +644,9 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - No slot given twice or before its release, none lost, flush frees all (k-induction)
      - passed
    * - Registers, queue, reset, abort
-     - ``top_regs``: 12 runs, 3 of them known failing
-     - Reset values, access types, unmapped offsets, partial strobes, command checks at each boundary, queue full, reset in traffic and an access in the first cycle after reset, abort with reads outstanding and the sink stalled, bit-count errors
-     - passed, 3 known failing (README)
+     - ``top_regs``: 12 runs
+     - Reset values, access types, unmapped offsets, partial strobes, command checks at each boundary, queue full, pushes in the cycle of a pop, reset in traffic and an access in the first cycle after reset, abort with reads outstanding and the sink stalled, the PIC_START and abort PIC_END records, bit-count errors
+     - passed
    * - Intra preselection
      - ``ipre``: 15 runs
      - Every candidate word against the model, edges and partial CTUs, abort and reset, busy cycles against the schedule
@@ -645,9 +674,14 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - Records in order with picture start and end, 10,000-cycle stall, aborts
      - passed
    * - Top-level intra
-     - ``top_intra``: 21 runs
-     - ``jv_frame`` intra pictures against the model: records, reconstruction, side data, done records, busy cycles
-     - known failing until the stages are connected (README)
+     - ``top_intra``: 22 runs, 8 of them known failing
+     - ``jv_frame`` intra pictures against the model: records, reconstruction, side data, done records, MD_PASSES
+       and the completion registers, at 8 and 10 bits, slice QPs -12 to 51, a 56-line last row, a width of 200,
+       budget 1,728, noise with every packet within one stage time, AXI stress, a 10,000-cycle sink stall, AXI
+       errors, abort and reset under traffic. The three invariants are checked inside the run: each TU's
+       neighbor availability against the units a decoder holds in z-order, each TU's reconstruction against
+       the model as RECON writes it, and every stage's busy count against 3,000 and the schedule table
+     - passed, 8 known failing (README)
    * - Stream build
      - not yet written
      - Line store, stream faults, and the review cases: a source that stalls for 500 cycles before the CbCr line

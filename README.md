@@ -38,25 +38,25 @@ The documents in `doc/` are the specification:
 
 ## Status
 
-The frame build `jv_frame` elaborates with `jv_ctl` (registers, command queue, picture sequencing, interrupts,
-abort, stage statistics), `jv_axi` (the AXI4 master) and `jv_src` (the LOAD stage). It takes frame commands, loads
-source CTUs into its slots and aborts cleanly, but no picture completes yet, because the stages after LOAD are
-not connected in the top level.
-
-These units are built and pass their own testbenches, and wait to be connected in `jv_frame`:
+The frame build `jv_frame` encodes I pictures end to end, from source frames in memory to syntax-element records,
+reconstruction, side data and done records. `jv_ctl` issues the CTUs, and these units carry them:
 
 | Unit | Stage | Contents |
 | --- | --- | --- |
+| `jv_src` | LOAD | Source CTUs over AXI4 (ID 1) into six source slots, with neighbor lines and decimated luma |
 | `jv_ipre` | SEARCH | 35-mode intra preselection with the NxN phase and the intra-candidate ring |
 | `jv_md` | DECIDE | Mode decision of intra-only CTUs on transform engine A, with the decision ring |
 | `jv_rec` | RECON | Exact intra reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers |
 | `jv_rec_syntax`, `jv_rec_side` | RECON | Syntax records, QpY per CU with the modular QP delta, deblocking side data |
-| `jv_recw` | RECON | Recon-out ring, reconstruction and side-data writes, done records |
+| `jv_recw` | RECON | Recon-out ring, reconstruction (ID 2) and side-data (ID 3) writes, done records |
 | `jv_rc` | RECON | Syntax-element FIFO and packer with the picture records |
 | `jv_xfm`, `jv_quant`, `jv_x4` | DECIDE, RECON | Transform engines, quantizers and the dedicated 4x4 path |
+| `jv_axi` | | The AXI4 master shared by the clients |
 
-The reference model in `dv/model` covers transforms, quantization, intra preselection, mode decision of
-intra-only CTUs and RECON, and writes the expected files of the top-level intra test.
+REFINE has no unit yet, so SEARCH hands its CTUs straight to DECIDE. Each unit has its own testbench, and
+`top_intra` compares every output of `jv_frame` with the reference model. The reference model in `dv/model`
+covers transforms, quantization, intra preselection, mode decision of intra-only CTUs and RECON, and writes the
+expected files of the top-level intra test.
 
 Not built yet: `jv_refc`, `jv_ime`, `jv_fme`, rate control, inter candidates, and the stream build `jv_stream`.
 
@@ -95,6 +95,10 @@ slow corner for setup and fast corner for hold).
 | DECIDE busy cycles, worst CTU at budget 2,900 (`md`) | 3,000 | 2,877 |
 | RECON busy cycles, noise at QP 0 with every TU 4x4 (`rec`) | 3,000 (schedule 2,560) | 2,585 |
 | RECON busy cycles, noise at QP 0 with every TU 8x8, 10 bits (`rec`) | 3,000 (schedule 2,560) | 2,972 |
+| Busy cycles per stage in `jv_frame`, noise at QP 0, 8 bits (`top_intra`, run `worst_noise_8b_q0`) | 3,000 each | LOAD 230, SEARCH 1,759, DECIDE 2,877, RECON 2,067 |
+| Busy cycles per stage in `jv_frame`, noise at QP -12, 10 bits (`top_intra`, run `worst_noise_10b_qm12`) | 3,000 each | LOAD 430, SEARCH 1,759, DECIDE 2,876, RECON 2,597 |
+| Largest RECON busy count in `jv_frame` over every run (`top_intra`, run `pan_10b_q51_two`) | 3,000 (schedule 2,560) | 2,923 (known issue) |
+| Syntax beats of a noise CTU in `jv_frame` with a ready sink (`top_intra`, runs `worst_noise_*`) | one stage time | 1,163 beats in 2,084 cycles at QP 0, 8 bits; 1,615 beats in 2,610 cycles at QP -12, 10 bits |
 | Intra 4x4 TU, issue to reconstruction (`rec`) | 10 cycles | 10 cycles |
 | Intra 8x8 TU, issue to reconstruction (`rec`) | 40 cycles | 46 cycles (known issue) |
 | Syntax records of a noise CTU at QP 0 with every TU 4x4 (`rec_syntax`) | one stage time | 1,622 records in 1,628 cycles |
@@ -113,12 +117,10 @@ Each line is a feature not built yet, a missed target, a known failing test run 
 
 Features not built yet:
 
-- The stages after LOAD are not connected in `jv_frame`. No picture completes, so `m_se_*` never sends a
-  record, no reconstruction, side-data or reference traffic is issued (AXI IDs 0, 2 and 3 stay idle), `m_done_*`
-  carries only abort records, every bit count sets ERR_CAUSE[4], and CTU issue holds after six CTUs because
-  the source slots are never released. STAGE_LAST and STAGE_MAX of SEARCH to RECON and MD_PASSES read zero.
 - `jv_refc`, `jv_ime`, `jv_fme`, inter candidates in `jv_md` and inter reconstruction in RECON are not built, so
-  every CTU is decided and coded as intra. `s_ref_*` records are counted but nothing fetches the reference.
+  every CTU is decided and coded as intra. `s_ref_*` records are counted but nothing fetches the reference, and
+  AXI ID 0 stays idle. REFINE has no unit, so SEARCH hands its CTUs straight to DECIDE and STAGE_LAST2 and
+  STAGE_MAX2 read zero.
 - Rate control is not built: every CTU takes the slice QP.
 - The stream build `jv_stream` is not built.
 - `make pnr`, coverage, and the formal proofs of reference-row progress and of the stream row halves are not in
@@ -132,13 +134,22 @@ Missed targets:
 - An intra 8x8 TU takes 46 cycles from issue to reconstruction on engine B (`make test T=rec`, run
   `chain8x8_8`, known failing), against the architecture's 40. A CTU whose TUs are all chained intra 8x8 takes
   2,972 busy cycles in RECON, inside the 3,000-cycle bound by 28 cycles but over the 2,624 of the schedule table.
-  Engine B's two passes and the quantizer alone take 42 cycles, so this needs a low-latency 8x8 path.
+  Engine B's two passes and the quantizer alone take 42 cycles, so this needs a low-latency 8x8 path. At the
+  top level the same latency takes RECON to 2,923 busy cycles on a CTU of mostly 8x8 TUs (`make test
+  T=top_intra`, run `pan_10b_q51_two`), which fails eight `top_intra` runs on the schedule check.
+- LOAD fetches every beat of a full CTU whatever the CTU's size inside the picture, so a CTU cut by the picture
+  edge takes the full 430 busy cycles at 10 bits (230 at 8 bits) and reads repeated lines and beats. The encoding
+  specification's frame-build schedule, `(3 * h / 2) * ceil(bytes * w / 32) + 32`, gives 44 for the 8x8 CTU of
+  `top_intra/width200_10b_q37`. Full CTUs and full-width CTUs of 56 lines meet it within the 64 cycles of fill
+  and drain.
 
 Known failing runs:
 
-- `top_intra`, all 21 runs: the end-to-end intra test of `jv_frame` waits for the connection of the stages.
-- `top_regs/push_pop_s9`: no picture completes, so no pop can be timed against a push.
-- `top_regs/pic_start_record_s10` and `top_regs/abort_pic_end_s11`: the syntax port is not connected.
+- `top_intra`: `gradients_8b_q0`, `scroll_8b_q22_two`, `pan_8b_q0_two`, `scroll_10b_qm12_two`,
+  `pan_10b_q51_two`, `lines120_8b_q22`, `width200_10b_q37` and `sink_stall_8b_q22` exceed RECON's schedule
+  (2,665 to 2,923 busy cycles against 2,624) because of the 8x8 chain latency above, and `width200_10b_q37` also
+  exceeds LOAD's schedule on its 8x8 CTU. Their records, reconstruction, side data, done records, invariants and
+  registers all match the model.
 - `rec/chain8x8_8`: the 8x8 chain latency above.
 
 Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected outcome is `survived`):
