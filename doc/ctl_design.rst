@@ -234,8 +234,9 @@ every valid and ready output of ``jv_ctl`` is low in reset. You attach it from t
 Frame build status
 ------------------
 
-The frame build contains ``jv_ctl``, ``jv_axi`` and the LOAD stage ``jv_src``. The units of the other stages
-do not exist yet, so their ports and the internal inputs they would drive are held idle:
+The frame build connects ``jv_ctl`` to every unit of the intra path: LOAD (``jv_src``), SEARCH (``jv_ipre``),
+DECIDE (``jv_md``), RECON (``jv_rec``), the writer ``jv_recw`` and the packer ``jv_rc``. The units of REFINE and
+of the reference window do not exist yet, so their inputs of ``jv_ctl`` are held idle:
 
 .. list-table::
    :header-rows: 1
@@ -243,27 +244,12 @@ do not exist yet, so their ports and the internal inputs they would drive are he
    * - Port or input
      - Held at
      - Effect
-   * - ``m_se_*``
-     - ``tvalid``, ``tdata``, ``tuser`` and ``tlast`` zero
-     - No records are sent, so no picture completes and every bit count sets ERR_CAUSE[4]
-   * - ``m_axi_aw*``, ``m_axi_w*``
-     - No write client issues a request
-     - No reconstruction or side data is written
+   * - ``stat_valid[2]``, ``stat_cycles`` of REFINE
+     - No report
+     - STAGE_LAST2 and STAGE_MAX2 read as zero
    * - Reference read client (ID 0)
      - No request
      - No reference reads
-   * - ``rec_done_*`` into ``jv_ctl``
-     - No record
-     - ``m_done_*`` carries only abort records
-   * - ``se_abort_ready``
-     - High
-     - The PIC_END abort record is not sent
-   * - Source ring release
-     - Never pulsed
-     - LOAD fills its six slots and the CTU issue then holds
-   * - STAGE_LAST1 to 4, STAGE_MAX1 to 4, MD_PASSES
-     - No report
-     - Read as zero
    * - ``s_ref_*``
      - Counted, but nothing reads ``ref_rows`` and ``ref_last``
      - None

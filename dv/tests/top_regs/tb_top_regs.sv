@@ -1113,10 +1113,12 @@ module tb_top_regs;
         end
         if (push_log[i].at > pop && push_log[i].at <= next_pop && push_log[i].accepted) accepted++;
       end
+      checks++;
       if (accepted != 1) fail($sformatf("%0d pushes accepted after the pop at %0t", accepted, pop));
     end
     $display("push during pop: %0d pops, %0d pushes in the cycle of a pop", tb_top_regs_pkg::pop_times.size(),
              same_cycle);
+    checks++;
     if (same_cycle == 0) fail("no push landed in the cycle of a pop");
   endfunction
 
