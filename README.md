@@ -147,9 +147,9 @@ Known failing runs:
 
 - `top_intra`: `gradients_8b_q0`, `scroll_8b_q22_two`, `pan_8b_q0_two`, `scroll_10b_qm12_two`,
   `pan_10b_q51_two`, `lines120_8b_q22`, `width200_10b_q37` and `sink_stall_8b_q22` exceed RECON's schedule
-  (2,665 to 2,923 busy cycles against 2,624) because of the 8x8 chain latency above, and `width200_10b_q37` also
-  exceeds LOAD's schedule on its 8x8 CTU. Their records, reconstruction, side data, done records, invariants and
-  registers all match the model.
+  (2,647 to 2,923 busy cycles against 2,624 for a full CTU) because of the 8x8 chain latency above, and
+  `width200_10b_q37` also exceeds LOAD's schedule on its 8x8 CTU. Their records, reconstruction, side data, done
+  records, invariants and registers all match the model.
 - `rec/chain8x8_8`: the 8x8 chain latency above.
 
 Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected outcome is `survived`):
