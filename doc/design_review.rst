@@ -4,8 +4,9 @@ Design review
 The plan was reviewed by working concrete cases through it: operations that meet on the same state, full
 queues, errors and resets in mid-operation, and the cycle budgets. Each fault below was shown with its failing
 case, and the plan was changed to fix it. The fixes are part of the interface specification and the encoding
-specification. A covering test that does not exist yet is marked "Not yet run", with the run that is planned
-for it.
+specification. The interfaces of the reference window and of the motion-search units were reviewed the same way
+before those units were built, and their findings close the table. A covering test that does not exist yet is
+marked "Not yet run", with the run that is planned for it.
 
 .. list-table:: Design review findings
    :header-rows: 1
@@ -132,3 +133,43 @@ for it.
      - Not yet run. Planned: one clip with rate control on, run with two different bit-count latencies of the
        sink model, both compared with the model
 
+   * - The window's bank phase lets port ``p`` read row ``k`` only where ``(k + win_phase) mod 4 = p``, so a
+       port reading ascending rows one a cycle never meets its phase again, and 80 ascending rows take about
+       240 cycles instead of 80.
+     - High: the refinement and FME schedules fail, and units built to different readings do not connect
+     - Bank ``b`` serves the port whose number is ``(b - win_phase) mod 4``, so ascending runs keep the phase.
+     - ``refc`` runs read ascending runs under the rule, and the checkers of ``jv_refc``, ``jv_ime`` and
+       ``jv_fme`` assert it. The top level is not yet run
+   * - ``jv_ipre`` reads block port 0 in cycles 1 to 64 after the SEARCH accept, and ``jv_ime`` was to read
+       the decimated luma in cycles 64 to 67, so in cycle 64 one of the two reads is lost.
+     - High: a wrong block without any error
+     - ``jv_ime`` reads in cycles 65 to 68, with the accept as cycle 0.
+     - ``ime`` runs check the read cycles against the SEARCH accept. The shared port is not yet run at the
+       top level
+   * - FME needs ``S + 8`` window rows for each PU of size ``S``, 1,640 rows for a full CTU, while window port 2
+       gives one row a cycle and the schedule gives jv_fme 1,408 cycles.
+     - High: DECIDE misses its schedule
+     - Port 2 has a second lane on the bank phase that no other port uses, so DECIDE reads two rows a cycle.
+       The predictions that mode decision asks of jv_fme need far more rows and get their own design with the
+       inter candidates.
+     - ``fme`` runs measure the busy cycles against the schedule, and ``refc`` runs compare second-lane reads
+       with the model
+   * - A decimated sample left of the picture is the decimation of luma column ``x = 0`` repeated, which
+       differs from the nearest stored decimated sample (0 against 767 for a step between ``x = 0`` and
+       ``x = 1``).
+     - Medium: the coarse search differs from the model at the picture edges
+     - The slots of a row's first and last column keep the decimated edge values of every decimated row.
+     - ``refc/edges_10bit_s2`` and the other ``refc`` runs compare every decimated read with the model,
+       columns outside the picture included
+   * - The decimated source of a cut CTU arrives at cycle 69, so its 1,625-position coarse search ends past the
+       1,625 + 64 cycles of its schedule, and REFINE loads 64 source blocks before its first position.
+     - Low: the schedule figures are wrong, the 3,000-cycle bound still holds
+     - The SEARCH figure has a coarse term of 1,625 + 69 cycles, and REFINE's is ``64 + 578 * ceil(h / 16)``.
+     - ``ime`` runs report both stages' busy cycles for full and cut CTUs against the figures
+   * - A picture 72 samples wide reads its last column's 8 samples as a whole 32-byte beat a row, so a
+       72x2160 picture at 8 bits reads 3.40 times its reference, against the 2.6 target.
+     - Low to medium: the read target is missed for widths whose last CTU column is narrow
+     - None in the design, because a column's rows are fetched at different times and a beat is the smallest
+       transfer. The target holds for the sizes the requirements name, and the miss is a known issue.
+     - The reference model's read-ratio test measures 3840x2160 and 1920x1080, and ``refc`` compares the
+       requested bytes with the model on every run

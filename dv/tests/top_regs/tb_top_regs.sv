@@ -1090,6 +1090,11 @@ module tb_top_regs;
     while (tb_top_regs_pkg::pop_times.size() < pops_wanted && cycle - start < 400000) begin
       write_reg(`JV_REG_CMD, 32'h1, slverr);
     end
+    // Refill the entry of the last pop, which the loop may leave before its push is accepted
+    for (int tries = 0; tries < 16 && tb_top_regs_pkg::pop_times.size() >= pops_wanted; tries++) begin
+      if (pushes_accepted_after(tb_top_regs_pkg::pop_times[$]) != 0) break;
+      write_reg(`JV_REG_CMD, 32'h1, slverr);
+    end
     apb.set_idle(0, 3);
     if (tb_top_regs_pkg::pop_times.size() < pops_wanted) begin
       fail($sformatf("%0d pops in %0d cycles of pushes into a full queue: no picture completed, so no push could be timed against a pop",
@@ -1098,6 +1103,14 @@ module tb_top_regs;
     end
     check_push_log();
   endtask
+
+  function automatic int pushes_accepted_after(time pop);
+    int accepted = 0;
+    foreach (push_log[i]) begin
+      if (push_log[i].at > pop && push_log[i].accepted) accepted++;
+    end
+    return accepted;
+  endfunction
 
   // Each pop is followed by exactly one accepted push, which comes after the pop's cycle
   function automatic void check_push_log();
