@@ -1,0 +1,102 @@
+// Fractional refinement checker
+
+`include "jv_defs.vh"
+
+module jv_fme_chk (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         aborting,
+    input logic                         idle,
+    input logic                         in_valid,
+    input logic                         in_ready,
+    input logic                         imv_rd_en,
+    input logic [       `JV_PU_W-1:0] imv_rd_pu,
+    input logic                         fme_rd_grant,
+    input logic                         rd_en,
+    input logic [                  1:0] rd_plane,
+    input logic                         win_req,
+    input logic [                  5:0] win_req_col,
+    input logic [                  5:0] win_req_row,
+    input logic                         win_grant,
+    input logic                         win_free,
+    input logic                         win_rd_en,
+    input logic [                  7:0] win_rd_col,
+    input logic [                  7:0] win_rd_row,
+    input logic [                  1:0] win_phase,
+    input logic [                  6:0] fmv_count,
+    input logic                         done,
+    input logic                         stat_valid,
+    input logic [`JV_CYCLE_COUNT_W-1:0] stat_cycles,
+
+    // Internal state
+    input logic [2:0] state_reg
+);
+
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_GRANT = 3'd1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Nothing leaves while reset is asserted
+  a_reset_quiet :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(!rst_n) |-> !in_ready && !imv_rd_en && !rd_en && !win_req && !win_rd_en
+      && !win_free && !done)
+  else $error("jv_fme_chk: request or ready during reset");
+
+  // Handshakes
+  a_req_hold :
+  assert property (win_req && !win_grant && !aborting |=> win_req && $stable(win_req_col) && $stable(win_req_row))
+  else $error("jv_fme_chk: window request withdrawn or changed before the grant");
+  a_accept_idle :
+  assert property (in_valid && in_ready |-> state_reg == STATE_IDLE)
+  else $error("jv_fme_chk: CTU accepted while another one runs");
+  a_ready_abort :
+  assert property (aborting |-> !in_ready)
+  else $error("jv_fme_chk: CTU accepted during abort");
+
+  // Window port 2: phase rule, rows of the window, reads only while granted
+  a_phase :
+  assert property (win_rd_en |-> ((win_rd_row + {6'd0, win_phase}) & 8'd3) == 8'd2)
+  else $error("jv_fme_chk: window row %0d read in phase %0d", win_rd_row, win_phase);
+  a_row_range :
+  assert property (win_rd_en |-> win_rd_row <= 8'd165)
+  else $error("jv_fme_chk: window row %0d outside the window", win_rd_row);
+  a_read_granted :
+  assert property (win_rd_en |-> state_reg != STATE_IDLE && state_reg != STATE_GRANT)
+  else $error("jv_fme_chk: window read without a grant");
+
+  // Source port: luma only, only in granted cycles
+  a_source_grant :
+  assert property (rd_en |-> fme_rd_grant && rd_plane == 2'd0)
+  else $error("jv_fme_chk: source read outside a granted cycle or of plane %0d", rd_plane);
+
+  // Integer-motion reads name a PU or the CTU word
+  a_imv_index :
+  assert property (imv_rd_en |-> imv_rd_pu <= 7'd85)
+  else $error("jv_fme_chk: integer-motion read of word %0d", imv_rd_pu);
+
+  // Results: the count only grows within a CTU and ends at 85
+  a_count_range :
+  assert property (fmv_count <= 7'd85)
+  else $error("jv_fme_chk: fmv_count %0d", fmv_count);
+  a_count_grows :
+  assert property (state_reg != STATE_IDLE && $past(state_reg) != STATE_IDLE && !aborting
+      |-> fmv_count >= $past(fmv_count))
+  else $error("jv_fme_chk: fmv_count fell from %0d to %0d", $past(fmv_count), fmv_count);
+  a_done_count :
+  assert property (done |-> fmv_count == 7'd85)
+  else $error("jv_fme_chk: done with fmv_count %0d", fmv_count);
+
+  // Busy bound
+  a_busy_bound :
+  assert property (stat_valid |-> stat_cycles <= `JV_STAGE_BOUND)
+  else $error("jv_fme_chk: %0d busy cycles, above %0d", stat_cycles, `JV_STAGE_BOUND);
+
+  // Abort ends in idle
+  a_abort_idle :
+  assert property (aborting |=> idle)
+  else $error("jv_fme_chk: not idle one cycle into an abort");
+
+endmodule

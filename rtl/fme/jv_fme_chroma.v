@@ -1,0 +1,118 @@
+// Chroma interpolation of one 8x8 block
+
+module jv_fme_chroma (
+    input wire clk,
+    input wire ten_bit,
+
+    // An 11x11 window from one sample left of and above the block, sample (y, x) at bits 10*(11*y+x)
+    input wire [1209:0] window,
+    input wire [   2:0] frac_x,
+    input wire [   2:0] frac_y,
+
+    // Five cycles later: the weighted prediction, sample (y, x) at bits 10*(8*y+x)
+    output wire [639:0] pred
+);
+
+  localparam integer SW = 10;
+  localparam integer HW = 16;
+
+  reg [11*11*SW-1:0] window_reg;
+  reg [2:0] frac_x_reg;
+  reg [2:0] frac_y_r1;
+  reg [2:0] frac_y_r2;
+  reg [3:0] ten_bit_pipe;
+  reg [11*8*HW-1:0] h_reg;
+  reg [8*8*24-1:0] vsum_reg;
+  reg [8*8*17-1:0] v_reg;
+  reg [8*8*SW-1:0] pred_reg;
+
+  // Filter coefficient of tap 0 to 3 for an eighth fraction
+  function signed [7:0] coef;
+    input [2:0] frac;
+    input [1:0] tap;
+    reg [31:0] row;
+    begin
+      case (frac)
+        3'd0: row = {8'sd0, 8'sd0, 8'sd64, 8'sd0};
+        3'd1: row = {-8'sd2, 8'sd10, 8'sd58, -8'sd2};
+        3'd2: row = {-8'sd2, 8'sd16, 8'sd54, -8'sd4};
+        3'd3: row = {-8'sd4, 8'sd28, 8'sd46, -8'sd6};
+        3'd4: row = {-8'sd4, 8'sd36, 8'sd36, -8'sd4};
+        3'd5: row = {-8'sd6, 8'sd46, 8'sd28, -8'sd4};
+        3'd6: row = {-8'sd4, 8'sd54, 8'sd16, -8'sd2};
+        default: row = {-8'sd2, 8'sd58, 8'sd10, -8'sd2};
+      endcase
+      coef = row[8*tap+:8];
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    window_reg   <= window;
+    frac_x_reg   <= frac_x;
+    frac_y_r1    <= frac_y;
+    frac_y_r2    <= frac_y_r1;
+    ten_bit_pipe <= {ten_bit_pipe[2:0], ten_bit};
+  end
+
+  // Filter horizontally and shift by the bit depth
+  genvar y;
+  genvar x;
+  generate
+    for (y = 0; y < 11; y = y + 1) begin : g_h_row
+      for (x = 0; x < 8; x = x + 1) begin : g_h_column
+        reg signed [17:0] sum;
+        integer t;
+        always @(*) begin
+          sum = 18'sd0;
+          for (t = 0; t < 4; t = t + 1) begin
+            sum = sum + $signed({8'd0, window_reg[SW*(11*y+x+t)+:SW]}) * coef(frac_x_reg, t[1:0]);
+          end
+        end
+        wire signed [17:0] shifted = ten_bit_pipe[0] ? (sum >>> 2) : sum;
+        always @(posedge clk) begin
+          h_reg[HW*(8*y+x)+:HW] <= shifted[HW-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  // Filter vertically, round to the bit depth and clip
+  generate
+    for (y = 0; y < 8; y = y + 1) begin : g_v_row
+      for (x = 0; x < 8; x = x + 1) begin : g_v_column
+        reg signed [23:0] sum;
+        integer t;
+        always @(*) begin
+          sum = 24'sd0;
+          for (t = 0; t < 4; t = t + 1) begin
+            sum = sum + $signed(h_reg[HW*(8*(y+t)+x)+:HW]) * coef(frac_y_r2, t[1:0]);
+          end
+        end
+        always @(posedge clk) begin
+          vsum_reg[24*(8*y+x)+:24] <= sum;
+        end
+
+        wire signed [23:0] vshift = $signed(vsum_reg[24*(8*y+x)+:24]) >>> 6;
+        always @(posedge clk) begin
+          v_reg[17*(8*y+x)+:17] <= vshift[16:0];
+        end
+
+        wire signed [17:0] rounded = $signed(v_reg[17*(8*y+x)+:17]) + (ten_bit_pipe[3] ? 18'sd8 : 18'sd32);
+        wire signed [17:0] scaled = ten_bit_pipe[3] ? (rounded >>> 4) : (rounded >>> 6);
+        wire [SW-1:0] top = ten_bit_pipe[3] ? 10'd1023 : 10'd255;
+        always @(posedge clk) begin
+          if (scaled < 0) begin
+            pred_reg[SW*(8*y+x)+:SW] <= {SW{1'b0}};
+          end else if (scaled > $signed({8'd0, top})) begin
+            pred_reg[SW*(8*y+x)+:SW] <= top;
+          end else begin
+            pred_reg[SW*(8*y+x)+:SW] <= scaled[SW-1:0];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  assign pred = pred_reg;
+
+endmodule

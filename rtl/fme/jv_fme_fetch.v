@@ -1,0 +1,255 @@
+// Reference fetch into the footprint buffer
+
+module jv_fme_fetch (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+
+    // CTU column and the granted window
+    input wire [5:0] ctu_col,
+    input wire       run,
+
+    // Unit to fetch: kind, lane vectors and the PU position inside the CTU
+    input  wire        unit_valid,
+    output wire        unit_ready,
+    input  wire [ 1:0] unit_kind,
+    input  wire [ 3:0] unit_lanes,
+    input  wire [35:0] unit_vx,
+    input  wire [27:0] unit_vy,
+    input  wire [23:0] unit_x,
+    input  wire [23:0] unit_y,
+    input  wire        unit_half,
+    output wire        unit_done,
+
+    // Window port 2
+    output wire          win_rd_en,
+    output wire [   7:0] win_rd_col,
+    output wire [   7:0] win_rd_row,
+    input  wire [1919:0] win_rd_data,
+    input  wire [   1:0] win_phase,
+
+    // Footprint rows for the evaluation, one row of every bank per read
+    input  wire         buf_re,
+    input  wire [  4:0] buf_addr,
+    output wire [5759:0] buf_data
+);
+
+  localparam [1:0] KIND_8 = 2'd0;
+  localparam [1:0] KIND_16 = 2'd1;
+  localparam [1:0] KIND_32 = 2'd2;
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_RUN = 2'd1;
+  localparam [1:0] STATE_DRAIN = 2'd2;
+  localparam integer SW = 10;
+  localparam integer ROW_W = 72 * SW;
+  localparam integer DRAIN = 5;
+
+  reg [1:0] state_reg;
+  reg [1:0] kind_reg;
+  reg [3:0] lanes_reg;
+  reg [35:0] vx_reg;
+  reg [27:0] vy_reg;
+  reg [23:0] x_reg;
+  reg [23:0] y_reg;
+  reg half_reg;
+  reg [1:0] lane_reg;
+  reg first_reg;
+  reg [6:0] count_reg;
+  reg [6:0] row_reg;
+  reg [2:0] drain_reg;
+  reg done_reg;
+
+  // Footprint of the current lane: rows and columns S + 8, top window row and left sample
+  reg [6:0] length;
+  wire [8:0] lane_vx = vx_reg[9*lane_reg+:9];
+  wire [6:0] lane_vy = vy_reg[7*lane_reg+:7];
+  wire [5:0] lane_x = x_reg[6*lane_reg+:6];
+  wire [5:0] lane_y = y_reg[6*lane_reg+:6];
+  wire signed [9:0] top_row = $signed({4'd0, lane_y}) + $signed({{3{lane_vy[6]}}, lane_vy}) + 10'sd47;
+  wire signed [13:0] left_x = $signed({2'd0, ctu_col, lane_x}) + $signed({{5{lane_vx[8]}}, lane_vx}) - 14'sd4;
+  wire signed [7:0] left_col = left_x[13:6];
+  wire signed [7:0] col_low = $signed({2'd0, ctu_col}) - 8'sd2;
+  wire signed [7:0] col_high = $signed({2'd0, ctu_col}) + 8'sd2;
+  wire signed [7:0] col_pick = left_col + 8'sd1;
+  wire signed [7:0] read_col = (col_pick < col_low) ? col_low : (col_pick > col_high) ? col_high : col_pick;
+  wire signed [13:0] col_base = $signed({read_col - 8'sd1, 6'd0});
+  wire [13:0] offset_full = left_x - col_base;
+  wire [6:0] offset = offset_full[6:0];
+
+  always @(*) begin
+    case (kind_reg)
+      KIND_8: length = 7'd16;
+      KIND_16: length = 7'd24;
+      KIND_32: length = 7'd40;
+      default: length = 7'd72;
+    endcase
+  end
+
+  // Walk each run bottom up, starting on the row that the bank phase serves now, so no cycle is lost
+  wire [1:0] start_skew = 2'd2 - win_phase - top_row[1:0];
+  wire [6:0] row_now = first_reg ? (length - 7'd4 + {5'd0, start_skew}) : row_reg;
+  wire signed [9:0] window_row = top_row + $signed({3'd0, row_now});
+  wire row_inside = (window_row >= 0) && (window_row <= 10'sd165);
+  wire issue = (state_reg == STATE_RUN) && run;
+  wire last_row = (count_reg == length - 7'd1);
+  wire [6:0] next_row = (row_now == 7'd0) ? length - 7'd1 : row_now - 7'd1;
+
+  // Next lane with a vector, after the current one
+  reg [1:0] next_lane;
+  reg       more_lanes;
+  integer k;
+  always @(*) begin
+    next_lane  = lane_reg;
+    more_lanes = 1'b0;
+    for (k = 3; k >= 0; k = k - 1) begin
+      if (k > lane_reg && lanes_reg[k] && kind_reg == KIND_8) begin
+        next_lane  = k[1:0];
+        more_lanes = 1'b1;
+      end
+    end
+  end
+
+  reg [1:0] first_lane;
+  always @(*) begin
+    first_lane = 2'd0;
+    for (k = 3; k >= 0; k = k - 1) begin
+      if (unit_lanes[k]) begin
+        first_lane = k[1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      state_reg <= STATE_IDLE;
+      done_reg  <= 1'b0;
+      first_reg <= 1'b0;
+      lane_reg  <= 2'd0;
+      count_reg <= 7'd0;
+      row_reg   <= 7'd0;
+      drain_reg <= 3'd0;
+    end else begin
+      done_reg <= 1'b0;
+      case (state_reg)
+        STATE_IDLE: begin
+          if (unit_valid) begin
+            state_reg <= STATE_RUN;
+            lane_reg  <= (unit_kind == KIND_8) ? first_lane : 2'd0;
+            first_reg <= 1'b1;
+            count_reg <= 7'd0;
+          end
+        end
+        STATE_RUN: begin
+          if (issue) begin
+            first_reg <= 1'b0;
+            row_reg   <= next_row;
+            count_reg <= count_reg + 7'd1;
+            if (last_row) begin
+              count_reg <= 7'd0;
+              first_reg <= 1'b1;
+              if (more_lanes) begin
+                lane_reg <= next_lane;
+              end else begin
+                state_reg <= STATE_DRAIN;
+                drain_reg <= 3'd0;
+              end
+            end
+          end
+        end
+        default: begin
+          drain_reg <= drain_reg + 3'd1;
+          if (drain_reg == DRAIN - 1) begin
+            state_reg <= STATE_IDLE;
+            done_reg  <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Hold the unit while it is fetched
+  always @(posedge clk) begin
+    if (state_reg == STATE_IDLE && unit_valid) begin
+      kind_reg  <= unit_kind;
+      lanes_reg <= unit_lanes;
+      vx_reg    <= unit_vx;
+      vy_reg    <= unit_vy;
+      x_reg     <= unit_x;
+      y_reg     <= unit_y;
+      half_reg  <= unit_half;
+    end
+  end
+
+  assign unit_ready = (state_reg == STATE_IDLE);
+  assign unit_done  = done_reg;
+  assign win_rd_en  = issue && row_inside;
+  assign win_rd_col = read_col;
+  assign win_rd_row = window_row[7:0];
+
+  // Follow each read to its data, two cycles later
+  reg [1:0] pend_valid;
+  reg [6:0] pend_row0;
+  reg [6:0] pend_row1;
+  reg [6:0] pend_offset0;
+  reg [6:0] pend_offset1;
+  wire [6:0] buffer_row = (kind_reg == KIND_8) ? {lane_reg, 4'd0} + row_now : row_now;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      pend_valid <= 2'b00;
+    end else begin
+      pend_valid <= {pend_valid[0], win_rd_en};
+    end
+    pend_row0    <= buffer_row;
+    pend_offset0 <= offset;
+    pend_row1    <= pend_row0;
+    pend_offset1 <= pend_offset0;
+  end
+
+  // Shift the row into place in two steps, by eight samples and then by one
+  reg [80*SW-1:0] coarse_reg;
+  reg [6:0] coarse_row_reg;
+  reg [2:0] coarse_fine_reg;
+  reg coarse_valid_reg;
+  reg [ROW_W-1:0] fine_reg;
+  reg [6:0] fine_row_reg;
+  reg fine_valid_reg;
+  wire [1919+80*SW:0] padded = {{(80 * SW) {1'b0}}, win_rd_data};
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      coarse_valid_reg <= 1'b0;
+      fine_valid_reg   <= 1'b0;
+    end else begin
+      coarse_valid_reg <= pend_valid[1];
+      fine_valid_reg   <= coarse_valid_reg;
+    end
+    coarse_reg      <= padded[8*SW*pend_offset1[6:3]+:80*SW];
+    coarse_row_reg  <= pend_row1;
+    coarse_fine_reg <= pend_offset1[2:0];
+    fine_reg        <= coarse_reg[SW*coarse_fine_reg+:ROW_W];
+    fine_row_reg    <= coarse_row_reg;
+  end
+
+  // Footprint buffer, eight banks by row, two halves of nine rows each
+  genvar bank;
+  generate
+    for (bank = 0; bank < 8; bank = bank + 1) begin : g_bank
+      wire write = fine_valid_reg && (fine_row_reg[2:0] == bank);
+      wire [4:0] write_addr = (half_reg ? 5'd9 : 5'd0) + {1'b0, fine_row_reg[6:3]};
+      jv_ram_1r1w #(
+          .WIDTH(ROW_W),
+          .DEPTH(18)
+      ) u_rows (
+          .clk  (clk),
+          .we   (write),
+          .waddr(write_addr),
+          .wdata(fine_reg),
+          .re   (buf_re),
+          .raddr(buf_addr),
+          .rdata(buf_data[ROW_W*bank+:ROW_W])
+      );
+    end
+  endgenerate
+
+endmodule

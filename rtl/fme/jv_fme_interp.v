@@ -1,0 +1,190 @@
+// Luma interpolation of one 8x8 block
+
+module jv_fme_interp (
+    input wire clk,
+    input wire ten_bit,
+
+    // A 16x16 tile, sample (y, x) at bits 10*(16*y+x), and the window offset and fraction
+    input wire [2559:0] tile,
+    input wire          offset_x,
+    input wire          offset_y,
+    input wire [   1:0] frac_x,
+    input wire [   1:0] frac_y,
+
+    // Six cycles later: the weighted prediction, sample (y, x) at bits 10*(8*y+x)
+    output wire [639:0] pred
+);
+
+  localparam integer SW = 10;
+  localparam integer HW = 16;
+
+  reg  [15*15*SW-1:0] window_reg;
+  reg  [         1:0] frac_x_reg;
+  reg  [         1:0] frac_y_r1;
+  reg  [         1:0] frac_y_r2;
+  reg  [         1:0] frac_y_r3;
+  reg  [         3:0] ten_bit_pipe;
+  reg  [ 15*8*18-1:0] hpart0_reg;
+  reg  [ 15*8*18-1:0] hpart1_reg;
+  reg  [ 15*8*HW-1:0] h_reg;
+  reg  [  8*8*26-1:0] vpart0_reg;
+  reg  [  8*8*26-1:0] vpart1_reg;
+  reg  [  8*8*17-1:0] v_reg;
+  reg  [  8*8*SW-1:0] pred_reg;
+
+  // Filter coefficient of tap 0 to 7 for a quarter fraction, with fraction 0 as the unit tap
+  function signed [7:0] coef;
+    input [1:0] frac;
+    input [2:0] tap;
+    begin
+      case (frac)
+        2'd0: coef = (tap == 3'd3) ? 8'sd64 : 8'sd0;
+        2'd1:
+        case (tap)
+          3'd0: coef = -8'sd1;
+          3'd1: coef = 8'sd4;
+          3'd2: coef = -8'sd10;
+          3'd3: coef = 8'sd58;
+          3'd4: coef = 8'sd17;
+          3'd5: coef = -8'sd5;
+          3'd6: coef = 8'sd1;
+          default: coef = 8'sd0;
+        endcase
+        2'd2:
+        case (tap)
+          3'd0: coef = -8'sd1;
+          3'd1: coef = 8'sd4;
+          3'd2: coef = -8'sd11;
+          3'd3: coef = 8'sd40;
+          3'd4: coef = 8'sd40;
+          3'd5: coef = -8'sd11;
+          3'd6: coef = 8'sd4;
+          default: coef = -8'sd1;
+        endcase
+        default:
+        case (tap)
+          3'd0: coef = 8'sd0;
+          3'd1: coef = 8'sd1;
+          3'd2: coef = -8'sd5;
+          3'd3: coef = 8'sd17;
+          3'd4: coef = 8'sd58;
+          3'd5: coef = -8'sd10;
+          3'd6: coef = 8'sd4;
+          default: coef = -8'sd1;
+        endcase
+      endcase
+    end
+  endfunction
+
+  // Select the 15x15 window
+  genvar y;
+  genvar x;
+  generate
+    for (y = 0; y < 15; y = y + 1) begin : g_window_row
+      for (x = 0; x < 15; x = x + 1) begin : g_window_column
+        wire [SW-1:0] s00 = tile[SW*(16*y+x)+:SW];
+        wire [SW-1:0] s01 = tile[SW*(16*y+x+1)+:SW];
+        wire [SW-1:0] s10 = tile[SW*(16*(y+1)+x)+:SW];
+        wire [SW-1:0] s11 = tile[SW*(16*(y+1)+x+1)+:SW];
+        always @(posedge clk) begin
+          case ({
+            offset_y, offset_x
+          })
+            2'b00:   window_reg[SW*(15*y+x)+:SW] <= s00;
+            2'b01:   window_reg[SW*(15*y+x)+:SW] <= s01;
+            2'b10:   window_reg[SW*(15*y+x)+:SW] <= s10;
+            default: window_reg[SW*(15*y+x)+:SW] <= s11;
+          endcase
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    frac_x_reg   <= frac_x;
+    frac_y_r1    <= frac_y;
+    frac_y_r2    <= frac_y_r1;
+    frac_y_r3    <= frac_y_r2;
+    ten_bit_pipe <= {ten_bit_pipe[2:0], ten_bit};
+  end
+
+  // Filter horizontally, two halves of four taps
+  generate
+    for (y = 0; y < 15; y = y + 1) begin : g_h_row
+      for (x = 0; x < 8; x = x + 1) begin : g_h_column
+        reg signed [17:0] sum0;
+        reg signed [17:0] sum1;
+        integer t;
+        always @(*) begin
+          sum0 = 18'sd0;
+          sum1 = 18'sd0;
+          for (t = 0; t < 4; t = t + 1) begin
+            sum0 = sum0 + $signed({8'd0, window_reg[SW*(15*y+x+t)+:SW]}) * coef(frac_x_reg, t[2:0]);
+            sum1 = sum1 + $signed({8'd0, window_reg[SW*(15*y+x+t+4)+:SW]})
+                * coef(frac_x_reg, t[2:0] + 3'd4);
+          end
+        end
+        wire signed [18:0] total = sum0 + sum1;
+        always @(posedge clk) begin
+          hpart0_reg[18*(8*y+x)+:18] <= sum0;
+          hpart1_reg[18*(8*y+x)+:18] <= sum1;
+        end
+
+        // Shift by the bit depth, which keeps the intermediate in 16 bits
+        wire signed [18:0] hsum = $signed(hpart0_reg[18*(8*y+x)+:18])
+            + $signed(hpart1_reg[18*(8*y+x)+:18]);
+        wire signed [18:0] hshift = ten_bit_pipe[1] ? (hsum >>> 2) : hsum;
+        always @(posedge clk) begin
+          h_reg[HW*(8*y+x)+:HW] <= hshift[HW-1:0];
+        end
+      end
+    end
+  endgenerate
+
+  // Filter vertically
+  generate
+    for (y = 0; y < 8; y = y + 1) begin : g_v_row
+      for (x = 0; x < 8; x = x + 1) begin : g_v_column
+        reg signed [25:0] sum0;
+        reg signed [25:0] sum1;
+        integer t;
+        always @(*) begin
+          sum0 = 26'sd0;
+          sum1 = 26'sd0;
+          for (t = 0; t < 4; t = t + 1) begin
+            sum0 = sum0 + $signed(h_reg[HW*(8*(y+t)+x)+:HW]) * coef(frac_y_r3, t[2:0]);
+            sum1 = sum1 + $signed(h_reg[HW*(8*(y+t+4)+x)+:HW]) * coef(frac_y_r3, t[2:0] + 3'd4);
+          end
+        end
+        always @(posedge clk) begin
+          vpart0_reg[26*(8*y+x)+:26] <= sum0;
+          vpart1_reg[26*(8*y+x)+:26] <= sum1;
+        end
+
+        wire signed [26:0] vsum = $signed(vpart0_reg[26*(8*y+x)+:26])
+            + $signed(vpart1_reg[26*(8*y+x)+:26]);
+        wire signed [26:0] vshift = vsum >>> 6;
+        always @(posedge clk) begin
+          v_reg[17*(8*y+x)+:17] <= vshift[16:0];
+        end
+
+        // Round to the bit depth and clip, the default weighted prediction
+        wire signed [17:0] rounded = $signed(v_reg[17*(8*y+x)+:17]) + (ten_bit_pipe[3] ? 18'sd8 : 18'sd32);
+        wire signed [17:0] scaled = ten_bit_pipe[3] ? (rounded >>> 4) : (rounded >>> 6);
+        wire [SW-1:0] top = ten_bit_pipe[3] ? 10'd1023 : 10'd255;
+        always @(posedge clk) begin
+          if (scaled < 0) begin
+            pred_reg[SW*(8*y+x)+:SW] <= {SW{1'b0}};
+          end else if (scaled > $signed({8'd0, top})) begin
+            pred_reg[SW*(8*y+x)+:SW] <= top;
+          end else begin
+            pred_reg[SW*(8*y+x)+:SW] <= scaled[SW-1:0];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  assign pred = pred_reg;
+
+endmodule

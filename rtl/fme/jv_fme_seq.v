@@ -1,0 +1,308 @@
+// PU sequencer in post-order
+
+`include "jv_defs.vh"
+
+module jv_fme_seq (
+    input wire clk,
+    input wire rst_n,
+    input wire clear,
+
+    // Start of a CTU with the integer-motion slot
+    input wire start,
+    input wire slot,
+
+    // Integer-motion words
+    output wire                 imv_rd_en,
+    output wire                 imv_rd_slot,
+    output wire [`JV_PU_W-1:0]  imv_rd_pu,
+    input  wire [`JV_IMV_W-1:0] imv_rd_data,
+
+    // Search predictor 4 * c2
+    output wire [10:0] pmvx,
+    output wire [ 8:0] pmvy,
+
+    // Unit to the fetch
+    output wire        fetch_valid,
+    input  wire        fetch_ready,
+    input  wire        fetch_done,
+    output wire [ 1:0] unit_kind,
+    output wire [ 3:0] unit_lanes,
+    output wire [35:0] unit_vx,
+    output wire [27:0] unit_vy,
+    output wire [23:0] unit_x,
+    output wire [23:0] unit_y,
+    output wire        unit_half,
+
+    // Fetched units to the evaluation, oldest first
+    output wire         queue_valid,
+    input  wire         queue_release,
+    output wire [105:0] queue_unit
+);
+
+  localparam [1:0] KIND_8 = 2'd0;
+  localparam [1:0] KIND_16 = 2'd1;
+  localparam [1:0] KIND_32 = 2'd2;
+  localparam [1:0] KIND_64 = 2'd3;
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_WALK = 2'd1;
+  localparam [1:0] STATE_FETCH = 2'd2;
+
+  // Load the words in use order: the predictor, the 8x8 PUs, then 16x16, 32x32 and 64x64
+  reg        load_active_reg;
+  reg  [6:0] load_issued_reg;
+  reg  [6:0] load_landed_reg;
+  reg  [1:0] load_pend;
+  reg  [6:0] load_pu0;
+  reg  [6:0] load_pu1;
+  reg  [6:0] load_pu;
+  reg        slot_reg;
+
+  always @(*) begin
+    if (load_issued_reg == 7'd0) begin
+      load_pu = 7'd85;
+    end else if (load_issued_reg <= 7'd64) begin
+      load_pu = load_issued_reg + 7'd20;
+    end else if (load_issued_reg <= 7'd80) begin
+      load_pu = load_issued_reg - 7'd60;
+    end else if (load_issued_reg <= 7'd84) begin
+      load_pu = load_issued_reg - 7'd80;
+    end else begin
+      load_pu = 7'd0;
+    end
+  end
+
+  wire load_issue = load_active_reg && load_issued_reg <= 7'd85;
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      load_active_reg <= 1'b0;
+      load_issued_reg <= 7'd0;
+      load_landed_reg <= 7'd0;
+      load_pend       <= 2'b00;
+    end else begin
+      load_pend <= {load_pend[0], load_issue};
+      if (start) begin
+        load_active_reg <= 1'b1;
+        load_issued_reg <= 7'd0;
+        load_landed_reg <= 7'd0;
+      end else begin
+        if (load_issue) begin
+          load_issued_reg <= load_issued_reg + 7'd1;
+        end
+        if (load_pend[1]) begin
+          load_landed_reg <= load_landed_reg + 7'd1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      slot_reg <= slot;
+    end
+    load_pu0 <= load_pu;
+    load_pu1 <= load_pu0;
+  end
+
+  assign imv_rd_en   = load_issue;
+  assign imv_rd_slot = slot_reg;
+  assign imv_rd_pu   = load_pu;
+
+  // Vectors by PU index, and the predictor
+  reg [16:0] vector_reg[0:84];
+  reg [15:0] c2_reg;
+  always @(posedge clk) begin
+    if (load_pend[1]) begin
+      if (load_pu1 == 7'd85) begin
+        c2_reg <= imv_rd_data[16:1];
+      end else begin
+        vector_reg[load_pu1] <= imv_rd_data[16:0];
+      end
+    end
+  end
+
+  assign pmvx = {c2_reg[8:0], 2'b00};
+  assign pmvy = {c2_reg[15:9], 2'b00};
+
+  // Walk the units: four 8x8 PUs and their 16x16 PU per group, then the 32x32 PU, the 64x64 PU last
+  reg [1:0] state_reg;
+  reg [1:0] kind_reg;
+  reg [1:0] quad32_reg;
+  reg [1:0] quad16_reg;
+  reg [1:0] inflight_reg;
+  reg       half_reg;
+
+  wire [3:0] group = {quad32_reg, quad16_reg};
+  wire [1:0] group_x = {quad32_reg[0], quad16_reg[0]};
+  wire [1:0] group_y = {quad32_reg[1], quad16_reg[1]};
+  reg  [6:0] pu;
+  reg  [6:0] last_sequence;
+  always @(*) begin
+    case (kind_reg)
+      KIND_8: begin
+        pu = 7'd21 + {1'b0, group, 2'b00};
+        last_sequence = pu - 7'd20 + 7'd3;
+      end
+      KIND_16: begin
+        pu = 7'd5 + {3'd0, group};
+        last_sequence = pu + 7'd60;
+      end
+      KIND_32: begin
+        pu = 7'd1 + {5'd0, quad32_reg};
+        last_sequence = pu + 7'd80;
+      end
+      default: begin
+        pu = 7'd0;
+        last_sequence = 7'd85;
+      end
+    endcase
+  end
+
+  // Lanes of the unit
+  reg [ 3:0] lanes;
+  reg [35:0] lane_vx;
+  reg [27:0] lane_vy;
+  reg [23:0] lane_x;
+  reg [23:0] lane_y;
+  reg [16:0] word;
+  integer k;
+  always @(*) begin
+    lanes   = 4'd0;
+    lane_vx = 36'd0;
+    lane_vy = 28'd0;
+    lane_x  = 24'd0;
+    lane_y  = 24'd0;
+    for (k = 0; k < 4; k = k + 1) begin
+      if (kind_reg == KIND_8) begin
+        word = vector_reg[pu+k[6:0]];
+        lanes[k] = word[0];
+        lane_x[6*k+:6] = {group_x, k[0], 3'd0};
+        lane_y[6*k+:6] = {group_y, k[1], 3'd0};
+      end else begin
+        word = vector_reg[pu];
+        lanes[k] = (k == 0) && word[0];
+        case (kind_reg)
+          KIND_16: begin
+            lane_x[6*k+:6] = {group_x, 4'd0};
+            lane_y[6*k+:6] = {group_y, 4'd0};
+          end
+          KIND_32: begin
+            lane_x[6*k+:6] = {quad32_reg[0], 5'd0};
+            lane_y[6*k+:6] = {quad32_reg[1], 5'd0};
+          end
+          default: begin
+            lane_x[6*k+:6] = 6'd0;
+            lane_y[6*k+:6] = 6'd0;
+          end
+        endcase
+      end
+      lane_vx[9*k+:9] = word[9:1];
+      lane_vy[7*k+:7] = word[16:10];
+    end
+  end
+
+  wire loaded = load_landed_reg > last_sequence;
+  wire take = (state_reg == STATE_WALK) && loaded && inflight_reg != 2'd2
+      && (lanes == 4'd0 || fetch_ready);
+  wire fetched = (state_reg == STATE_FETCH) && fetch_done;
+  wire push = (take && lanes == 4'd0) || fetched;
+  wire last_unit = (kind_reg == KIND_64);
+  wire [3:0] unit_group = (kind_reg == KIND_32) ? {2'd0, quad32_reg} : (kind_reg == KIND_64) ? 4'd0 : group;
+
+  // Step to the next unit in post-order
+  task advance;
+    begin
+      case (kind_reg)
+        KIND_8: kind_reg <= KIND_16;
+        KIND_16: begin
+          quad16_reg <= quad16_reg + 2'd1;
+          kind_reg   <= (quad16_reg == 2'd3) ? KIND_32 : KIND_8;
+        end
+        KIND_32: begin
+          quad32_reg <= quad32_reg + 2'd1;
+          kind_reg   <= (quad32_reg == 2'd3) ? KIND_64 : KIND_8;
+        end
+        default: kind_reg <= KIND_8;
+      endcase
+      state_reg <= last_unit ? STATE_IDLE : STATE_WALK;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      state_reg    <= STATE_IDLE;
+      kind_reg     <= KIND_8;
+      quad32_reg   <= 2'd0;
+      quad16_reg   <= 2'd0;
+      inflight_reg <= 2'd0;
+      half_reg     <= 1'b0;
+    end else begin
+      inflight_reg <= inflight_reg + (take ? 2'd1 : 2'd0) - (queue_release ? 2'd1 : 2'd0);
+      if (start) begin
+        state_reg  <= STATE_WALK;
+        kind_reg   <= KIND_8;
+        quad32_reg <= 2'd0;
+        quad16_reg <= 2'd0;
+        half_reg   <= 1'b0;
+      end else if (take) begin
+        half_reg <= !half_reg;
+        if (lanes == 4'd0) begin
+          advance;
+        end else begin
+          state_reg <= STATE_FETCH;
+        end
+      end else if (fetched) begin
+        advance;
+      end
+    end
+  end
+
+  // Unit record, held for the fetch and pushed to the queue
+  reg [105:0] record_reg;
+  wire [105:0] record = {half_reg, unit_group, pu, lane_x, lane_vy, lane_vx, lanes, kind_reg};
+  always @(posedge clk) begin
+    if (take) begin
+      record_reg <= record;
+    end
+  end
+
+  assign fetch_valid = take && lanes != 4'd0;
+  assign unit_kind   = kind_reg;
+  assign unit_lanes  = lanes;
+  assign unit_vx     = lane_vx;
+  assign unit_vy     = lane_vy;
+  assign unit_x      = lane_x;
+  assign unit_y      = lane_y;
+  assign unit_half   = half_reg;
+
+  // Two-entry queue
+  reg [105:0] entry_reg[0:1];
+  reg [1:0] count_reg;
+  reg head_reg;
+  reg tail_reg;
+  always @(posedge clk) begin
+    if (!rst_n || clear) begin
+      count_reg <= 2'd0;
+      head_reg  <= 1'b0;
+      tail_reg  <= 1'b0;
+    end else begin
+      count_reg <= count_reg + (push ? 2'd1 : 2'd0) - (queue_release ? 2'd1 : 2'd0);
+      if (push) begin
+        tail_reg <= !tail_reg;
+      end
+      if (queue_release) begin
+        head_reg <= !head_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push) begin
+      entry_reg[tail_reg] <= fetched ? record_reg : record;
+    end
+  end
+
+  assign queue_valid = count_reg != 2'd0;
+  assign queue_unit  = entry_reg[head_reg];
+
+endmodule
