@@ -22,14 +22,16 @@ def plusargs(arguments):
     return options
 
 
-def texture(rng, width, height, top, shift_x=0.0, shift_y=0.0, phases=None):
-    """Smooth random texture sampled at an offset, with its parameters for a shifted copy."""
+def texture(rng, width, height, top, shift=None, phases=None):
+    """Smooth random texture, or a copy moved by a shift whose whole part is padded at the edges."""
     if phases is None:
         phases = [(rng.uniform(0.05, 0.4), rng.uniform(0.05, 0.4), rng.uniform(0, 2 * np.pi),
                    rng.uniform(0.1, 0.3)) for _ in range(6)]
     y, x = np.mgrid[0:height, 0:width].astype(np.float64)
-    x = x + shift_x
-    y = y + shift_y
+    if shift is not None:
+        whole_x, whole_y = int(np.floor(shift[0])), int(np.floor(shift[1]))
+        x = np.clip(x + whole_x, 0, width - 1) + (shift[0] - whole_x)
+        y = np.clip(y + whole_y, 0, height - 1) + (shift[1] - whole_y)
     plane = np.full((height, width), 0.5)
     for fx, fy, phase, amplitude in phases:
         plane += amplitude * np.sin(fx * x + fy * y + phase) * 0.5
@@ -71,7 +73,7 @@ def main():
         speed_x = int(options.get("pan_x", "24"))
         speed_y = int(options.get("pan_y", "10"))
         ref_luma, phases = texture(rng, width, height, top)
-        src_luma, _ = texture(rng, width, height, top, sign_x * speed_x + 0.25, sign_y * speed_y + 0.75, phases)
+        src_luma, _ = texture(rng, width, height, top, (sign_x * speed_x + 0.25, sign_y * speed_y + 0.75), phases)
     ref_cb = rng.integers(0, top + 1, (height // 2, width // 2))
     ref_cr = rng.integers(0, top + 1, (height // 2, width // 2))
     ref = motion.Reference(ref_luma, ref_cb, ref_cr, bits)
