@@ -39,9 +39,14 @@ module jv_fme_chk (
   endclocking
   default disable iff (!rst_n);
 
-  // Nothing leaves while reset is asserted
+  // Nothing leaves while reset is asserted, from the first reset edge on
+  logic reset_seen = 1'b0;
+  always @(posedge clk) begin
+    reset_seen <= !rst_n;
+  end
+
   a_reset_quiet :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n && $past(!rst_n) |-> !in_ready && !imv_rd_en && !rd_en && !win_req && !win_rd_en
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n && reset_seen |-> !in_ready && !imv_rd_en && !rd_en && !win_req && !win_rd_en
       && !win_free && !done)
   else $error("jv_fme_chk: request or ready during reset");
 

@@ -351,6 +351,9 @@ module jv_fme (
 
   assign fmv_rd_data = fmv_data_reg;
 
+  // Descriptor fields and outputs that this unit does not use
+  wire unused_inputs = &{1'b0, desc_reg[63:35], desc_reg[15:0], lambda_sse, eval_busy};
+
   // Busy cycles, without the wait for the window grant
   jv_busy u_busy (
       .clk        (clk),

@@ -17,40 +17,37 @@ module jv_fme_chroma (
   localparam integer HW = 16;
 
   reg [11*11*SW-1:0] window_reg;
-  reg [2:0] frac_x_reg;
-  reg [2:0] frac_y_r1;
-  reg [2:0] frac_y_r2;
+  reg [31:0] h_taps_reg;
+  reg [31:0] v_taps_r1;
+  reg [31:0] v_taps_r2;
   reg [3:0] ten_bit_pipe;
   reg [11*8*HW-1:0] h_reg;
   reg [8*8*24-1:0] vsum_reg;
   reg [8*8*17-1:0] v_reg;
   reg [8*8*SW-1:0] pred_reg;
 
-  // Filter coefficient of tap 0 to 3 for an eighth fraction
-  function signed [7:0] coef;
+  // Filter taps 0 to 3 of an eighth fraction
+  function [31:0] taps;
     input [2:0] frac;
-    input [1:0] tap;
-    reg [31:0] row;
     begin
       case (frac)
-        3'd0: row = {8'sd0, 8'sd0, 8'sd64, 8'sd0};
-        3'd1: row = {-8'sd2, 8'sd10, 8'sd58, -8'sd2};
-        3'd2: row = {-8'sd2, 8'sd16, 8'sd54, -8'sd4};
-        3'd3: row = {-8'sd4, 8'sd28, 8'sd46, -8'sd6};
-        3'd4: row = {-8'sd4, 8'sd36, 8'sd36, -8'sd4};
-        3'd5: row = {-8'sd6, 8'sd46, 8'sd28, -8'sd4};
-        3'd6: row = {-8'sd4, 8'sd54, 8'sd16, -8'sd2};
-        default: row = {-8'sd2, 8'sd58, 8'sd10, -8'sd2};
+        3'd0: taps = {8'sd0, 8'sd0, 8'sd64, 8'sd0};
+        3'd1: taps = {-8'sd2, 8'sd10, 8'sd58, -8'sd2};
+        3'd2: taps = {-8'sd2, 8'sd16, 8'sd54, -8'sd4};
+        3'd3: taps = {-8'sd4, 8'sd28, 8'sd46, -8'sd6};
+        3'd4: taps = {-8'sd4, 8'sd36, 8'sd36, -8'sd4};
+        3'd5: taps = {-8'sd6, 8'sd46, 8'sd28, -8'sd4};
+        3'd6: taps = {-8'sd4, 8'sd54, 8'sd16, -8'sd2};
+        default: taps = {-8'sd2, 8'sd58, 8'sd10, -8'sd2};
       endcase
-      coef = row[8*tap+:8];
     end
   endfunction
 
   always @(posedge clk) begin
     window_reg   <= window;
-    frac_x_reg   <= frac_x;
-    frac_y_r1    <= frac_y;
-    frac_y_r2    <= frac_y_r1;
+    h_taps_reg   <= taps(frac_x);
+    v_taps_r1    <= taps(frac_y);
+    v_taps_r2    <= v_taps_r1;
     ten_bit_pipe <= {ten_bit_pipe[2:0], ten_bit};
   end
 
@@ -65,10 +62,11 @@ module jv_fme_chroma (
         always @(*) begin
           sum = 18'sd0;
           for (t = 0; t < 4; t = t + 1) begin
-            sum = sum + $signed({8'd0, window_reg[SW*(11*y+x+t)+:SW]}) * coef(frac_x_reg, t[1:0]);
+            sum = sum + $signed({8'd0, window_reg[SW*(11*y+x+t)+:SW]}) * $signed(h_taps_reg[8*t+:8]);
           end
         end
         wire signed [17:0] shifted = ten_bit_pipe[0] ? (sum >>> 2) : sum;
+        wire unused_high = &{1'b0, shifted[17:16]};
         always @(posedge clk) begin
           h_reg[HW*(8*y+x)+:HW] <= shifted[HW-1:0];
         end
@@ -85,7 +83,7 @@ module jv_fme_chroma (
         always @(*) begin
           sum = 24'sd0;
           for (t = 0; t < 4; t = t + 1) begin
-            sum = sum + $signed(h_reg[HW*(8*(y+t)+x)+:HW]) * coef(frac_y_r2, t[1:0]);
+            sum = sum + $signed(h_reg[HW*(8*(y+t)+x)+:HW]) * $signed(v_taps_r2[8*t+:8]);
           end
         end
         always @(posedge clk) begin
@@ -93,6 +91,7 @@ module jv_fme_chroma (
         end
 
         wire signed [23:0] vshift = $signed(vsum_reg[24*(8*y+x)+:24]) >>> 6;
+        wire unused_high = &{1'b0, vshift[23:17]};
         always @(posedge clk) begin
           v_reg[17*(8*y+x)+:17] <= vshift[16:0];
         end

@@ -68,6 +68,10 @@ module jv_fme_cost (
   reg [6:0] bits_reg;
   reg [12:0] rate_reg;
 
+  // Round the lambda term
+  wire [29:0] rate_product = lambda * bits_reg + 30'd32768;
+  wire unused_product = &{1'b0, rate_product[29], rate_product[15:0]};
+
   always @(posedge clk) begin
     allowed_r1 <= in_range && (!clean || (luma_clean && chroma_clean));
     abs_dx_reg <= abs_dx;
@@ -78,8 +82,6 @@ module jv_fme_cost (
     rate_reg   <= rate_product[28:16];
   end
 
-  // Round the lambda term
-  wire [29:0] rate_product = lambda * bits_reg + 30'd32768;
 
   assign allowed = allowed_r3;
   assign rate    = rate_reg;

@@ -84,7 +84,6 @@ module jv_fme_decide (
   reg         s2_marker;
   reg         s2_quarter;
   reg  [ 3:0] s2_step;
-  reg         s2_last;
   reg         s2_eight;
   reg  [ 3:0] s2_lanes;
   reg  [ 6:0] s2_pu;
@@ -110,7 +109,6 @@ module jv_fme_decide (
     s2_marker  <= s1_marker;
     s2_quarter <= s1_quarter;
     s2_step    <= s1_step;
-    s2_last    <= s1_last;
     s2_eight   <= s1_eight;
     s2_lanes   <= s1_lanes;
     s2_pu      <= s1_pu;

@@ -54,7 +54,6 @@ module jv_fme_eval (
   localparam [2:0] STATE_STEP = 3'd3;
   localparam [2:0] STATE_HALF = 3'd4;
   localparam [2:0] STATE_MARK = 3'd5;
-  localparam integer SW = 10;
   localparam integer DELAY = 12;
   localparam integer CTL_W = 1 + 1 + 1 + 4 + 1 + 1 + 1 + 4 + 7 + 24 + 80;
 
@@ -108,6 +107,7 @@ module jv_fme_eval (
   // Position of the current step in every lane
   wire [5:0] quarter_offset = neighbor(step_reg[2:0]);
   wire [5:0] half_offset = neighbor(step_reg[2:0] - 3'd1);
+  wire unused_offset = &{1'b0, half_offset[5], half_offset[2]};
   reg  [23:0] step_delta;
   integer k;
   always @(*) begin
@@ -261,24 +261,22 @@ module jv_fme_eval (
     fill_parity <= parity_reg;
   end
 
+  wire unused_load = fill_load[3];
   integer bank;
   integer lane;
-  reg [4:0] region_row;
-  reg [719:0] row_data;
   always @(posedge clk) begin
     if (fill_valid) begin
       for (bank = 0; bank < 8; bank = bank + 1) begin
-        row_data = buf_data[720*bank+:720];
         if (fill_eight) begin
-          tile_reg[fill_load[2:1]][160*(8*fill_load[0]+bank)+:160] <= row_data[159:0];
+          tile_reg[fill_load[2:1]][160*(8*fill_load[0]+bank)+:160] <= buf_data[720*bank+:160];
         end else begin
-          region_row = {fill_load[1:0], 3'd0} + bank[4:0];
           for (lane = 0; lane < 4; lane = lane + 1) begin
-            if (lane < 2 && region_row < 5'd16) begin
-              tile_reg[lane][160*region_row+:160] <= row_data[160*fill_gx+80*lane+:160];
+            if (lane < 2 && 8 * fill_load[1:0] + bank < 16) begin
+              tile_reg[lane][160*(8*fill_load[1:0]+bank)+:160] <= buf_data[720*bank+160*fill_gx+80*lane+:160];
             end
-            if (lane >= 2 && region_row >= 5'd8) begin
-              tile_reg[lane][160*(region_row-5'd8)+:160] <= row_data[160*fill_gx+80*(lane-2)+:160];
+            if (lane >= 2 && 8 * fill_load[1:0] + bank >= 8) begin
+              tile_reg[lane][160*(8*fill_load[1:0]+bank-8)+:160]
+                  <= buf_data[720*bank+160*fill_gx+80*(lane-2)+:160];
             end
           end
         end

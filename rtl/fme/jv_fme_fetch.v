@@ -75,6 +75,7 @@ module jv_fme_fetch (
   wire signed [13:0] col_base = $signed({read_col - 8'sd1, 6'd0});
   wire [13:0] offset_full = left_x - col_base;
   wire [6:0] offset = offset_full[6:0];
+  wire unused_offset = &{1'b0, offset_full[13:7]};
 
   always @(*) begin
     case (kind_reg)
@@ -158,7 +159,7 @@ module jv_fme_fetch (
         end
         default: begin
           drain_reg <= drain_reg + 3'd1;
-          if (drain_reg == DRAIN - 1) begin
+          if (drain_reg == DRAIN[2:0] - 3'd1) begin
             state_reg <= STATE_IDLE;
             done_reg  <= 1'b1;
           end

@@ -19,10 +19,6 @@ module jv_fme_interp (
   localparam integer HW = 16;
 
   reg  [15*15*SW-1:0] window_reg;
-  reg  [         1:0] frac_x_reg;
-  reg  [         1:0] frac_y_r1;
-  reg  [         1:0] frac_y_r2;
-  reg  [         1:0] frac_y_r3;
   reg  [         3:0] ten_bit_pipe;
   reg  [ 15*8*18-1:0] hpart0_reg;
   reg  [ 15*8*18-1:0] hpart1_reg;
@@ -32,49 +28,24 @@ module jv_fme_interp (
   reg  [  8*8*17-1:0] v_reg;
   reg  [  8*8*SW-1:0] pred_reg;
 
-  // Filter coefficient of tap 0 to 7 for a quarter fraction, with fraction 0 as the unit tap
-  function signed [7:0] coef;
+  // Filter taps 0 to 7 of a quarter fraction, with fraction 0 as the unit tap
+  function [63:0] taps;
     input [1:0] frac;
-    input [2:0] tap;
     begin
       case (frac)
-        2'd0: coef = (tap == 3'd3) ? 8'sd64 : 8'sd0;
-        2'd1:
-        case (tap)
-          3'd0: coef = -8'sd1;
-          3'd1: coef = 8'sd4;
-          3'd2: coef = -8'sd10;
-          3'd3: coef = 8'sd58;
-          3'd4: coef = 8'sd17;
-          3'd5: coef = -8'sd5;
-          3'd6: coef = 8'sd1;
-          default: coef = 8'sd0;
-        endcase
-        2'd2:
-        case (tap)
-          3'd0: coef = -8'sd1;
-          3'd1: coef = 8'sd4;
-          3'd2: coef = -8'sd11;
-          3'd3: coef = 8'sd40;
-          3'd4: coef = 8'sd40;
-          3'd5: coef = -8'sd11;
-          3'd6: coef = 8'sd4;
-          default: coef = -8'sd1;
-        endcase
-        default:
-        case (tap)
-          3'd0: coef = 8'sd0;
-          3'd1: coef = 8'sd1;
-          3'd2: coef = -8'sd5;
-          3'd3: coef = 8'sd17;
-          3'd4: coef = 8'sd58;
-          3'd5: coef = -8'sd10;
-          3'd6: coef = 8'sd4;
-          default: coef = -8'sd1;
-        endcase
+        2'd0: taps = {8'sd0, 8'sd0, 8'sd0, 8'sd0, 8'sd64, 8'sd0, 8'sd0, 8'sd0};
+        2'd1: taps = {8'sd0, 8'sd1, -8'sd5, 8'sd17, 8'sd58, -8'sd10, 8'sd4, -8'sd1};
+        2'd2: taps = {-8'sd1, 8'sd4, -8'sd11, 8'sd40, 8'sd40, -8'sd11, 8'sd4, -8'sd1};
+        default: taps = {-8'sd1, 8'sd4, -8'sd10, 8'sd58, 8'sd17, -8'sd5, 8'sd1, 8'sd0};
       endcase
     end
   endfunction
+
+  // Look the taps up once per stage
+  reg [63:0] h_taps_reg;
+  reg [63:0] v_taps_r1;
+  reg [63:0] v_taps_r2;
+  reg [63:0] v_taps_r3;
 
   // Select the 15x15 window
   genvar y;
@@ -101,10 +72,10 @@ module jv_fme_interp (
   endgenerate
 
   always @(posedge clk) begin
-    frac_x_reg   <= frac_x;
-    frac_y_r1    <= frac_y;
-    frac_y_r2    <= frac_y_r1;
-    frac_y_r3    <= frac_y_r2;
+    h_taps_reg   <= taps(frac_x);
+    v_taps_r1    <= taps(frac_y);
+    v_taps_r2    <= v_taps_r1;
+    v_taps_r3    <= v_taps_r2;
     ten_bit_pipe <= {ten_bit_pipe[2:0], ten_bit};
   end
 
@@ -119,12 +90,11 @@ module jv_fme_interp (
           sum0 = 18'sd0;
           sum1 = 18'sd0;
           for (t = 0; t < 4; t = t + 1) begin
-            sum0 = sum0 + $signed({8'd0, window_reg[SW*(15*y+x+t)+:SW]}) * coef(frac_x_reg, t[2:0]);
+            sum0 = sum0 + $signed({8'd0, window_reg[SW*(15*y+x+t)+:SW]}) * $signed(h_taps_reg[8*t+:8]);
             sum1 = sum1 + $signed({8'd0, window_reg[SW*(15*y+x+t+4)+:SW]})
-                * coef(frac_x_reg, t[2:0] + 3'd4);
+                * $signed(h_taps_reg[8*(t+4)+:8]);
           end
         end
-        wire signed [18:0] total = sum0 + sum1;
         always @(posedge clk) begin
           hpart0_reg[18*(8*y+x)+:18] <= sum0;
           hpart1_reg[18*(8*y+x)+:18] <= sum1;
@@ -134,6 +104,7 @@ module jv_fme_interp (
         wire signed [18:0] hsum = $signed(hpart0_reg[18*(8*y+x)+:18])
             + $signed(hpart1_reg[18*(8*y+x)+:18]);
         wire signed [18:0] hshift = ten_bit_pipe[1] ? (hsum >>> 2) : hsum;
+        wire unused_high = &{1'b0, hshift[18:16]};
         always @(posedge clk) begin
           h_reg[HW*(8*y+x)+:HW] <= hshift[HW-1:0];
         end
@@ -152,8 +123,8 @@ module jv_fme_interp (
           sum0 = 26'sd0;
           sum1 = 26'sd0;
           for (t = 0; t < 4; t = t + 1) begin
-            sum0 = sum0 + $signed(h_reg[HW*(8*(y+t)+x)+:HW]) * coef(frac_y_r3, t[2:0]);
-            sum1 = sum1 + $signed(h_reg[HW*(8*(y+t+4)+x)+:HW]) * coef(frac_y_r3, t[2:0] + 3'd4);
+            sum0 = sum0 + $signed(h_reg[HW*(8*(y+t)+x)+:HW]) * $signed(v_taps_r3[8*t+:8]);
+            sum1 = sum1 + $signed(h_reg[HW*(8*(y+t+4)+x)+:HW]) * $signed(v_taps_r3[8*(t+4)+:8]);
           end
         end
         always @(posedge clk) begin
@@ -164,6 +135,7 @@ module jv_fme_interp (
         wire signed [26:0] vsum = $signed(vpart0_reg[26*(8*y+x)+:26])
             + $signed(vpart1_reg[26*(8*y+x)+:26]);
         wire signed [26:0] vshift = vsum >>> 6;
+        wire unused_high = &{1'b0, vshift[26:17]};
         always @(posedge clk) begin
           v_reg[17*(8*y+x)+:17] <= vshift[16:0];
         end

@@ -94,16 +94,19 @@ module jv_fme_satd (
       end
     end
     for (n = 0; n < 4; n = n + 1) begin : g_eight
-      wire [20:0] sum = pairs_reg[18*(8*n)+:18] + pairs_reg[18*(8*n+1)+:18] + pairs_reg[18*(8*n+2)+:18]
-          + pairs_reg[18*(8*n+3)+:18] + pairs_reg[18*(8*n+4)+:18] + pairs_reg[18*(8*n+5)+:18]
-          + pairs_reg[18*(8*n+6)+:18] + pairs_reg[18*(8*n+7)+:18];
+      wire [20:0] sum = {3'd0, pairs_reg[18*(8*n)+:18]} + {3'd0, pairs_reg[18*(8*n+1)+:18]}
+          + {3'd0, pairs_reg[18*(8*n+2)+:18]} + {3'd0, pairs_reg[18*(8*n+3)+:18]}
+          + {3'd0, pairs_reg[18*(8*n+4)+:18]} + {3'd0, pairs_reg[18*(8*n+5)+:18]}
+          + {3'd0, pairs_reg[18*(8*n+6)+:18]} + {3'd0, pairs_reg[18*(8*n+7)+:18]};
       always @(posedge clk) begin
         eights_reg[21*n+:21] <= sum;
       end
     end
   endgenerate
 
-  wire [22:0] total = eights_reg[0+:21] + eights_reg[21+:21] + eights_reg[42+:21] + eights_reg[63+:21] + 23'd2;
+  wire [22:0] total = {2'd0, eights_reg[0+:21]} + {2'd0, eights_reg[21+:21]} + {2'd0, eights_reg[42+:21]}
+      + {2'd0, eights_reg[63+:21]} + 23'd2;
+  wire unused_round = &{1'b0, total[1:0]};
   always @(posedge clk) begin
     satd_reg <= total[22:2];
   end

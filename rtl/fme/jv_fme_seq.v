@@ -121,6 +121,7 @@ module jv_fme_seq (
     end
   end
 
+  wire unused_sad = &{1'b0, imv_rd_data[38:17]};
   assign pmvx = {c2_reg[8:0], 2'b00};
   assign pmvy = {c2_reg[15:9], 2'b00};
 
