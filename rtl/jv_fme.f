@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/jv_ram_1r1w.v
+rtl/common/jv_ram_sp.v
 rtl/common/jv_busy.v
 rtl/md/jv_md_lambda.v
 rtl/fme/jv_fme_interp.v

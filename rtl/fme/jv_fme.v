@@ -156,7 +156,7 @@ module jv_fme (
   );
 
   // Source copy
-  wire [4:0] groups;
+  wire copied;
   wire group_re;
   wire [3:0] group_addr;
   wire [2559:0] group_data;
@@ -174,7 +174,7 @@ module jv_fme (
       .rd_block_x(rd_block_x),
       .rd_block_y(rd_block_y),
       .rd_data   (rd_data),
-      .groups    (groups),
+      .copied    (copied),
       .group_re  (group_re),
       .group_addr(group_addr),
       .group_data(group_data)
@@ -225,7 +225,8 @@ module jv_fme (
   );
 
   wire buf_re;
-  wire [4:0] buf_addr;
+  wire buf_half;
+  wire [3:0] buf_addr;
   wire [5759:0] buf_data;
 
   jv_fme_fetch u_fetch (
@@ -250,6 +251,7 @@ module jv_fme (
       .win_rd_data(win_rd_data),
       .win_phase  (win_phase),
       .buf_re     (buf_re),
+      .buf_half   (buf_half),
       .buf_addr   (buf_addr),
       .buf_data   (buf_data)
   );
@@ -282,9 +284,10 @@ module jv_fme (
       .unit_group  (queue_unit[104:101]),
       .unit_half   (queue_unit[105]),
       .buf_re      (buf_re),
+      .buf_half    (buf_half),
       .buf_addr    (buf_addr),
       .buf_data    (buf_data),
-      .groups      (groups),
+      .copied      (copied),
       .group_re    (group_re),
       .group_addr  (group_addr),
       .group_data  (group_data),
@@ -328,17 +331,31 @@ module jv_fme (
   reg [`JV_FMV_W-1:0] fmv_data_reg;
   wire [`JV_FMV_W-1:0] store_data;
 
+  // Split the store in two so that each half stays under the size that needs a macro
   jv_ram_1r1w #(
-      .WIDTH(`JV_FMV_W),
+      .WIDTH(25),
       .DEPTH(`JV_PU_COUNT)
-  ) u_store (
+  ) u_store_low (
       .clk  (clk),
       .we   (pending_reg != 3'd0),
       .waddr(pu_reg),
-      .wdata(words_reg[48:0]),
+      .wdata(words_reg[24:0]),
       .re   (fmv_rd_en),
       .raddr(fmv_rd_pu),
-      .rdata(store_data)
+      .rdata(store_data[24:0])
+  );
+
+  jv_ram_1r1w #(
+      .WIDTH(24),
+      .DEPTH(`JV_PU_COUNT)
+  ) u_store_high (
+      .clk  (clk),
+      .we   (pending_reg != 3'd0),
+      .waddr(pu_reg),
+      .wdata(words_reg[48:25]),
+      .re   (fmv_rd_en),
+      .raddr(fmv_rd_pu),
+      .rdata(store_data[48:25])
   );
 
   always @(posedge clk) begin

@@ -28,9 +28,10 @@ module jv_fme_eval (
 
     // Footprint buffer and source copy
     output wire          buf_re,
-    output wire [   4:0] buf_addr,
+    output wire          buf_half,
+    output wire [   3:0] buf_addr,
     input  wire [5759:0] buf_data,
-    input  wire [   4:0] groups,
+    input  wire          copied,
     output wire          group_re,
     output wire [   3:0] group_addr,
     input  wire [2559:0] group_data,
@@ -83,7 +84,7 @@ module jv_fme_eval (
   wire [1:0] visit_gx = (kind_reg == 2'd3) ? {visit_reg[2], visit_reg[0]} : {1'b0, visit_reg[0]};
   wire [1:0] visit_gy = (kind_reg == 2'd3) ? {visit_reg[3], visit_reg[1]} : {1'b0, visit_reg[1]};
   wire single = (kind_reg == KIND_8) || (kind_reg == KIND_16);
-  wire source_ready = groups > {1'b0, visit_group};
+  wire source_ready = copied;
   wire load_issue = (state_reg == STATE_LOAD) && source_ready;
   wire final_load = load_issue && load_reg == last_load && (single || (quarter_reg && visit_reg == last_visit));
 
@@ -233,8 +234,8 @@ module jv_fme_eval (
 
   assign unit_release = released_reg;
   assign buf_re = load_issue;
-  assign buf_addr = (half_reg ? 5'd9 : 5'd0) + ((kind_reg == KIND_8) ? {1'b0, load_reg} :
-      {2'd0, visit_gy, 1'b0} + {1'b0, load_reg});
+  assign buf_half = half_reg;
+  assign buf_addr = (kind_reg == KIND_8) ? load_reg : {1'b0, visit_gy, 1'b0} + load_reg;
   assign group_re = load_issue && load_reg == 4'd0;
   assign group_addr = visit_group;
 

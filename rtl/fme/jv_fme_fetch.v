@@ -30,7 +30,8 @@ module jv_fme_fetch (
 
     // Footprint rows for the evaluation, one row of every bank per read
     input  wire         buf_re,
-    input  wire [  4:0] buf_addr,
+    input  wire         buf_half,
+    input  wire [  3:0] buf_addr,
     output wire [5759:0] buf_data
 );
 
@@ -232,24 +233,36 @@ module jv_fme_fetch (
     fine_row_reg    <= coarse_row_reg;
   end
 
-  // Footprint buffer, eight banks by row, two halves of nine rows each
+  // Footprint buffer in eight banks by row and two halves of nine rows. The fetch writes one half while
+  // the evaluation reads the other, so each half is a single-port RAM.
+  reg read_half_reg;
+  always @(posedge clk) begin
+    if (buf_re) begin
+      read_half_reg <= buf_half;
+    end
+  end
+
   genvar bank;
+  genvar half;
   generate
     for (bank = 0; bank < 8; bank = bank + 1) begin : g_bank
-      wire write = fine_valid_reg && (fine_row_reg[2:0] == bank);
-      wire [4:0] write_addr = (half_reg ? 5'd9 : 5'd0) + {1'b0, fine_row_reg[6:3]};
-      jv_ram_1r1w #(
-          .WIDTH(ROW_W),
-          .DEPTH(18)
-      ) u_rows (
-          .clk  (clk),
-          .we   (write),
-          .waddr(write_addr),
-          .wdata(fine_reg),
-          .re   (buf_re),
-          .raddr(buf_addr),
-          .rdata(buf_data[ROW_W*bank+:ROW_W])
-      );
+      wire [ROW_W-1:0] half_data[0:1];
+      for (half = 0; half < 2; half = half + 1) begin : g_half
+        wire write = fine_valid_reg && fine_row_reg[2:0] == bank && half_reg == half;
+        wire read = buf_re && buf_half == half;
+        jv_ram_sp #(
+            .WIDTH(ROW_W),
+            .DEPTH(9)
+        ) u_rows (
+            .clk  (clk),
+            .en   (write || read),
+            .we   (write),
+            .addr (write ? fine_row_reg[6:3] : buf_addr),
+            .wdata(fine_reg),
+            .rdata(half_data[half])
+        );
+      end
+      assign buf_data[ROW_W*bank+:ROW_W] = half_data[read_half_reg];
     end
   endgenerate
 

@@ -18,10 +18,10 @@ module jv_fme_src (
     output wire [  2:0] rd_block_y,
     input  wire [639:0] rd_data,
 
-    // 16x16 groups copied so far, in z-order
-    output wire [4:0] groups,
+    // Every block of the CTU copied
+    output wire copied,
 
-    // The four 8x8 blocks of one group, one cycle after the read
+    // The four 8x8 blocks of one group, one cycle after the read, once every group is copied
     input  wire          group_re,
     input  wire [   3:0] group_addr,
     output wire [2559:0] group_data
@@ -80,22 +80,22 @@ module jv_fme_src (
   assign rd_plane   = 2'd0;
   assign rd_block_x = block_x;
   assign rd_block_y = block_y;
-  assign groups     = landed_reg[6:2];
+  assign copied     = landed_reg[6];
 
   // One bank per quadrant, addressed by group
   genvar quadrant;
   generate
     for (quadrant = 0; quadrant < 4; quadrant = quadrant + 1) begin : g_bank
-      jv_ram_1r1w #(
+      wire write = pend_valid[1] && pend_block1[1:0] == quadrant;
+      jv_ram_sp #(
           .WIDTH(640),
           .DEPTH(16)
       ) u_blocks (
           .clk  (clk),
-          .we   (pend_valid[1] && pend_block1[1:0] == quadrant),
-          .waddr(pend_block1[5:2]),
+          .en   (write || group_re),
+          .we   (write),
+          .addr (write ? pend_block1[5:2] : group_addr),
           .wdata(rd_data),
-          .re   (group_re),
-          .raddr(group_addr),
           .rdata(group_data[640*quadrant+:640])
       );
     end
