@@ -333,8 +333,9 @@ columns of its CTU's range, or columns outside the picture.
 
 The luma and chroma of each slot are held in four banks, window row ``k`` in bank ``k mod 4``, and in every
 cycle bank ``b`` serves only port ``(b + win_phase) mod 4``. A port ``p`` of 1 to 3 may therefore request window
-row ``k`` only in a cycle where ``(k + win_phase) mod 4 = p``. A port that reads consecutive rows one a cycle
-keeps to this rule once it starts on the right phase, and waits at most three cycles at the start of a run.
+row ``k`` only in a cycle where ``(k + win_phase) mod 4 = p``. Because ``win_phase`` counts up, a port that
+reads consecutive rows one a cycle keeps to this rule when it goes downward (``k``, ``k - 1``, ...), once it
+starts on the right phase. A run that goes upward can read a row only every third cycle.
 Port 0 has a store of its own and no phase rule. The checker asserts both rules.
 
 ``jv_refc`` issues bursts of whole 32-byte beats (INCR, at most 16 beats, never across 4 KB) and pads the

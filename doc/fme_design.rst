@@ -1,0 +1,284 @@
+Design of jv_fme
+================
+
+``jv_fme`` is the fractional motion refinement of the DECIDE stage. For every PU of the DECIDE CTU that has an
+integer vector, it evaluates the center and the eight half-sample positions, then the eight quarter-sample
+positions around the best of them, and writes the winning vector with its SATD into a result store that
+``jv_md`` reads. The arithmetic is that of the encoding specification, sections "Fractional refinement",
+"Allowed vectors", "Search predictor" and "Cost measures", and the words are those of the microarchitecture
+specification, section "Motion search results".
+
+The unit is built around one datapath that scores one position of one 16x16 group a cycle: four 8x8 luma
+interpolations (256 samples), four residuals and four 8x8 Hadamard transforms. The reference comes from
+window port 2 into a local footprint buffer, one window row a cycle, while the datapath works on the unit
+fetched before.
+
+The predictions that mode decision will ask of ``jv_fme`` (the luma and chroma of the merge candidates and the
+chroma of ``mv_p``) are not built yet, and neither is the 5-cycle slot of the stage schedule that serves them.
+The 4-tap chroma interpolation that this service will use exists as ``jv_fme_chroma`` and is tested on its
+own.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and synchronous active-low reset
+   * - ``aborting``, ``idle``
+     - in, out
+     - 1, 1
+     - Abort level from ``jv_ctl``, and no CTU running
+   * - ``pic_inter``, ``pic_ten_bit``, ``pic_refresh``, ``pic_refresh_column``
+     - in
+     - 1, 1, 1, 6
+     - Picture parameters: P picture, bit depth, column refresh on and its first column ``R0``
+   * - ``in_valid``, ``in_ready``, ``in_desc``, ``in_src_slot``, ``in_imv_slot``
+     - in, out, in, in, in
+     - 1, 1, 64, 3, 1
+     - The DECIDE CTU with its source and integer-motion slots
+   * - ``imv_rd_en``, ``imv_rd_slot``, ``imv_rd_pu``, ``imv_rd_data``
+     - out, out, out, in
+     - 1, 1, 7, 39
+     - Integer-motion words, data two cycles after the request
+   * - ``fme_rd_grant``
+     - in
+     - 1
+     - Cycles in which block port 2 belongs to ``jv_fme``
+   * - ``rd_en``, ``rd_slot``, ``rd_plane``, ``rd_block_x``, ``rd_block_y``, ``rd_data``
+     - out, out, out, out, out, in
+     - 1, 3, 2, 3, 3, 640
+     - Block read port 2 of ``jv_src``, data two cycles after the request
+   * - ``win_req``, ``win_req_col``, ``win_req_row``, ``win_grant``, ``win_free``
+     - out, out, out, in, out
+     - 1, 6, 6, 1, 1
+     - CTU handshake of window port 2
+   * - ``win_rd_en``, ``win_rd_plane``, ``win_rd_col``, ``win_rd_row``, ``win_rd_data``, ``win_phase``
+     - out, out, out, out, in, in
+     - 1, 1, 8, 8, 1920, 2
+     - Reads of window port 2, data two cycles after the request
+   * - ``fmv_rd_en``, ``fmv_rd_pu``, ``fmv_rd_data``
+     - in, in, out
+     - 1, 7, 49
+     - Fractional-motion word of a PU, two cycles after the request
+   * - ``fmv_count``
+     - out
+     - 7
+     - PUs finished for the CTU, in post-order
+   * - ``done``
+     - out
+     - 1
+     - Pulse at the end of every CTU
+   * - ``stat_valid``, ``stat_cycles``
+     - out
+     - 1, 16
+     - Busy cycles of the CTU just finished
+
+A CTU is accepted only while the unit is idle. In a P picture the unit then requests the CTU's window and
+waits for the grant, and it frees the window when the CTU is done. In an I picture it uses no window. An
+intra-only CTU (``JV_DESC_INTRA``, or any CTU of an I picture) does no work beyond the window handshake:
+``done`` follows the grant, ``fmv_count`` reads 85 and every word reads zero. The result store holds one CTU, so you must not offer the
+next CTU before mode decision has read the words it needs.
+
+Work units and order
+--------------------
+
+The CTU is worked through in units that follow the post-order of mode decision:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - PUs
+     - Footprint
+     - Groups per position
+   * - 8x8
+     - the four 8x8 PUs of a 16x16 group, one per lane
+     - four of 16x16
+     - 1
+   * - 16x16
+     - one 16x16 PU
+     - 24x24
+     - 1
+   * - 32x32
+     - one 32x32 PU
+     - 40x40
+     - 4
+   * - 64x64
+     - the 64x64 PU
+     - 72x72
+     - 16
+
+Each 16x16 group gives an 8x8 unit and a 16x16 unit, each quadrant ends with its 32x32 unit, and the 64x64 unit
+comes last, 37 units in all. A unit whose PUs have no vector, which includes every PU outside the picture,
+costs no fetch and writes zero words. Every PU of the CTU gets a word, in post-order, so ``fmv_count`` ends
+at 85.
+
+At the start of a CTU the sequencer reads the integer-motion words on ``imv_rd_*``, one a cycle: word 85
+(``c2``, giving ``pmv = 4 * c2``), then the 8x8 PUs, the 16x16 PUs, the 32x32 PUs and the 64x64 PU, so the
+words of the first units arrive first. A unit waits only until its own words have arrived. The source copy
+reads the CTU's 64 luma blocks on block port 2 in the granted cycles, group by group in z-order, into a local
+copy of four single-port banks. It takes about 130 cycles, and the first evaluation waits for its end so that
+the copy never shares a RAM cycle with the evaluation.
+
+Reference fetch and the footprint buffer
+----------------------------------------
+
+Every position of a PU lies within three quarter samples of ``mv0 = 4 * v``, so the 8-tap filter reads only
+samples from ``v - 4`` to ``v + S + 3`` around the PU, a square of ``S + 8`` samples. The fetch reads this
+footprint once per PU, one window row a cycle, and shifts the 72 samples starting at its left edge out of the
+192 samples of the read (by eight samples, then by one, in two stages). Rows go to a footprint buffer of eight
+banks, footprint row ``k`` in bank ``k mod 8``, with two halves of nine rows, so the fetch fills one half while
+the evaluation reads the other. Each half of a bank is a single-port RAM of 720 bits by nine rows.
+
+The read column is the middle column ``m = floor(x0 / 64) + 1`` for the footprint's left sample ``x0``, moved
+into ``n - 2`` to ``n + 2`` for CTU column ``n``, which keeps every read inside the CTU's range. A footprint
+row outside window rows 0 to 165 is not read. Such rows belong only to positions outside the search range,
+which are never allowed.
+
+With the phase rule, port 2 may read window row ``k`` only when ``(k + win_phase) mod 4 = 2``, and
+``win_phase`` counts up, so a run of consecutive rows must go downward. Footprint heights (16, 24, 40, 72) are
+multiples of four, so the fetch starts each run at whichever of its bottom four rows the current phase allows,
+walks upward one row a cycle, and wraps from the top row to the bottom row. No cycle is lost to the phase rule,
+and a unit takes exactly as many cycles as it has rows.
+
+Feeding the datapath
+--------------------
+
+The datapath has four lanes, each an 8x8 luma interpolation followed by an 8x8 SATD. A lane works from a tile
+of 16x16 reference samples. The window of a position is the 15x15 part of the tile at offset ``(ox, oy)``,
+``ox = 0`` for a horizontal step ``dx < 0`` and 1 otherwise, with fraction ``dx & 3`` (and likewise
+vertically), so all 17 positions of a PU use the same tile.
+
+For the 8x8 unit, lane ``q`` holds PU ``q``'s own footprint, loaded from the buffer in eight reads of eight
+rows. For the larger units a visit covers one 16x16 group of the PU. Its 24x24 part of the footprint comes
+in three reads of eight rows, and the four lanes take the overlapping 16x16 quadrants of it. The four source
+blocks of the group come from the source copy in the same cycles. Tiles and source are loaded in four cycles
+(nine for the 8x8 unit), and then the positions of the visit are issued one a cycle. The source of a visit is
+held in one of two registers, so the next visit can load while the last positions still flow through the
+SATD.
+
+Interpolation is a separable pipeline. The horizontal stage filters 15 rows of 8 samples and shifts by
+``BitDepth - 8``, which keeps the intermediate within 16 bits. The vertical stage filters 8 rows and shifts by
+6. A fraction of 0 uses the unit tap (64 at the center), which gives the standard's results for the full,
+horizontal and vertical cases from the same stages. The default weighted prediction then rounds by
+``14 - BitDepth`` and clips. Each stage is split into two register stages of four taps, and the SATD takes
+six more, twelve cycles from issue to SATD8.
+
+Positions and decision
+----------------------
+
+A unit runs its half pass over all its visits (positions ``mv0`` and ``mv0 + 2 * O``), waits for the half
+decision, then runs its quarter pass (``h + O``). For the 32x32 and 64x64 units the four lanes' SATD8 are added
+into one of nine per-position sums across the visits of a pass, and the position is decided when its last
+visit arrives. The 8x8 unit keeps one decision per lane. The rate term ``rnd(lambda_satd, R_mv(mv - pmv))`` and
+the allowed test (search range and, in clean CTUs, the clean-area limits for ``Xc = 64 * R0``) are computed at
+issue and travel with the position. The center takes the first place unconditionally, and a later allowed
+position replaces the best only with a strictly lower cost. The quarter pass starts from ``h`` and its cost.
+The words of a unit go to the result writer, which stores one word a cycle and counts ``fmv_count``.
+
+Busy cycles
+-----------
+
+``jv_busy`` counts from the accept to ``done`` without the wait for the window grant. Measured by
+``make test T=fme``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - CTU
+     - Measured
+     - Figure of the schedule table, plus 64
+   * - Full, every PU with a vector
+     - 2,537
+     - 1,472
+   * - 56 lines, every PU inside with a vector
+     - 1,852
+     - 856
+   * - 8 samples wide and 64 lines
+     - 1,023
+     - 152
+
+Every CTU stays within the 3,000-cycle bound, but none meets the ``22 * (g + n16 + 4 * n32 + 16 * n64)``
+figure. The fetch alone cannot: window port 2 delivers one row a cycle, and a full CTU has 64 x 16 + 16 x 24
++ 4 x 40 + 72 = 1,640 footprint rows against the figure's 1,408 cycles, before any merge prediction is read.
+An 8x8 unit is bound by its 64-row fetch, a 16x16 unit by its evaluation (load, nine half positions, the
+twelve-cycle pipeline and the decision, eight quarter positions), and the 32x32 and 64x64 units by the tile
+loads between visits. Loading the next visit's tiles during the current visit would remove about 190 cycles,
+and starting the evaluation before the source copy ends about 50, but the fetch floor remains.
+
+Chroma interpolation
+--------------------
+
+``jv_fme_chroma`` computes the 8x8 chroma prediction of one plane from an 11x11 window that starts one sample
+left of and above the block, with eighth-sample fractions. It is the 4-tap filter of H.265 clause
+8.5.3.3.3.3 with the same separable structure, shifts and weighted rounding as the luma lanes, and delivers
+the prediction five cycles after its inputs.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Size
+     - Implementation
+   * - Footprint buffer
+     - 8 banks x 2 halves x 9 rows x 720 bits
+     - ``jv_ram_sp``
+   * - Source copy
+     - 4 banks x 16 groups x 640 bits
+     - ``jv_ram_sp``
+   * - Result store
+     - 85 words of 49 bits, in two parts of 25 and 24 bits
+     - ``jv_ram_1r1w``
+   * - Integer vectors
+     - 85 x 17 bits and ``c2``
+     - registers
+   * - Lane tiles and source of two visits
+     - 4 x 2,560 bits and 2 x 2,560 bits
+     - registers
+
+Abort and reset
+---------------
+
+While ``aborting`` is high the unit drops its CTU, its queues and the positions in flight, does not accept a
+CTU and reports ``idle`` from the next cycle. ``jv_refc`` drops the window grant itself, so no ``win_free`` is
+sent for the dropped CTU. After reset the unit accepts a CTU in the first cycle, and ``in_ready`` is low while
+reset is asserted.
+
+Verification
+------------
+
+The testbench ``dv/tests/fme`` drives ``jv_fme`` with behavioral models of block port 2 (grant on alternate
+cycles), window port 2 (phase from reset, padded reference, data two cycles after the read) and the
+integer-motion words, all from files that ``gen.py`` writes with the reference model's ``picture_motion``. It
+reads every word of every CTU through ``fmv_rd_*`` and compares it with the model's ``fme()``. It also feeds
+``jv_fme_chroma`` 64 windows of the reference per run and compares with the model's ``chroma_pred()``. The
+checker ``jv_fme_chk`` holds the phase rule, the window row range, reads only while granted, source reads
+only in granted cycles, the count order, quiet outputs in reset and the 3,000-cycle bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Cases
+   * - ``noise8_s1``, ``noise10_s2``
+     - Noise moved by a few samples, 8 and 10 bits, QP near 30 and near -8
+   * - ``pan_tl_s3``, ``pan_tr_s4``, ``pan_bl_s5``, ``pan_br_s6``
+     - A texture moved by about 24 by 10 samples plus a fraction toward each corner, so that the corner CTUs
+       predict from the padded area, with widths of 200 and heights of 120 (cut CTUs) and QP 51
+   * - ``clean_s7``, ``clean10_s8``
+     - Refresh on, clean CTUs next to the refresh column, intra-only CTUs
+   * - ``abort_s9``, ``reset_s10``
+     - Abort or reset in mid-CTU, then the same CTU again from the first cycle after it
+   * - ``intra_picture_s11``
+     - An I picture: no window use, zero words
