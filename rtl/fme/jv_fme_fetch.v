@@ -40,10 +40,8 @@ module jv_fme_fetch (
   localparam [1:0] KIND_32 = 2'd2;
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_RUN = 2'd1;
-  localparam [1:0] STATE_DRAIN = 2'd2;
   localparam integer SW = 10;
   localparam integer ROW_W = 72 * SW;
-  localparam integer DRAIN = 5;
 
   reg [1:0] state_reg;
   reg [1:0] kind_reg;
@@ -57,8 +55,7 @@ module jv_fme_fetch (
   reg first_reg;
   reg [6:0] count_reg;
   reg [6:0] row_reg;
-  reg [2:0] drain_reg;
-  reg done_reg;
+  reg [4:0] end_pipe;
 
   // Footprint of the current lane: rows and columns S + 8, top window row and left sample
   reg [6:0] length;
@@ -124,14 +121,11 @@ module jv_fme_fetch (
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       state_reg <= STATE_IDLE;
-      done_reg  <= 1'b0;
       first_reg <= 1'b0;
       lane_reg  <= 2'd0;
       count_reg <= 7'd0;
       row_reg   <= 7'd0;
-      drain_reg <= 3'd0;
     end else begin
-      done_reg <= 1'b0;
       case (state_reg)
         STATE_IDLE: begin
           if (unit_valid) begin
@@ -152,18 +146,13 @@ module jv_fme_fetch (
               if (more_lanes) begin
                 lane_reg <= next_lane;
               end else begin
-                state_reg <= STATE_DRAIN;
-                drain_reg <= 3'd0;
+                state_reg <= STATE_IDLE;
               end
             end
           end
         end
         default: begin
-          drain_reg <= drain_reg + 3'd1;
-          if (drain_reg == DRAIN[2:0] - 3'd1) begin
-            state_reg <= STATE_IDLE;
-            done_reg  <= 1'b1;
-          end
+          state_reg <= STATE_IDLE;
         end
       endcase
     end
@@ -183,15 +172,15 @@ module jv_fme_fetch (
   end
 
   assign unit_ready = (state_reg == STATE_IDLE);
-  assign unit_done  = done_reg;
+  assign unit_done  = end_pipe[4];
   assign win_rd_en  = issue && row_inside;
   assign win_rd_col = read_col;
   assign win_rd_row = window_row[7:0];
 
   // Follow each read to its data, two cycles later
   reg [1:0] pend_valid;
-  reg [6:0] pend_row0;
-  reg [6:0] pend_row1;
+  reg [7:0] pend_row0;
+  reg [7:0] pend_row1;
   reg [6:0] pend_offset0;
   reg [6:0] pend_offset1;
   wire [6:0] buffer_row = (kind_reg == KIND_8) ? {lane_reg, 4'd0} + row_now : row_now;
@@ -199,10 +188,12 @@ module jv_fme_fetch (
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       pend_valid <= 2'b00;
+      end_pipe   <= 5'd0;
     end else begin
       pend_valid <= {pend_valid[0], win_rd_en};
+      end_pipe   <= {end_pipe[3:0], issue && last_row && !more_lanes};
     end
-    pend_row0    <= buffer_row;
+    pend_row0    <= {half_reg, buffer_row};
     pend_offset0 <= offset;
     pend_row1    <= pend_row0;
     pend_offset1 <= pend_offset0;
@@ -210,11 +201,11 @@ module jv_fme_fetch (
 
   // Shift the row into place in two steps, by eight samples and then by one
   reg [80*SW-1:0] coarse_reg;
-  reg [6:0] coarse_row_reg;
+  reg [7:0] coarse_row_reg;
   reg [2:0] coarse_fine_reg;
   reg coarse_valid_reg;
   reg [ROW_W-1:0] fine_reg;
-  reg [6:0] fine_row_reg;
+  reg [7:0] fine_row_reg;
   reg fine_valid_reg;
   wire [1919+80*SW:0] padded = {{(80 * SW) {1'b0}}, win_rd_data};
 
@@ -248,7 +239,7 @@ module jv_fme_fetch (
     for (bank = 0; bank < 8; bank = bank + 1) begin : g_bank
       wire [ROW_W-1:0] half_data[0:1];
       for (half = 0; half < 2; half = half + 1) begin : g_half
-        wire write = fine_valid_reg && fine_row_reg[2:0] == bank && half_reg == half;
+        wire write = fine_valid_reg && fine_row_reg[2:0] == bank && fine_row_reg[7] == half;
         wire read = buf_re && buf_half == half;
         jv_ram_sp #(
             .WIDTH(ROW_W),

@@ -45,7 +45,6 @@ module jv_fme_seq (
   localparam [1:0] KIND_64 = 2'd3;
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_WALK = 2'd1;
-  localparam [1:0] STATE_FETCH = 2'd2;
 
   // Load the words in use order: the predictor, the 8x8 PUs, then 16x16, 32x32 and 64x64
   reg        load_active_reg;
@@ -203,9 +202,11 @@ module jv_fme_seq (
   end
 
   wire loaded = load_landed_reg > last_sequence;
+  // An empty unit waits for the fetches before it, to keep the queue in post-order
+  reg  [1:0] fetching_reg;
   wire take = (state_reg == STATE_WALK) && loaded && inflight_reg != 2'd2
-      && (lanes == 4'd0 || fetch_ready);
-  wire fetched = (state_reg == STATE_FETCH) && fetch_done;
+      && (lanes == 4'd0 ? fetching_reg == 2'd0 && !fetch_done : fetch_ready);
+  wire fetched = fetch_done;
   wire push = (take && lanes == 4'd0) || fetched;
   wire last_unit = (kind_reg == KIND_64);
   wire [3:0] unit_group = (kind_reg == KIND_32) ? {2'd0, quad32_reg} : (kind_reg == KIND_64) ? 4'd0 : group;
@@ -237,8 +238,10 @@ module jv_fme_seq (
       quad16_reg   <= 2'd0;
       inflight_reg <= 2'd0;
       half_reg     <= 1'b0;
+      fetching_reg <= 2'd0;
     end else begin
       inflight_reg <= inflight_reg + (take ? 2'd1 : 2'd0) - (queue_release ? 2'd1 : 2'd0);
+      fetching_reg <= fetching_reg + (fetch_valid ? 2'd1 : 2'd0) - (fetched ? 2'd1 : 2'd0);
       if (start) begin
         state_reg  <= STATE_WALK;
         kind_reg   <= KIND_8;
@@ -247,23 +250,30 @@ module jv_fme_seq (
         half_reg   <= 1'b0;
       end else if (take) begin
         half_reg <= !half_reg;
-        if (lanes == 4'd0) begin
-          advance;
-        end else begin
-          state_reg <= STATE_FETCH;
-        end
-      end else if (fetched) begin
         advance;
       end
     end
   end
 
-  // Unit record, held for the fetch and pushed to the queue
-  reg [105:0] record_reg;
+  // Records of the units in the fetch, oldest first
+  reg [105:0] record_reg[0:1];
+  reg record_head_reg;
+  reg record_tail_reg;
   wire [105:0] record = {half_reg, unit_group, pu, lane_x, lane_vy, lane_vx, lanes, kind_reg};
   always @(posedge clk) begin
-    if (take) begin
-      record_reg <= record;
+    if (!rst_n || clear) begin
+      record_head_reg <= 1'b0;
+      record_tail_reg <= 1'b0;
+    end else begin
+      if (fetch_valid) begin
+        record_tail_reg <= !record_tail_reg;
+      end
+      if (fetched) begin
+        record_head_reg <= !record_head_reg;
+      end
+    end
+    if (fetch_valid) begin
+      record_reg[record_tail_reg] <= record;
     end
   end
 
@@ -299,7 +309,7 @@ module jv_fme_seq (
 
   always @(posedge clk) begin
     if (push) begin
-      entry_reg[tail_reg] <= fetched ? record_reg : record;
+      entry_reg[tail_reg] <= fetched ? record_reg[record_head_reg] : record;
     end
   end
 
