@@ -197,22 +197,24 @@ Busy cycles
      - Measured
      - Figure of the schedule table, plus 64
    * - Full, every PU with a vector
-     - 2,537
+     - 2,418
      - 1,472
    * - 56 lines, every PU inside with a vector
-     - 1,852
+     - 1,776
      - 856
    * - 8 samples wide and 64 lines
-     - 1,023
+     - 1,020
      - 152
 
 Every CTU stays within the 3,000-cycle bound, but none meets the ``22 * (g + n16 + 4 * n32 + 16 * n64)``
 figure. The fetch alone cannot: window port 2 delivers one row a cycle, and a full CTU has 64 x 16 + 16 x 24
 + 4 x 40 + 72 = 1,640 footprint rows against the figure's 1,408 cycles, before any merge prediction is read.
-An 8x8 unit is bound by its 64-row fetch, a 16x16 unit by its evaluation (load, nine half positions, the
-twelve-cycle pipeline and the decision, eight quarter positions), and the 32x32 and 64x64 units by the tile
-loads between visits. Loading the next visit's tiles during the current visit would remove about 190 cycles,
-and starting the evaluation before the source copy ends about 50, but the fetch floor remains.
+The 8x8 and 16x16 units of a group are bound by their 88-row fetch, which runs back to back with the
+evaluation of the units before. A 32x32 unit holds its footprint half through both passes, because the quarter
+pass loads its tiles again, so the fetch waits for about half of its evaluation. The 64x64 unit comes last and
+its evaluation of about 420 cycles is not hidden at all. Loading the next visit's tiles during the current
+visit would remove about 250 cycles from the 32x32 and 64x64 units, and starting the evaluation before the
+source copy ends about 50, but the fetch floor remains.
 
 Chroma interpolation
 --------------------
