@@ -28,28 +28,15 @@ module jv_fme_interp (
   reg  [  8*8*17-1:0] v_reg;
   reg  [  8*8*SW-1:0] pred_reg;
 
-  // Filter taps 0 to 7 of a quarter fraction, with fraction 0 as the unit tap
-  function [63:0] taps;
-    input [1:0] frac;
-    begin
-      case (frac)
-        2'd0: taps = {8'sd0, 8'sd0, 8'sd0, 8'sd0, 8'sd64, 8'sd0, 8'sd0, 8'sd0};
-        2'd1: taps = {8'sd0, 8'sd1, -8'sd5, 8'sd17, 8'sd58, -8'sd10, 8'sd4, -8'sd1};
-        2'd2: taps = {-8'sd1, 8'sd4, -8'sd11, 8'sd40, 8'sd40, -8'sd11, 8'sd4, -8'sd1};
-        default: taps = {-8'sd1, 8'sd4, -8'sd10, 8'sd58, 8'sd17, -8'sd5, 8'sd1, 8'sd0};
-      endcase
-    end
-  endfunction
-
-  // Look the taps up once per stage
-  reg [63:0] h_taps_reg;
-  reg [63:0] v_taps_r1;
-  reg [63:0] v_taps_r2;
-  reg [63:0] v_taps_r3;
+  reg [1:0] frac_x_reg;
+  reg [1:0] frac_y_r1;
+  reg [1:0] frac_y_r2;
+  reg [1:0] frac_y_r3;
 
   // Select the 15x15 window
   genvar y;
   genvar x;
+  genvar t;
   generate
     for (y = 0; y < 15; y = y + 1) begin : g_window_row
       for (x = 0; x < 15; x = x + 1) begin : g_window_column
@@ -72,10 +59,10 @@ module jv_fme_interp (
   endgenerate
 
   always @(posedge clk) begin
-    h_taps_reg   <= taps(frac_x);
-    v_taps_r1    <= taps(frac_y);
-    v_taps_r2    <= v_taps_r1;
-    v_taps_r3    <= v_taps_r2;
+    frac_x_reg   <= frac_x;
+    frac_y_r1    <= frac_y;
+    frac_y_r2    <= frac_y_r1;
+    frac_y_r3    <= frac_y_r2;
     ten_bit_pipe <= {ten_bit_pipe[2:0], ten_bit};
   end
 
@@ -83,18 +70,21 @@ module jv_fme_interp (
   generate
     for (y = 0; y < 15; y = y + 1) begin : g_h_row
       for (x = 0; x < 8; x = x + 1) begin : g_h_column
-        reg signed [17:0] sum0;
-        reg signed [17:0] sum1;
-        integer t;
-        always @(*) begin
-          sum0 = 18'sd0;
-          sum1 = 18'sd0;
-          for (t = 0; t < 4; t = t + 1) begin
-            sum0 = sum0 + $signed({8'd0, window_reg[SW*(15*y+x+t)+:SW]}) * $signed(h_taps_reg[8*t+:8]);
-            sum1 = sum1 + $signed({8'd0, window_reg[SW*(15*y+x+t+4)+:SW]})
-                * $signed(h_taps_reg[8*(t+4)+:8]);
-          end
+        wire [8*11-1:0] taps_in;
+        wire [17:0] sum0;
+        wire [17:0] sum1;
+        for (t = 0; t < 8; t = t + 1) begin : g_tap
+          assign taps_in[11*t+:11] = {1'b0, window_reg[SW*(15*y+x+t)+:SW]};
         end
+        jv_fme_filter #(
+            .IN_W (11),
+            .OUT_W(18)
+        ) u_filter (
+            .samples (taps_in),
+            .frac    (frac_x_reg),
+            .sum_low (sum0),
+            .sum_high(sum1)
+        );
         always @(posedge clk) begin
           hpart0_reg[18*(8*y+x)+:18] <= sum0;
           hpart1_reg[18*(8*y+x)+:18] <= sum1;
@@ -116,17 +106,21 @@ module jv_fme_interp (
   generate
     for (y = 0; y < 8; y = y + 1) begin : g_v_row
       for (x = 0; x < 8; x = x + 1) begin : g_v_column
-        reg signed [25:0] sum0;
-        reg signed [25:0] sum1;
-        integer t;
-        always @(*) begin
-          sum0 = 26'sd0;
-          sum1 = 26'sd0;
-          for (t = 0; t < 4; t = t + 1) begin
-            sum0 = sum0 + $signed(h_reg[HW*(8*(y+t)+x)+:HW]) * $signed(v_taps_r3[8*t+:8]);
-            sum1 = sum1 + $signed(h_reg[HW*(8*(y+t+4)+x)+:HW]) * $signed(v_taps_r3[8*(t+4)+:8]);
-          end
+        wire [8*HW-1:0] taps_in;
+        wire [25:0] sum0;
+        wire [25:0] sum1;
+        for (t = 0; t < 8; t = t + 1) begin : g_tap
+          assign taps_in[HW*t+:HW] = h_reg[HW*(8*(y+t)+x)+:HW];
         end
+        jv_fme_filter #(
+            .IN_W (HW),
+            .OUT_W(26)
+        ) u_filter (
+            .samples (taps_in),
+            .frac    (frac_y_r3),
+            .sum_low (sum0),
+            .sum_high(sum1)
+        );
         always @(posedge clk) begin
           vpart0_reg[26*(8*y+x)+:26] <= sum0;
           vpart1_reg[26*(8*y+x)+:26] <= sum1;
