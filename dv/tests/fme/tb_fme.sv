@@ -148,6 +148,9 @@ module tb_fme;
   int current;
   int abort_ctu;
   int reset_ctu;
+  int reset_count;
+  int reset_cycles;
+  int reset_on_final;
   int grant_delay;
   jv_rng rng;
 
@@ -301,7 +304,7 @@ module tb_fme;
     while (!in_ready_seen) @(negedge clk);
     in_valid = 1'b0;
     if (index == abort_ctu || index == reset_ctu) begin
-      cut = rng.range(20, 900);
+      cut = (index == reset_ctu && reset_on_final != 0) ? 20000 : rng.range(20, 900);
     end
     while (!done_seen) begin
       @(negedge clk);
@@ -318,12 +321,23 @@ module tb_fme;
         abort_ctu = -1;
         return;
       end
+      // Optionally time the reset to the cycle in which a PU's last position enters the decision
+      if (reset_on_final != 0 && index == reset_ctu && cycles < cut) begin
+        if (dut.u_eval.u_decide.s1_valid && dut.u_eval.u_decide.s1_quarter && dut.u_eval.u_decide.s1_last
+            && dut.u_eval.u_decide.s1_step == 4'd7) begin
+          cut = cycles;
+        end
+      end
       if (cycles == cut && index == reset_ctu) begin
-        $display("reset: CTU %0d after %0d cycles", index, cycles);
+        automatic int length = reset_cycles > 0 ? reset_cycles : rng.range(1, 5);
+        $display("reset: CTU %0d after %0d cycles, for %0d cycles", index, cycles, length);
         rst_n = 1'b0;
-        repeat (rng.range(1, 5)) @(negedge clk);
+        repeat (length) @(negedge clk);
         rst_n = 1'b1;
-        reset_ctu = -1;
+        reset_count--;
+        if (reset_count <= 0) begin
+          reset_ctu = -1;
+        end
         return;
       end
       if (cycles > 20000) begin
@@ -404,6 +418,9 @@ module tb_fme;
     rng = new("tb_fme");
     abort_ctu = jv_plusarg_int("abort_ctu", -1);
     reset_ctu = jv_plusarg_int("reset_ctu", -1);
+    reset_count = jv_plusarg_int("reset_count", 1);
+    reset_cycles = jv_plusarg_int("reset_cycles", 0);
+    reset_on_final = jv_plusarg_int("reset_on_final", 0);
     grant_delay = jv_plusarg_int("grant_delay", 3);
     picture_inter = jv_plusarg_int("inter", 1);
     rst_n = 1'b0;
@@ -452,7 +469,7 @@ module tb_fme;
     rst_n = 1'b1;
     for (int i = 0; i < ctu_count; i++) begin
       run_ctu(i, i == 0, finished);
-      if (!finished) begin
+      while (!finished) begin
         // Run the cut CTU again, from the first cycle after the abort or reset
         run_ctu(i, 1'b1, finished);
       end
