@@ -168,7 +168,8 @@ SATD.
 Interpolation is a separable pipeline. The horizontal stage filters 15 rows of 8 samples and shifts by
 ``BitDepth - 8``, which keeps the intermediate within 16 bits. The vertical stage filters 8 rows and shifts by
 6. A fraction of 0 uses the unit tap (64 at the center), which gives the standard's results for the full,
-horizontal and vertical cases from the same stages. The default weighted prediction then rounds by
+horizontal and vertical cases from the same stages. Every tap is a choice among the four coefficients of its
+position, each formed by shifts and adds (``jv_fme_filter``), so the lanes contain no multiplier. The default weighted prediction then rounds by
 ``14 - BitDepth`` and clips. Each stage is split into two register stages of four taps, and the SATD takes
 six more, twelve cycles from issue to SATD8.
 
@@ -282,5 +283,10 @@ only in granted cycles, the count order, quiet outputs in reset and the 3,000-cy
      - Refresh on, clean CTUs next to the refresh column, intra-only CTUs
    * - ``abort_s9``, ``reset_s10``
      - Abort or reset in mid-CTU, then the same CTU again from the first cycle after it
+   * - ``reset_pulse_s14``
+     - Three one-cycle resets, each in the cycle in which a PU's last quarter position enters the decision
+   * - ``range_s12``, ``range_tl_s13``
+     - Motion of about 126 by 46 samples, so that vectors reach the limits of the search range and footprints
+       the top and bottom window rows
    * - ``intra_picture_s11``
      - An I picture: no window use, zero words
