@@ -49,6 +49,8 @@ module tb_fme;
   logic [1:0] win_phase;
   logic fmv_rd_en;
   logic [`JV_PU_W-1:0] fmv_rd_pu;
+  logic check_en;
+  logic [`JV_PU_W-1:0] check_pu;
   logic [`JV_FMV_W-1:0] fmv_rd_data;
   logic [6:0] fmv_count;
   logic done;
@@ -247,15 +249,70 @@ module tb_fme;
     imv_rd_data <= imv_pipe;
   end
 
+  // PU indices in post-order
+  int post_order[PU_COUNT];
+  initial begin
+    int n = 0;
+    for (int q32 = 0; q32 < 4; q32++) begin
+      for (int q16 = 0; q16 < 4; q16++) begin
+        for (int k = 0; k < 4; k++) begin
+          post_order[n++] = 21 + 16 * q32 + 4 * q16 + k;
+        end
+        post_order[n++] = 5 + 4 * q32 + q16;
+      end
+      post_order[n++] = 1 + q32;
+    end
+    post_order[n++] = 0;
+  end
+
+  // While a CTU runs, read every word as soon as fmv_count has passed it, as mode decision will
+  logic running;
+  int live_next;
+  logic live_en;
+  logic [`JV_PU_W-1:0] live_pu;
+  logic [1:0] live_valid;
+  logic [`JV_PU_W-1:0] live_pipe[2];
+  int live_checked;
+  always @(posedge clk) begin
+    live_en <= 1'b0;
+    if (!rst_n || aborting || !running) begin
+      live_valid <= 2'b00;
+      if (!running) begin
+        live_next <= 0;
+      end
+    end else begin
+      if (live_next < int'(fmv_count)) begin
+        live_en <= 1'b1;
+        live_pu <= 7'(post_order[live_next]);
+        live_next <= live_next + 1;
+      end
+      live_valid <= {live_valid[0], live_en};
+      live_pipe[0] <= live_pu;
+      live_pipe[1] <= live_pipe[0];
+      if (live_valid[1]) begin
+        live_checked++;
+        if (fmv_rd_data !== fmv_words[current*PU_COUNT+int'(live_pipe[1])]) begin
+          errors++;
+          if (errors <= ERROR_LIMIT) begin
+            $display("TEST FAILED: CTU %0d PU %0d read at fmv_count %0d: %h, expected %h", current, live_pipe[1],
+                     fmv_count, fmv_rd_data, fmv_words[current*PU_COUNT+int'(live_pipe[1])]);
+          end
+        end
+      end
+    end
+  end
+  assign fmv_rd_en = running ? live_en : check_en;
+  assign fmv_rd_pu = running ? live_pu : check_pu;
+
   // Read and compare the 85 words of the CTU
   task automatic check_ctu(int index);
     int mismatches = 0;
     for (int pu = 0; pu < PU_COUNT; pu++) begin
       @(negedge clk);
-      fmv_rd_en = 1'b1;
-      fmv_rd_pu = 7'(pu);
+      check_en = 1'b1;
+      check_pu = 7'(pu);
       @(negedge clk);
-      fmv_rd_en = 1'b0;
+      check_en = 1'b0;
       @(negedge clk);
       if (fmv_rd_data !== fmv_words[index*PU_COUNT+pu]) begin
         mismatches++;
@@ -303,6 +360,7 @@ module tb_fme;
     @(negedge clk);
     while (!in_ready_seen) @(negedge clk);
     in_valid = 1'b0;
+    running = 1'b1;
     if (index == abort_ctu || index == reset_ctu) begin
       cut = (index == reset_ctu && reset_on_final != 0) ? 20000 : rng.range(20, 900);
     end
@@ -319,6 +377,7 @@ module tb_fme;
         end
         aborting = 1'b0;
         abort_ctu = -1;
+        running = 1'b0;
         return;
       end
       // Optionally time the reset to the cycle in which a PU's last position enters the decision
@@ -338,13 +397,25 @@ module tb_fme;
         if (reset_count <= 0) begin
           reset_ctu = -1;
         end
+        running = 1'b0;
         return;
       end
       if (cycles > 20000) begin
         $display("TEST FAILED: CTU %0d not done after %0d cycles", index, cycles);
         errors++;
+        running = 1'b0;
         return;
       end
+    end
+    // Let the last reads of the running check land
+    for (int wait_cycles = 0; wait_cycles < 200 && (live_next < PU_COUNT || live_en || live_valid != 0);
+         wait_cycles++) begin
+      @(negedge clk);
+    end
+    running = 1'b0;
+    if (live_next != PU_COUNT) begin
+      $display("TEST FAILED: CTU %0d done with %0d words read during the run", index, live_next);
+      errors++;
     end
     finished = 1'b1;
   endtask
@@ -429,8 +500,10 @@ module tb_fme;
     in_desc = '0;
     in_src_slot = 3'd0;
     in_imv_slot = 1'b0;
-    fmv_rd_en = 1'b0;
-    fmv_rd_pu = '0;
+    check_en = 1'b0;
+    check_pu = '0;
+    running = 1'b0;
+    live_checked = 0;
     chroma_window = '0;
     chroma_frac_x = 3'd0;
     chroma_frac_y = 3'd0;
@@ -480,7 +553,8 @@ module tb_fme;
 
     repeat (4) @(negedge clk);
     if (errors == 0) begin
-      $display("TEST PASSED: %0d CTUs and the chroma cases match the model", ctu_count);
+      $display("TEST PASSED: %0d CTUs and the chroma cases match the model, %0d words also read during the runs",
+               ctu_count, live_checked);
     end else begin
       $display("TEST FAILED: %0d errors", errors);
     end
