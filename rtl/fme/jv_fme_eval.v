@@ -79,14 +79,25 @@ module jv_fme_eval (
   wire [3:0] last_visit = (kind_reg == KIND_32) ? 4'd3 : (kind_reg == 2'd3) ? 4'd15 : 4'd0;
   wire [3:0] last_load = (kind_reg == KIND_8) ? 4'd7 : 4'd2;
   wire [3:0] last_step = quarter_reg ? 4'd7 : 4'd8;
-  wire [3:0] visit_group = (kind_reg == KIND_32) ? {group_reg[1:0], visit_reg[1:0]} :
-      (kind_reg == 2'd3) ? visit_reg : group_reg;
-  wire [1:0] visit_gx = (kind_reg == 2'd3) ? {visit_reg[2], visit_reg[0]} : {1'b0, visit_reg[0]};
-  wire [1:0] visit_gy = (kind_reg == 2'd3) ? {visit_reg[3], visit_reg[1]} : {1'b0, visit_reg[1]};
   wire single = (kind_reg == KIND_8) || (kind_reg == KIND_16);
+
+  // Load the next visit's tiles into the other buffer while the current visit runs
+  reg [3:0] preload_reg;
+  wire more_visits = (visit_reg != last_visit) || !quarter_reg;
+  wire preload_window = !single && more_visits && (state_reg == STATE_STEP || state_reg == STATE_HALF);
+  wire preload = preload_window && preload_reg <= last_load;
+  wire preload_ready = preload_reg == last_load + 4'd1;
+  wire [3:0] load_visit = (state_reg == STATE_LOAD) ? visit_reg : (visit_reg == last_visit) ? 4'd0 : visit_reg + 4'd1;
+  wire load_quarter = (state_reg == STATE_LOAD) ? quarter_reg : quarter_reg || visit_reg == last_visit;
+  wire [3:0] load_count = (state_reg == STATE_LOAD) ? load_reg : preload_reg;
+
+  wire [3:0] visit_group = (kind_reg == KIND_32) ? {group_reg[1:0], load_visit[1:0]} :
+      (kind_reg == 2'd3) ? load_visit : group_reg;
+  wire [1:0] visit_gx = (kind_reg == 2'd3) ? {load_visit[2], load_visit[0]} : {1'b0, load_visit[0]};
+  wire [1:0] visit_gy = (kind_reg == 2'd3) ? {load_visit[3], load_visit[1]} : {1'b0, load_visit[1]};
   wire source_ready = copied;
-  wire load_issue = (state_reg == STATE_LOAD) && source_ready;
-  wire final_load = load_issue && load_reg == last_load && (single || (quarter_reg && visit_reg == last_visit));
+  wire load_issue = ((state_reg == STATE_LOAD) && source_ready) || preload;
+  wire final_load = load_issue && load_count == last_load && (single || (load_quarter && load_visit == last_visit));
 
   // Offsets of the eight neighbors in order O
   function [5:0] neighbor;
@@ -156,8 +167,15 @@ module jv_fme_eval (
       load_reg     <= 4'd0;
       parity_reg   <= 1'b0;
       released_reg <= 1'b0;
+      preload_reg  <= 4'd0;
     end else begin
       released_reg <= 1'b0;
+      if (preload) begin
+        preload_reg <= preload_reg + 4'd1;
+      end
+      if (final_load) begin
+        released_reg <= 1'b1;
+      end
       case (state_reg)
         STATE_IDLE: begin
           if (unit_valid && !released_reg) begin
@@ -175,9 +193,6 @@ module jv_fme_eval (
               load_reg   <= 4'd0;
               parity_reg <= !parity_reg;
               state_reg  <= STATE_SETTLE;
-              if (final_load) begin
-                released_reg <= 1'b1;
-              end
             end
           end
         end
@@ -189,8 +204,10 @@ module jv_fme_eval (
           if (step_reg == last_step) begin
             step_reg <= 4'd0;
             if (visit_reg != last_visit) begin
-              visit_reg <= visit_reg + 4'd1;
-              state_reg <= STATE_LOAD;
+              // The preload has ended, because a visit has more steps than loads
+              visit_reg   <= visit_reg + 4'd1;
+              parity_reg  <= !parity_reg;
+              preload_reg <= 4'd0;
             end else if (!quarter_reg) begin
               visit_reg <= 4'd0;
               state_reg <= STATE_HALF;
@@ -200,9 +217,13 @@ module jv_fme_eval (
           end
         end
         STATE_HALF: begin
-          if (half_done) begin
+          if (half_done && (single || preload_ready)) begin
             quarter_reg <= 1'b1;
-            state_reg   <= single ? STATE_STEP : STATE_LOAD;
+            state_reg   <= STATE_STEP;
+            if (!single) begin
+              parity_reg  <= !parity_reg;
+              preload_reg <= 4'd0;
+            end
           end
         end
         default: begin
@@ -235,8 +256,10 @@ module jv_fme_eval (
   assign unit_release = released_reg;
   assign buf_re = load_issue;
   assign buf_half = half_reg;
-  assign buf_addr = (kind_reg == KIND_8) ? load_reg : {1'b0, visit_gy, 1'b0} + load_reg;
-  assign group_re = load_issue && load_reg == 4'd0;
+  assign buf_addr = (kind_reg == KIND_8) ? load_count : {1'b0, visit_gy, 1'b0} + load_count;
+  // Read the next visit's source only once the last position that uses this buffer has passed the residual
+  assign group_re = (state_reg == STATE_LOAD && source_ready && load_reg == 4'd0)
+      || (preload_window && state_reg == STATE_STEP && step_reg == 4'd5);
   assign group_addr = visit_group;
 
   // Fill the lane tiles from the footprint rows, one cycle after each read
@@ -246,7 +269,7 @@ module jv_fme_eval (
   reg         fill_eight;
   reg         fill_source;
   reg         fill_parity;
-  reg  [2559:0] tile_reg[0:3];
+  reg  [2559:0] tile_reg[0:7];
   reg  [2559:0] source_reg[0:1];
 
   always @(posedge clk) begin
@@ -255,7 +278,7 @@ module jv_fme_eval (
     end else begin
       fill_valid <= load_issue;
     end
-    fill_load   <= load_reg;
+    fill_load   <= load_count;
     fill_gx     <= visit_gx;
     fill_eight  <= (kind_reg == KIND_8);
     fill_source <= group_re;
@@ -269,14 +292,15 @@ module jv_fme_eval (
     if (fill_valid) begin
       for (bank = 0; bank < 8; bank = bank + 1) begin
         if (fill_eight) begin
-          tile_reg[fill_load[2:1]][160*(8*fill_load[0]+bank)+:160] <= buf_data[720*bank+:160];
+          tile_reg[{fill_parity, fill_load[2:1]}][160*(8*fill_load[0]+bank)+:160] <= buf_data[720*bank+:160];
         end else begin
           for (lane = 0; lane < 4; lane = lane + 1) begin
             if (lane < 2 && 8 * fill_load[1:0] + bank < 16) begin
-              tile_reg[lane][160*(8*fill_load[1:0]+bank)+:160] <= buf_data[720*bank+160*fill_gx+80*lane+:160];
+              tile_reg[4*fill_parity+lane][160*(8*fill_load[1:0]+bank)+:160]
+                  <= buf_data[720*bank+160*fill_gx+80*lane+:160];
             end
             if (lane >= 2 && 8 * fill_load[1:0] + bank >= 8) begin
-              tile_reg[lane][160*(8*fill_load[1:0]+bank-8)+:160]
+              tile_reg[4*fill_parity+lane][160*(8*fill_load[1:0]+bank-8)+:160]
                   <= buf_data[720*bank+160*fill_gx+80*(lane-2)+:160];
             end
           end
@@ -303,7 +327,7 @@ module jv_fme_eval (
       jv_fme_interp u_interp (
           .clk     (clk),
           .ten_bit (ten_bit),
-          .tile    (tile_reg[g]),
+          .tile    (tile_reg[4*(!parity_reg)+g]),
           .offset_x(!delta[2]),
           .offset_y(!delta[5]),
           .frac_x  (delta[1:0]),

@@ -430,7 +430,7 @@ module tb_fme;
     end else if (done) begin
       done_seen <= 1'b1;
     end
-    if (stat_valid) begin
+    if (stat_valid && rst_n) begin
       busy_cycles[current] <= int'(stat_cycles);
       $display("busy: CTU %0d (%0d, %0d) kind %0d, %0d busy cycles", current, ctu_col[current], ctu_row[current],
                ctu_kind[current], stat_cycles);
