@@ -160,10 +160,14 @@ vertically), so all 17 positions of a PU use the same tile.
 For the 8x8 unit, lane ``q`` holds PU ``q``'s own footprint, loaded from the buffer in eight reads of eight
 rows. For the larger units a visit covers one 16x16 group of the PU. Its 24x24 part of the footprint comes
 in three reads of eight rows, and the four lanes take the overlapping 16x16 quadrants of it. The four source
-blocks of the group come from the source copy in the same cycles. Tiles and source are loaded in four cycles
-(nine for the 8x8 unit), and then the positions of the visit are issued one a cycle. The source of a visit is
-held in one of two registers, so the next visit can load while the last positions still flow through the
-SATD.
+blocks of the group come from the source copy. Tiles and source are held in two buffers. The first visit of a
+unit is loaded before its positions start (four cycles, nine for the 8x8 unit). During every visit of a 32x32
+or 64x64 unit, the tiles of the next visit, or of the first quarter visit, are loaded into the other buffer,
+so the visits follow each other without a gap.
+
+The next visit's source is read at the sixth position of the current visit, not with its tiles. The buffer it
+overwrites belonged to the visit before, whose last positions reach the residual six cycles after their issue,
+and an earlier read would change their source.
 
 Interpolation is a separable pipeline. The horizontal stage filters 15 rows of 8 samples and shifts by
 ``BitDepth - 8``, which keeps the intermediate within 16 bits. The vertical stage filters 8 rows and shifts by
@@ -198,13 +202,13 @@ Busy cycles
      - Measured
      - Figure of the schedule table, plus 64
    * - Full, every PU with a vector
-     - 2,418
+     - 2,170
      - 1,472
    * - 56 lines, every PU inside with a vector
-     - 1,776
+     - 1,712
      - 856
    * - 8 samples wide and 64 lines
-     - 1,020
+     - 1,019
      - 152
 
 Every CTU stays within the 3,000-cycle bound, but none meets the ``22 * (g + n16 + 4 * n32 + 16 * n64)``
@@ -212,10 +216,9 @@ figure. The fetch alone cannot: window port 2 delivers one row a cycle, and a fu
 + 4 x 40 + 72 = 1,640 footprint rows against the figure's 1,408 cycles, before any merge prediction is read.
 The 8x8 and 16x16 units of a group are bound by their 88-row fetch, which runs back to back with the
 evaluation of the units before. A 32x32 unit holds its footprint half through both passes, because the quarter
-pass loads its tiles again, so the fetch waits for about half of its evaluation. The 64x64 unit comes last and
-its evaluation of about 420 cycles is not hidden at all. Loading the next visit's tiles during the current
-visit would remove about 250 cycles from the 32x32 and 64x64 units, and starting the evaluation before the
-source copy ends about 50, but the fetch floor remains.
+pass loads its tiles again, so the fetch waits for part of its evaluation. The 64x64 unit comes last, and its
+evaluation of about 300 cycles is not hidden. Starting the evaluation before the source copy ends would save
+about 50 cycles, but the fetch floor remains.
 
 Chroma interpolation
 --------------------
@@ -247,7 +250,7 @@ Storage
      - 85 x 17 bits and ``c2``
      - registers
    * - Lane tiles and source of two visits
-     - 4 x 2,560 bits and 2 x 2,560 bits
+     - 2 x 4 x 2,560 bits and 2 x 2,560 bits
      - registers
 
 Abort and reset
