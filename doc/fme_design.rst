@@ -85,7 +85,8 @@ A CTU is accepted only while the unit is idle. In a P picture the unit then requ
 waits for the grant, and it frees the window when the CTU is done. In an I picture it uses no window. An
 intra-only CTU (``JV_DESC_INTRA``, or any CTU of an I picture) does no work beyond the window handshake:
 ``done`` follows the grant, ``fmv_count`` reads 85 and every word reads zero. The result store holds one CTU, so you must not offer the
-next CTU before mode decision has read the words it needs.
+next CTU before mode decision has read the words it needs. ``jv_fme`` only reads the integer-motion slot, and the DECIDE
+stage frees it with ``imv_release`` when mode decision is done with it.
 
 Work units and order
 --------------------
