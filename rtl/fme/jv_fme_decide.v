@@ -196,21 +196,29 @@ module jv_fme_decide (
     end
   end
 
-  // Emit the half result and the unit words
+  // Emit the half result, then the unit words a cycle after the last update, from the kept best
+  reg       ready_reg;
+  reg       ready_four_reg;
+  reg [6:0] ready_pu_reg;
+  reg [3:0] ready_lanes_reg;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       half_done_reg  <= 1'b0;
+      ready_reg      <= 1'b0;
       push_valid_reg <= 1'b0;
     end else begin
       half_done_reg  <= s3_valid && !s3_marker && !s3_quarter && s3_step == 4'd8;
-      push_valid_reg <= s3_valid && (s3_marker || (s3_quarter && s3_step == 4'd7));
+      ready_reg      <= s3_valid && (s3_marker || (s3_quarter && s3_step == 4'd7));
+      push_valid_reg <= ready_reg;
     end
-    push_four_reg <= s3_eight;
-    push_pu_reg   <= s3_pu;
+    ready_four_reg  <= s3_eight;
+    ready_pu_reg    <= s3_pu;
+    ready_lanes_reg <= s3_marker ? 4'd0 : s3_lanes;
+    push_four_reg   <= ready_four_reg;
+    push_pu_reg     <= ready_pu_reg;
     for (k = 0; k < 4; k = k + 1) begin
-      if (s3_lanes[k] && !s3_marker) begin
-        push_words_reg[49*k+:49] <= {best_satd_next[CW*k+:CW], best_mv_next[20*k+11+:9],
-                                     best_mv_next[20*k+:11], 1'b1};
+      if (ready_lanes_reg[k]) begin
+        push_words_reg[49*k+:49] <= {best_satd_reg[CW*k+:CW], best_mv_reg[20*k+11+:9], best_mv_reg[20*k+:11], 1'b1};
       end else begin
         push_words_reg[49*k+:49] <= 49'd0;
       end
@@ -223,6 +231,6 @@ module jv_fme_decide (
   assign push_four  = push_four_reg;
   assign push_pu    = push_pu_reg;
   assign push_words = push_words_reg;
-  assign busy       = s1_valid || s2_valid || s3_valid || half_done_reg || push_valid_reg;
+  assign busy       = s1_valid || s2_valid || s3_valid || half_done_reg || ready_reg || push_valid_reg;
 
 endmodule
