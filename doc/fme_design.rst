@@ -203,13 +203,13 @@ Busy cycles
      - Measured
      - Figure of the schedule table, plus 64
    * - Full, every PU with a vector
-     - 2,170
+     - 2,172
      - 1,472
    * - 56 lines, every PU inside with a vector
-     - 1,712
+     - 1,719
      - 856
    * - 8 samples wide and 64 lines
-     - 1,019
+     - 1,051
      - 152
 
 Every CTU stays within the 3,000-cycle bound, but none meets the ``22 * (g + n16 + 4 * n32 + 16 * n64)``
