@@ -196,12 +196,13 @@ figure, so no stage needs more than 2,964 cycles and every stage meets the 3,000
      - 416 at 10 bits, 224 at 8 bits
    * - SEARCH
      - jv_ipre sweep and NxN phase, with the jv_ime coarse search in parallel
-     - ``max(35 * (4 * n32 + n16 + g) + 3 * g, 1625)``, and the jv_ipre term alone for intra-only CTUs
+     - ``max(35 * (4 * n32 + n16 + g) + 3 * g, 1625 + 69)``, and the jv_ipre term alone for intra-only
+       CTUs. The coarse search starts after its source reads in cycles 65 to 68
      - 1,728
    * - REFINE
-     - 578 positions, ``ceil(h / 16)`` cycles each
-     - ``578 * ceil(h / 16)``, and 0 for intra-only CTUs
-     - 2,312
+     - The source load, then 578 positions, ``ceil(h / 16)`` cycles each
+     - ``64 + 578 * ceil(h / 16)``, and 0 for intra-only CTUs
+     - 2,376
    * - DECIDE
      - jv_fme (22 cycles per 16x16 group and PU size) ahead of jv_md, whose time counter ends within its
        effective budget
@@ -517,7 +518,8 @@ Full-pel refinement
 The refinement searches two windows of 17 by 17 full-pel positions:
 
 * Center 1 is ``c1 = 4 * d``, the coarse result in full samples.
-* Center 2, ``c2``, is the result of the CTU to the left in the same row for its 64x64 partition. When that
+* Center 2, ``c2``, is the full-pel refinement result of the CTU to the left in the same row for its 64x64
+  partition (its integer-motion word, not its FME result). When that
   partition has no vector, the left CTU's 32x32, 16x16 and 8x8 partitions at its top-left corner are tried in
   that order. ``c2`` is (0, 0) for the first CTU of a row, when the left CTU is intra-only, or when none of
   these partitions has a vector.

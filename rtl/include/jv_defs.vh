@@ -118,6 +118,34 @@
 `define JV_ID_VALUE        32'h4A56_0001
 `define JV_QUEUE_DEPTH     4
 
+// Register fields
+`define JV_BUILD_STREAM         0
+`define JV_BUILD_QUEUE_DEPTH    15:8
+`define JV_CTRL_ABORT           0
+`define JV_CTRL_STATS_CLEAR     1
+`define JV_STATUS_BUSY          0
+`define JV_STATUS_ABORTING      1
+`define JV_STATUS_REF_VALID     2
+`define JV_STATUS_FORCED_INTRA  3
+`define JV_STATUS_QUEUE_LEVEL   6:4
+`define JV_STATUS_PIC_INDEX     15:8
+`define JV_MD_BUDGET_CYCLES     11:0
+`define JV_RC_LIMITS_QP_MIN     6:0
+`define JV_RC_LIMITS_QP_MAX     14:8
+`define JV_RC_LIMITS_QP_STEP    19:16
+`define JV_PIC_SIZE_WIDTH       11:0
+`define JV_PIC_SIZE_HEIGHT      27:16
+`define JV_PIC_CTRL_TYPE        0
+`define JV_PIC_CTRL_TEN_BIT     1
+`define JV_PIC_CTRL_REF_COMPLETE 2
+`define JV_PIC_CTRL_REFRESH     3
+`define JV_PIC_CTRL_RATE_CONTROL 4
+`define JV_PIC_CTRL_REF_COLUMN  21:16
+`define JV_PIC_CTRL_REF_WIDTH   27:24
+`define JV_STRIDE_LUMA          15:0
+`define JV_STRIDE_CHROMA        31:16
+`define JV_CMD_PUSH             0
+
 // Interrupt and error bits
 `define JV_IRQ_FRAME_DONE  0
 `define JV_IRQ_ERROR       1
@@ -141,6 +169,90 @@
 `define JV_SE_CG_HIGH      4'd7
 `define JV_SE_CG_ZERO      4'd8
 `define JV_SE_PIC_END      4'd9
+
+// Syntax-element record fields: PIC_START
+`define JV_SE_START_WIDTH       11:0
+`define JV_SE_START_HEIGHT      23:12
+`define JV_SE_START_TEN_BIT     24
+`define JV_SE_START_INTER       25
+`define JV_SE_START_FORCED      26
+`define JV_SE_START_CONSTRAINED 27
+`define JV_SE_START_PIC         35:28
+`define JV_SE_START_QP          42:36
+`define JV_SE_START_REFRESH     43
+`define JV_SE_START_REF_COLUMN  49:44
+`define JV_SE_START_REF_WIDTH   53:50
+`define JV_SE_START_DISTANCE    61:54
+
+// Syntax-element record fields: CTU_START
+`define JV_SE_CTU_ADDR          15:0
+`define JV_SE_CTU_COL           21:16
+`define JV_SE_CTU_ROW           27:22
+`define JV_SE_CTU_QP            34:28
+`define JV_SE_CTU_QP_PRED       41:35
+`define JV_SE_CTU_REFRESH       42
+`define JV_SE_CTU_LAST          43
+`define JV_SE_CTU_PIC           51:44
+
+// Syntax-element record fields: PIC_END
+`define JV_SE_END_PIC           7:0
+`define JV_SE_END_ABORT         8
+`define JV_SE_END_PACKETS       24:9
+
+// Syntax-element record fields: CQT
+`define JV_SE_CQT_X0            8:0
+`define JV_SE_CQT_Y0            17:9
+`define JV_SE_CQT_LOG2          20:18
+`define JV_SE_CQT_SPLIT         21
+`define JV_SE_CQT_CODED         22
+
+// Syntax-element record fields: CU
+`define JV_SE_CU_X0             8:0
+`define JV_SE_CU_Y0             17:9
+`define JV_SE_CU_LOG2           20:18
+`define JV_SE_CU_SKIP           21
+`define JV_SE_CU_INTRA          22
+`define JV_SE_CU_PART           23
+`define JV_SE_CU_MERGE          24
+`define JV_SE_CU_MERGE_IDX      26:25
+`define JV_SE_CU_PREV           30:27
+`define JV_SE_CU_MPM_IDX        38:31
+`define JV_SE_CU_REM            58:39
+`define JV_SE_CU_CHROMA_MODE    61:59
+`define JV_SE_CU_MVP            62
+`define JV_SE_CU_MVD_X          78:63
+`define JV_SE_CU_MVD_Y          94:79
+`define JV_SE_CU_ROOT_CBF       95
+`define JV_SE_CU_QP             102:96
+`define JV_SE_CU_MODES          126:103
+
+// Syntax-element record fields: TT
+`define JV_SE_TT_X0             9:0
+`define JV_SE_TT_Y0             19:10
+`define JV_SE_TT_LOG2           22:20
+`define JV_SE_TT_DEPTH          25:23
+`define JV_SE_TT_SPLIT          26
+`define JV_SE_TT_SPLIT_CODED    27
+`define JV_SE_TT_CBF_CB         28
+`define JV_SE_TT_CB_CODED       29
+`define JV_SE_TT_CBF_CR         30
+`define JV_SE_TT_CR_CODED       31
+`define JV_SE_TT_CBF_LUMA       32
+`define JV_SE_TT_LUMA_CODED     33
+`define JV_SE_TT_DELTA_CODED    34
+`define JV_SE_TT_DELTA          41:35
+`define JV_SE_TT_LEAF           42
+`define JV_SE_TT_CHROMA_HERE    43
+
+// Syntax-element record fields: RESIDUAL and CG_ZERO
+`define JV_SE_RES_CIDX          1:0
+`define JV_SE_RES_LOG2          4:2
+`define JV_SE_RES_SCAN          6:5
+`define JV_SE_RES_LAST_X        11:7
+`define JV_SE_RES_LAST_Y        16:12
+`define JV_SE_RES_GROUPS        23:17
+`define JV_SE_ZERO_X            3:0
+`define JV_SE_ZERO_Y            7:4
 
 // Side-band records
 `define JV_BITS_DATA_W     64
@@ -187,6 +299,23 @@
 `define JV_CAND_NXN_SATD   153:126
 `define JV_CAND_VALID      154
 
+// Intra preselection: best-three list of a PU, entries by rank from bit 0
+`define JV_IPRE_ENTRY_W         34
+`define JV_IPRE_ENTRY_MODE      5:0
+`define JV_IPRE_ENTRY_COST      33:6
+`define JV_IPRE_BEST_W          102
+
+// Intra preselection: NxN part of an 8x8 PU
+`define JV_IPRE_NXN_W           52
+`define JV_IPRE_NXN_MODES       23:0
+`define JV_IPRE_NXN_SATD        51:24
+
+// Intra preselection: prediction class, intraPredAngle and direction of a mode
+`define JV_IPRE_INFO_W          10
+`define JV_IPRE_INFO_CLASS      1:0
+`define JV_IPRE_INFO_ANGLE      8:2
+`define JV_IPRE_INFO_HORIZONTAL 9
+
 // Decision record, one word per 8x8 block in z-order
 `define JV_DEC_W           64
 `define JV_DEC_SIZE        1:0
@@ -204,6 +333,141 @@
 `define JV_PRED_AMVP       3'd2
 `define JV_PRED_INTRA      3'd3
 `define JV_PRED_INTRA_NXN  3'd4
+
+// Mode decision: ranking of one CU, rank table to pass sequencer
+`define JV_MD_RANK_W            14
+`define JV_MD_RANK_FIRST        1:0
+`define JV_MD_RANK_SECOND       3:2
+`define JV_MD_RANK_HDR_FIRST    8:4
+`define JV_MD_RANK_HDR_SECOND   13:9
+
+// Mode decision: CUs per size in the pass lists
+`define JV_MD_SIZES_W           16
+`define JV_MD_SIZES_8           6:0
+`define JV_MD_SIZES_16          11:7
+`define JV_MD_SIZES_32          14:12
+`define JV_MD_SIZES_64          15
+
+// Mode decision: evaluations done in passes 1 to 3
+`define JV_MD_PASSES_W          30
+`define JV_MD_PASSES_1          9:0
+`define JV_MD_PASSES_2          19:10
+`define JV_MD_PASSES_3          29:20
+
+// Mode decision: candidate number, 4 to 7 for the intra ranks
+`define JV_MD_CAND_W            3
+
+// Mode decision: one evaluation, pass sequencer to TU generator
+`define JV_MD_EVAL_W            53
+`define JV_MD_EVAL_PU           6:0
+`define JV_MD_EVAL_LEVEL        8:7
+`define JV_MD_EVAL_X8           11:9
+`define JV_MD_EVAL_Y8           14:12
+`define JV_MD_EVAL_NXN          15
+`define JV_MD_EVAL_SPLIT        16
+`define JV_MD_EVAL_CHROMA       17
+`define JV_MD_EVAL_MODES        41:18
+`define JV_MD_EVAL_CAND         44:42
+`define JV_MD_EVAL_HEADER       50:45
+`define JV_MD_EVAL_PASS         52:51
+
+// Mode decision: what the results need of one evaluation
+`define JV_MD_INFO_W            19
+`define JV_MD_INFO_PU           6:0
+`define JV_MD_INFO_PASS         8:7
+`define JV_MD_INFO_CAND         11:9
+`define JV_MD_INFO_SPLIT        12
+`define JV_MD_INFO_HEADER       18:13
+
+// Mode decision: best option key of a CU, candidate and variant
+`define JV_MD_KEY_W             5
+`define JV_MD_KEY_VARIANT       1:0
+`define JV_MD_KEY_CAND          4:2
+`define JV_MD_VARIANT_WHOLE     2'd1
+`define JV_MD_VARIANT_SPLIT     2'd2
+`define JV_MD_CAND_NXN          3'd7
+
+// Mode decision: neighbor lines loaded per plane, counts of 8-sample groups
+`define JV_MD_LINES_PLANE_W     10
+`define JV_MD_LINES_ABOVE       4:0
+`define JV_MD_LINES_LEFT        9:5
+
+// Mode decision: one transform unit, TU generator to reference and prediction
+`define JV_MD_TU_W              25
+`define JV_MD_TU_PLANE          1:0
+`define JV_MD_TU_X              7:2
+`define JV_MD_TU_Y              13:8
+`define JV_MD_TU_SIZE           15:14
+`define JV_MD_TU_MODE           21:16
+`define JV_MD_TU_DST            22
+`define JV_MD_TU_SECOND         23
+`define JV_MD_TU_EVAL_LAST      24
+
+// Mode decision: reference values of one TU, with four partial DC sums
+`define JV_MD_SCALARS_W         76
+`define JV_MD_SCALARS_TOP_N     9:0
+`define JV_MD_SCALARS_LEFT_N    19:10
+`define JV_MD_SCALARS_DC        75:20
+`define JV_MD_DC_PART_W         14
+
+// Mode decision: engine A user bits of a block
+`define JV_MD_USER_W            3
+`define JV_MD_USER_CHROMA       0
+`define JV_MD_USER_LAST         1
+`define JV_MD_USER_PAIR         2
+
+// Mode decision: intra modes of a leaf CU, ranks 1 to 3 and the four NxN modes
+`define JV_MD_WORD_W            42
+`define JV_MD_WORD_RANKS        17:0
+`define JV_MD_WORD_NXN          41:18
+
+// Mode decision: final decision of a left 4-row unit and of an above 8-column entry
+`define JV_MD_LEFT_W            40
+`define JV_MD_LEFT_MODE         5:0
+`define JV_MD_LEFT_KIND         7:6
+`define JV_MD_LEFT_MV           39:8
+`define JV_MD_ABOVE_W           46
+`define JV_MD_ABOVE_MODE_RIGHT  5:0
+`define JV_MD_ABOVE_MODE_LEFT   11:6
+`define JV_MD_ABOVE_KIND        13:12
+`define JV_MD_ABOVE_MV          45:14
+
+// Mode decision: {kind, mode} of a left unit for the MPM estimate
+`define JV_MD_MPM_W             8
+`define JV_MD_MPM_MODE          5:0
+`define JV_MD_MPM_KIND          7:6
+
+// RECON: CU table entry, control to TU generators
+`define JV_REC_CU_W             40
+`define JV_REC_CU_X8            2:0
+`define JV_REC_CU_Y8            5:3
+`define JV_REC_CU_LOG2          8:6
+`define JV_REC_CU_PRED          11:9
+`define JV_REC_CU_SPLIT         12
+`define JV_REC_CU_TU            15:13
+`define JV_REC_CU_MODES         39:16
+
+// RECON: prediction job of one TU, with the availability of its neighbors
+`define JV_REC_JOB_W            55
+`define JV_REC_JOB_X            5:0
+`define JV_REC_JOB_Y            11:6
+`define JV_REC_JOB_LOG2         14:12
+`define JV_REC_JOB_MODE         20:15
+`define JV_REC_JOB_INTRA        21
+`define JV_REC_JOB_LEFT         37:22
+`define JV_REC_JOB_CORNER       38
+`define JV_REC_JOB_TOP          54:39
+
+// RECON: source fetch of one TU
+`define JV_REC_FETCH_W          15
+`define JV_REC_FETCH_X          5:0
+`define JV_REC_FETCH_Y          11:6
+`define JV_REC_FETCH_LOG2       14:12
+
+// RECON: engine B and 4x4 path user bits of a block
+`define JV_REC_USER_W           3
+`define JV_REC_USER_COMP        1:0
+`define JV_REC_USER_INTRA       2
 
 // Ring sizes
 `define JV_SRC_SLOTS       6

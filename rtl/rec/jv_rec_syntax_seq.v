@@ -143,16 +143,37 @@ module jv_rec_syntax_seq (
   endfunction
 
   // Event queue
-  wire [EV_W-1:0] ev_entry;
+  reg  [EV_W-1:0] ev_entry;
   wire [EV_W-1:0] head;
   wire            ev_empty;
   wire            ev_pop;
   wire [3:0]      unused_count;
 
-  assign ev_entry = ev_start ?
-      {{(EV_W - F_DELTA - `JV_QP_W) {1'b0}}, ev_delta, ev_qp_pred, ev_desc, 1'b1} :
-      {ev_last, ev_rem, ev_mpm_idx, ev_prev, ev_qp, ev_cbf_cr, ev_cbf_cb, ev_cbf_y, ev_modes, ev_split, ev_pred,
-       ev_log2, ev_y8, ev_x8, 1'b0};
+  // Pack a CTU start or a CU, which share the entry
+  always @(*) begin
+    ev_entry    = {EV_W{1'b0}};
+    ev_entry[0] = ev_start;
+    if (ev_start) begin
+      ev_entry[F_DESC+:`JV_DESC_W] = ev_desc;
+      ev_entry[F_PRED_Q+:`JV_QP_W] = ev_qp_pred;
+      ev_entry[F_DELTA+:`JV_QP_W]  = ev_delta;
+    end else begin
+      ev_entry[F_X8+:3]      = ev_x8;
+      ev_entry[F_Y8+:3]      = ev_y8;
+      ev_entry[F_LOG2+:3]    = ev_log2;
+      ev_entry[F_PRED+:3]    = ev_pred;
+      ev_entry[F_SPLIT]      = ev_split;
+      ev_entry[F_MODES+:24]  = ev_modes;
+      ev_entry[F_CBF_Y+:16]  = ev_cbf_y;
+      ev_entry[F_CBF_CB+:16] = ev_cbf_cb;
+      ev_entry[F_CBF_CR+:16] = ev_cbf_cr;
+      ev_entry[F_QP+:7]      = ev_qp;
+      ev_entry[F_PREV+:4]    = ev_prev;
+      ev_entry[F_IDX+:8]     = ev_mpm_idx;
+      ev_entry[F_REM+:20]    = ev_rem;
+      ev_entry[F_LAST]       = ev_last;
+    end
+  end
 
   jv_rec_syntax_fifo #(
       .WIDTH(EV_W),
@@ -220,6 +241,14 @@ module jv_rec_syntax_seq (
   wire [2:0]  head_log2 = head[F_LOG2+:3];
   wire [2:0]  head_or = head_x8 | head_y8;
   wire [2:0]  head_level = head_or[0] ? 3'd3 : head_or[1] ? 3'd4 : head_or[2] ? 3'd5 : 3'd6;
+
+  wire [`JV_DESC_W-1:0]     head_desc   = head[F_DESC+:`JV_DESC_W];
+  wire [6:0]                head_width  = head_desc[`JV_DESC_WIDTH];
+  wire [6:0]                head_height = head_desc[`JV_DESC_HEIGHT];
+  wire [`JV_CTU_ADDR_W-1:0] head_addr   = head_desc[`JV_DESC_ADDR];
+  wire                      unused_head = &{1'b0, head_desc[`JV_DESC_W-1:`JV_DESC_ROW_FIRST], head_desc[`JV_DESC_INTRA],
+                                          head_desc[`JV_DESC_FIRST], head_width[2:0], head_height[2:0],
+                                          head_addr[`JV_CTU_ADDR_W-1:1]};
 
   // CU properties
   wire       intra = (pred_reg == `JV_PRED_INTRA) || (pred_reg == `JV_PRED_INTRA_NXN);
@@ -365,83 +394,86 @@ module jv_rec_syntax_seq (
       S_IDLE: begin
         if (head_start) begin
           cmd_type = `JV_SE_CTU_START;
-          cmd_data[34:0]  = head[F_DESC+:35];
-          cmd_data[41:35] = head[F_PRED_Q+:7];
-          cmd_data[42]    = head[F_DESC+`JV_DESC_REFRESH];
-          cmd_data[43]    = head[F_DESC+`JV_DESC_LAST];
-          cmd_data[51:44] = head[F_DESC+49+:8];
+          cmd_data[`JV_SE_CTU_ADDR]    = head_desc[`JV_DESC_ADDR];
+          cmd_data[`JV_SE_CTU_COL]     = head_desc[`JV_DESC_COL];
+          cmd_data[`JV_SE_CTU_ROW]     = head_desc[`JV_DESC_ROW];
+          cmd_data[`JV_SE_CTU_QP]      = head_desc[`JV_DESC_QP];
+          cmd_data[`JV_SE_CTU_QP_PRED] = head[F_PRED_Q+:`JV_QP_W];
+          cmd_data[`JV_SE_CTU_REFRESH] = head_desc[`JV_DESC_REFRESH];
+          cmd_data[`JV_SE_CTU_LAST]    = head_desc[`JV_DESC_LAST];
+          cmd_data[`JV_SE_CTU_PIC]     = head_desc[`JV_DESC_PIC];
         end else begin
           cmd_type = `JV_SE_CQT;
-          cmd_data[8:0]   = {col_reg, head_x8};
-          cmd_data[17:9]  = {row_reg, head_y8};
-          cmd_data[20:18] = head_level;
-          cmd_data[21]    = (head_level != head_log2);
-          cmd_data[22]    = (head_level != 3'd3) && ({1'b0, head_x8} + (4'd1 << (head_level - 3'd3)) <= w8_reg)
-                            && ({1'b0, head_y8} + (4'd1 << (head_level - 3'd3)) <= h8_reg);
+          cmd_data[`JV_SE_CQT_X0]    = {col_reg, head_x8};
+          cmd_data[`JV_SE_CQT_Y0]    = {row_reg, head_y8};
+          cmd_data[`JV_SE_CQT_LOG2]  = head_level;
+          cmd_data[`JV_SE_CQT_SPLIT] = (head_level != head_log2);
+          cmd_data[`JV_SE_CQT_CODED] = (head_level != 3'd3) && ({1'b0, head_x8} + (4'd1 << (head_level - 3'd3)) <= w8_reg)
+                                       && ({1'b0, head_y8} + (4'd1 << (head_level - 3'd3)) <= h8_reg);
         end
       end
       S_CQT: begin
         cmd_type = `JV_SE_CQT;
-        cmd_data[8:0]   = {col_reg, x8_reg};
-        cmd_data[17:9]  = {row_reg, y8_reg};
-        cmd_data[20:18] = level_reg;
-        cmd_data[21]    = (level_reg != log2_reg);
-        cmd_data[22]    = (level_reg != 3'd3) && ({1'b0, x8_reg} + (4'd1 << (level_reg - 3'd3)) <= w8_reg)
-                          && ({1'b0, y8_reg} + (4'd1 << (level_reg - 3'd3)) <= h8_reg);
+        cmd_data[`JV_SE_CQT_X0]    = {col_reg, x8_reg};
+        cmd_data[`JV_SE_CQT_Y0]    = {row_reg, y8_reg};
+        cmd_data[`JV_SE_CQT_LOG2]  = level_reg;
+        cmd_data[`JV_SE_CQT_SPLIT] = (level_reg != log2_reg);
+        cmd_data[`JV_SE_CQT_CODED] = (level_reg != 3'd3) && ({1'b0, x8_reg} + (4'd1 << (level_reg - 3'd3)) <= w8_reg)
+                                     && ({1'b0, y8_reg} + (4'd1 << (level_reg - 3'd3)) <= h8_reg);
       end
       S_CU: begin
         cmd_type = `JV_SE_CU;
-        cmd_data[8:0]   = {col_reg, x8_reg};
-        cmd_data[17:9]  = {row_reg, y8_reg};
-        cmd_data[20:18] = log2_reg;
-        cmd_data[21]    = skip_coded;
-        cmd_data[22]    = intra;
-        cmd_data[23]    = nxn;
-        cmd_data[24]    = skip_coded || (pred_reg == `JV_PRED_MERGE);
+        cmd_data[`JV_SE_CU_X0]    = {col_reg, x8_reg};
+        cmd_data[`JV_SE_CU_Y0]    = {row_reg, y8_reg};
+        cmd_data[`JV_SE_CU_LOG2]  = log2_reg;
+        cmd_data[`JV_SE_CU_SKIP]  = skip_coded;
+        cmd_data[`JV_SE_CU_INTRA] = intra;
+        cmd_data[`JV_SE_CU_PART]  = nxn;
+        cmd_data[`JV_SE_CU_MERGE] = skip_coded || (pred_reg == `JV_PRED_MERGE);
         if (intra) begin
-          cmd_data[30:27]   = nxn ? prev_reg : {3'b000, prev_reg[0]};
-          cmd_data[38:31]   = nxn ? mpm_idx_reg : {6'd0, mpm_idx_reg[1:0]};
-          cmd_data[58:39]   = nxn ? rem_reg : {15'd0, rem_reg[4:0]};
-          cmd_data[61:59]   = 3'd4;
-          cmd_data[126:103] = nxn ? modes_reg : {18'd0, modes_reg[5:0]};
+          cmd_data[`JV_SE_CU_PREV]        = nxn ? prev_reg : {3'b000, prev_reg[0]};
+          cmd_data[`JV_SE_CU_MPM_IDX]     = nxn ? mpm_idx_reg : {6'd0, mpm_idx_reg[1:0]};
+          cmd_data[`JV_SE_CU_REM]         = nxn ? rem_reg : {15'd0, rem_reg[4:0]};
+          cmd_data[`JV_SE_CU_CHROMA_MODE] = 3'd4;
+          cmd_data[`JV_SE_CU_MODES]       = nxn ? modes_reg : {18'd0, modes_reg[5:0]};
         end
-        cmd_data[95]     = !intra && !skip_coded && root_cbf;
-        cmd_data[102:96] = qp_reg;
+        cmd_data[`JV_SE_CU_ROOT_CBF] = !intra && !skip_coded && root_cbf;
+        cmd_data[`JV_SE_CU_QP]       = qp_reg;
       end
       S_TT: begin
         cmd_type = `JV_SE_TT;
-        cmd_data[9:0]   = {col_reg, node_x4};
-        cmd_data[19:10] = {row_reg, node_y4};
-        cmd_data[22:20] = node_log2;
-        cmd_data[25:23] = {1'b0, depth_reg};
-        cmd_data[26]    = !is_leaf;
-        cmd_data[27]    = split_coded;
-        cmd_data[28]    = cb_value;
-        cmd_data[29]    = cb_coded;
-        cmd_data[30]    = cr_value;
-        cmd_data[31]    = cr_coded;
-        cmd_data[32]    = is_leaf && luma_cbf;
-        cmd_data[33]    = is_leaf && luma_coded;
-        cmd_data[34]    = mark_delta;
-        cmd_data[41:35] = mark_delta ? delta_reg : 7'd0;
-        cmd_data[42]    = is_leaf;
-        cmd_data[43]    = is_leaf && (node_log2 == 3'd2) && (blk_idx == 2'd3);
+        cmd_data[`JV_SE_TT_X0]          = {col_reg, node_x4};
+        cmd_data[`JV_SE_TT_Y0]          = {row_reg, node_y4};
+        cmd_data[`JV_SE_TT_LOG2]        = node_log2;
+        cmd_data[`JV_SE_TT_DEPTH]       = {1'b0, depth_reg};
+        cmd_data[`JV_SE_TT_SPLIT]       = !is_leaf;
+        cmd_data[`JV_SE_TT_SPLIT_CODED] = split_coded;
+        cmd_data[`JV_SE_TT_CBF_CB]      = cb_value;
+        cmd_data[`JV_SE_TT_CB_CODED]    = cb_coded;
+        cmd_data[`JV_SE_TT_CBF_CR]      = cr_value;
+        cmd_data[`JV_SE_TT_CR_CODED]    = cr_coded;
+        cmd_data[`JV_SE_TT_CBF_LUMA]    = is_leaf && luma_cbf;
+        cmd_data[`JV_SE_TT_LUMA_CODED]  = is_leaf && luma_coded;
+        cmd_data[`JV_SE_TT_DELTA_CODED] = mark_delta;
+        cmd_data[`JV_SE_TT_DELTA]       = mark_delta ? delta_reg : 7'd0;
+        cmd_data[`JV_SE_TT_LEAF]        = is_leaf;
+        cmd_data[`JV_SE_TT_CHROMA_HERE] = is_leaf && (node_log2 == 3'd2) && (blk_idx == 2'd3);
       end
       S_RES: begin
         cmd_kind = KIND_RESIDUAL;
         cmd_type = `JV_SE_RESIDUAL;
-        cmd_data[1:0]   = comp_reg;
-        cmd_data[4:2]   = blog2_reg[comp_reg];
-        cmd_data[6:5]   = bscan_reg[comp_reg];
-        cmd_data[11:7]  = {group_at[2:0], 2'b00};
-        cmd_data[16:12] = {group_at[5:3], 2'b00};
-        cmd_data[23:17] = {1'b0, last_group} + 7'd1;
+        cmd_data[`JV_SE_RES_CIDX]   = comp_reg;
+        cmd_data[`JV_SE_RES_LOG2]   = blog2_reg[comp_reg];
+        cmd_data[`JV_SE_RES_SCAN]   = bscan_reg[comp_reg];
+        cmd_data[`JV_SE_RES_LAST_X] = {group_at[2:0], 2'b00};
+        cmd_data[`JV_SE_RES_LAST_Y] = {group_at[5:3], 2'b00};
+        cmd_data[`JV_SE_RES_GROUPS] = {1'b0, last_group} + 7'd1;
       end
       default: begin
         if (!group_coded) begin
           cmd_type = `JV_SE_CG_ZERO;
-          cmd_data[3:0] = {1'b0, group_at[2:0]};
-          cmd_data[7:4] = {1'b0, group_at[5:3]};
+          cmd_data[`JV_SE_ZERO_X] = {1'b0, group_at[2:0]};
+          cmd_data[`JV_SE_ZERO_Y] = {1'b0, group_at[5:3]};
         end else if (!half_reg) begin
           cmd_kind = KIND_LOW;
           cmd_type = `JV_SE_CG_LOW;
@@ -501,11 +533,11 @@ module jv_rec_syntax_seq (
   always @(posedge clk) begin
     if (go && state_reg == S_IDLE) begin
       if (head_start) begin
-        bank_reg  <= head[F_DESC];
-        col_reg   <= head[F_DESC+16+:`JV_CTU_COL_W];
-        row_reg   <= head[F_DESC+22+:`JV_CTU_ROW_W];
-        w8_reg    <= head[F_DESC+38+:4];
-        h8_reg    <= head[F_DESC+45+:4];
+        bank_reg  <= head_addr[0];
+        col_reg   <= head_desc[`JV_DESC_COL];
+        row_reg   <= head_desc[`JV_DESC_ROW];
+        w8_reg    <= head_width[6:3];
+        h8_reg    <= head_height[6:3];
         delta_reg <= head[F_DELTA+:`JV_QP_W];
       end else begin
         x8_reg      <= head_x8;
