@@ -22,6 +22,7 @@ module jv_fme_chk (
     input logic                         win_rd_en,
     input logic [                  7:0] win_rd_col,
     input logic [                  7:0] win_rd_row,
+    input logic [                  7:0] win_rd_row_b,
     input logic [                  1:0] win_phase,
     input logic [                  6:0] fmv_count,
     input logic                         done,
@@ -63,11 +64,14 @@ module jv_fme_chk (
 
   // Window port 2: phase rule, rows of the window, reads only while granted
   a_phase :
-  assert property (win_rd_en |-> ((win_rd_row + {6'd0, win_phase}) & 8'd3) == 8'd2)
+  assert property (win_rd_en |-> ((win_rd_row - {6'd0, win_phase}) & 8'd3) == 8'd2)
   else $error("jv_fme_chk: window row %0d read in phase %0d", win_rd_row, win_phase);
+  a_phase_b :
+  assert property (win_rd_en |-> ((win_rd_row_b - {6'd0, win_phase}) & 8'd3) == 8'd0)
+  else $error("jv_fme_chk: second-lane window row %0d read in phase %0d", win_rd_row_b, win_phase);
   a_row_range :
-  assert property (win_rd_en |-> win_rd_row <= 8'd165)
-  else $error("jv_fme_chk: window row %0d outside the window", win_rd_row);
+  assert property (win_rd_en |-> win_rd_row <= 8'd165 && win_rd_row_b <= 8'd165)
+  else $error("jv_fme_chk: window rows %0d and %0d, outside the window", win_rd_row, win_rd_row_b);
   a_read_granted :
   assert property (win_rd_en |-> state_reg != STATE_IDLE && state_reg != STATE_GRANT)
   else $error("jv_fme_chk: window read without a grant");

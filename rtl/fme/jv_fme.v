@@ -47,6 +47,8 @@ module jv_fme (
     output wire [              7:0] win_rd_col,
     output wire [              7:0] win_rd_row,
     input  wire [`JV_WIN_DATA_W-1:0] win_rd_data,
+    output wire [              7:0] win_rd_row_b,
+    input  wire [`JV_WIN_DATA_W-1:0] win_rd_data_b,
     input  wire [              1:0] win_phase,
 
     // Fractional-motion words for mode decision
@@ -167,6 +169,8 @@ module jv_fme (
       .clear     (clear),
       .start     (start_reg),
       .slot      (src_slot_reg),
+      .width     (desc_reg[`JV_DESC_WIDTH]),
+      .height    (desc_reg[`JV_DESC_HEIGHT]),
       .grant     (fme_rd_grant),
       .rd_en     (rd_en),
       .rd_slot   (rd_slot),
@@ -249,6 +253,8 @@ module jv_fme (
       .win_rd_col (win_rd_col),
       .win_rd_row (win_rd_row),
       .win_rd_data(win_rd_data),
+      .win_rd_row_b(win_rd_row_b),
+      .win_rd_data_b(win_rd_data_b),
       .win_phase  (win_phase),
       .buf_re     (buf_re),
       .buf_half   (buf_half),
@@ -291,7 +297,6 @@ module jv_fme (
       .group_re    (group_re),
       .group_addr  (group_addr),
       .group_data  (group_data),
-      .writer_idle (writer_idle),
       .push_valid  (push_valid),
       .push_four   (push_four),
       .push_pu     (push_pu),
@@ -299,34 +304,45 @@ module jv_fme (
       .busy        (eval_busy)
   );
 
-  // Result writer, one word a cycle in post-order
+  // Result writer, one word a cycle in post-order. A unit whose words are all zero is only counted, after
+  // the words before it, and reads of a word not written in this CTU return zero.
   reg [195:0] words_reg;
   reg [2:0] pending_reg;
   reg [6:0] pu_reg;
+  reg [6:0] deferred_reg;
+  reg [`JV_PU_COUNT-1:0] written_reg;
+  wire writing = (pending_reg != 3'd0);
+  wire push_empty = push_valid && ~|push_words;
+  wire [2:0] push_size = push_four ? 3'd4 : 3'd1;
+
   always @(posedge clk) begin
     if (!rst_n || clear || accept) begin
-      pending_reg <= 3'd0;
-      count_reg   <= 7'd0;
+      pending_reg  <= 3'd0;
+      count_reg    <= 7'd0;
+      deferred_reg <= 7'd0;
+      written_reg  <= {`JV_PU_COUNT{1'b0}};
     end else begin
-      if (pending_reg != 3'd0) begin
+      if (writing) begin
         pending_reg <= pending_reg - 3'd1;
-        count_reg   <= count_reg + 7'd1;
         pu_reg      <= pu_reg + 7'd1;
         words_reg   <= {49'd0, words_reg[195:49]};
+        written_reg[pu_reg] <= 1'b1;
       end
-      if (push_valid) begin
-        pending_reg <= push_four ? 3'd4 : 3'd1;
+      if (push_valid && !push_empty) begin
+        pending_reg <= push_size;
         pu_reg      <= push_pu;
         words_reg   <= push_words;
       end
+      count_reg    <= count_reg + (writing ? 7'd1 : deferred_reg);
+      deferred_reg <= (writing ? deferred_reg : 7'd0) + (push_empty ? {4'd0, push_size} : 7'd0);
     end
   end
 
-  assign writer_idle = (pending_reg == 3'd0) && !push_valid;
+  assign writer_idle = !writing && !push_valid && (deferred_reg == 7'd0);
   assign fmv_count = intra_reg ? 7'd85 : count_reg;
 
   // Result store
-  reg intra_read_reg;
+  reg written_read_reg;
   reg fmv_valid_reg;
   reg [`JV_FMV_W-1:0] fmv_data_reg;
   wire [`JV_FMV_W-1:0] store_data;
@@ -337,7 +353,7 @@ module jv_fme (
       .DEPTH(`JV_PU_COUNT)
   ) u_store_low (
       .clk  (clk),
-      .we   (pending_reg != 3'd0),
+      .we   (writing),
       .waddr(pu_reg),
       .wdata(words_reg[24:0]),
       .re   (fmv_rd_en),
@@ -350,7 +366,7 @@ module jv_fme (
       .DEPTH(`JV_PU_COUNT)
   ) u_store_high (
       .clk  (clk),
-      .we   (pending_reg != 3'd0),
+      .we   (writing),
       .waddr(pu_reg),
       .wdata(words_reg[48:25]),
       .re   (fmv_rd_en),
@@ -359,17 +375,19 @@ module jv_fme (
   );
 
   always @(posedge clk) begin
-    intra_read_reg <= intra_reg;
-    fmv_valid_reg  <= fmv_rd_en;
+    fmv_valid_reg <= fmv_rd_en;
+    if (fmv_rd_en) begin
+      written_read_reg <= written_reg[fmv_rd_pu] && !intra_reg;
+    end
     if (fmv_valid_reg) begin
-      fmv_data_reg <= intra_read_reg ? {`JV_FMV_W{1'b0}} : store_data;
+      fmv_data_reg <= written_read_reg ? store_data : {`JV_FMV_W{1'b0}};
     end
   end
 
   assign fmv_rd_data = fmv_data_reg;
 
   // Descriptor fields and outputs that this unit does not use
-  wire unused_inputs = &{1'b0, desc_reg[63:35], desc_reg[15:0], lambda_sse, eval_busy};
+  wire unused_inputs = &{1'b0, desc_reg[63:49], desc_reg[15:0], lambda_sse, eval_busy};
 
   // Busy cycles, without the wait for the window grant
   jv_busy u_busy (

@@ -37,7 +37,6 @@ module jv_fme_eval (
     input  wire [2559:0] group_data,
 
     // Result words of each unit in post-order
-    input  wire         writer_idle,
     output wire         push_valid,
     output wire         push_four,
     output wire [  6:0] push_pu,
@@ -153,7 +152,7 @@ module jv_fme_eval (
   end
 
   wire step_issue = (state_reg == STATE_STEP);
-  wire mark_issue = (state_reg == STATE_MARK) && !busy && writer_idle;
+  wire mark_issue = (state_reg == STATE_MARK);
   wire half_done;
   wire [23:0] half_delta;
 

@@ -21,11 +21,13 @@ module jv_fme_fetch (
     input  wire        unit_half,
     output wire        unit_done,
 
-    // Window port 2
+    // Window port 2 and its second lane
     output wire          win_rd_en,
     output wire [   7:0] win_rd_col,
     output wire [   7:0] win_rd_row,
     input  wire [1919:0] win_rd_data,
+    output wire [   7:0] win_rd_row_b,
+    input  wire [1919:0] win_rd_data_b,
     input  wire [   1:0] win_phase,
 
     // Footprint rows for the evaluation, one row of every bank per read
@@ -52,13 +54,11 @@ module jv_fme_fetch (
   reg [23:0] y_reg;
   reg half_reg;
   reg [1:0] lane_reg;
-  reg first_reg;
-  reg [6:0] count_reg;
-  reg [6:0] row_reg;
+  reg [5:0] count_reg;
   reg [4:0] end_pipe;
 
-  // Footprint of the current lane: rows and columns S + 8, top window row and left sample
-  reg [6:0] length;
+  // Footprint of the current lane: S + 8 rows in (S + 8) / 2 reads, top window row and left sample
+  reg [5:0] reads;
   wire [8:0] lane_vx = vx_reg[9*lane_reg+:9];
   wire [6:0] lane_vy = vy_reg[7*lane_reg+:7];
   wire [5:0] lane_x = x_reg[6*lane_reg+:6];
@@ -77,21 +77,38 @@ module jv_fme_fetch (
 
   always @(*) begin
     case (kind_reg)
-      KIND_8: length = 7'd16;
-      KIND_16: length = 7'd24;
-      KIND_32: length = 7'd40;
-      default: length = 7'd72;
+      KIND_8: reads = 6'd8;
+      KIND_16: reads = 6'd12;
+      KIND_32: reads = 6'd20;
+      default: reads = 6'd36;
     endcase
   end
 
-  // Walk each run bottom up, starting on the row that the bank phase serves now, so no cycle is lost
-  wire [1:0] start_skew = 2'd2 - win_phase - top_row[1:0];
-  wire [6:0] row_now = first_reg ? (length - 7'd4 + {5'd0, start_skew}) : row_reg;
-  wire signed [9:0] window_row = top_row + $signed({3'd0, row_now});
-  wire row_inside = (window_row >= 0) && (window_row <= 10'sd165);
+  // Read each group of four rows in two cycles, two rows apart, in the order that the bank phase serves.
+  // Two consecutive phases cover all four rows, so a run starts in any phase and loses no cycle.
+  wire [1:0] pick_a = win_phase + 2'd2 - top_row[1:0];
+  wire [6:0] row_a = {count_reg[5:1], pick_a};
+  wire [6:0] row_b = {count_reg[5:1], ~pick_a[1], pick_a[0]};
+  wire signed [9:0] window_row_a = top_row + $signed({3'd0, row_a});
+  wire signed [9:0] window_row_b = top_row + $signed({3'd0, row_b});
+  wire inside_a = (window_row_a >= 0) && (window_row_a <= 10'sd165);
+  wire inside_b = (window_row_b >= 0) && (window_row_b <= 10'sd165);
   wire issue = (state_reg == STATE_RUN) && run;
-  wire last_row = (count_reg == length - 7'd1);
-  wire [6:0] next_row = (row_now == 7'd0) ? length - 7'd1 : row_now - 7'd1;
+  wire last_read = (count_reg == reads - 6'd1);
+
+  // Keep a lane whose row lies outside the window on a row of the same bank inside it
+  function [7:0] window_bank_row;
+    input signed [9:0] row;
+    begin
+      if (row < 0) begin
+        window_bank_row = {6'd0, row[1:0]};
+      end else if (row > 10'sd165) begin
+        window_bank_row = {6'd40, row[1:0]};
+      end else begin
+        window_bank_row = row[7:0];
+      end
+    end
+  endfunction
 
   // Next lane with a vector, after the current one
   reg [1:0] next_lane;
@@ -121,28 +138,22 @@ module jv_fme_fetch (
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       state_reg <= STATE_IDLE;
-      first_reg <= 1'b0;
       lane_reg  <= 2'd0;
-      count_reg <= 7'd0;
-      row_reg   <= 7'd0;
+      count_reg <= 6'd0;
     end else begin
       case (state_reg)
         STATE_IDLE: begin
           if (unit_valid) begin
             state_reg <= STATE_RUN;
             lane_reg  <= (unit_kind == KIND_8) ? first_lane : 2'd0;
-            first_reg <= 1'b1;
-            count_reg <= 7'd0;
+            count_reg <= 6'd0;
           end
         end
         STATE_RUN: begin
           if (issue) begin
-            first_reg <= 1'b0;
-            row_reg   <= next_row;
-            count_reg <= count_reg + 7'd1;
-            if (last_row) begin
-              count_reg <= 7'd0;
-              first_reg <= 1'b1;
+            count_reg <= count_reg + 6'd1;
+            if (last_read) begin
+              count_reg <= 6'd0;
               if (more_lanes) begin
                 lane_reg <= next_lane;
               end else begin
@@ -173,56 +184,65 @@ module jv_fme_fetch (
 
   assign unit_ready = (state_reg == STATE_IDLE);
   assign unit_done  = end_pipe[4];
-  assign win_rd_en  = issue && row_inside;
-  assign win_rd_col = read_col;
-  assign win_rd_row = window_row[7:0];
+  assign win_rd_en    = issue && (inside_a || inside_b);
+  assign win_rd_col   = read_col;
+  assign win_rd_row   = window_bank_row(window_row_a);
+  assign win_rd_row_b = window_bank_row(window_row_b);
 
   // Follow each read to its data, two cycles later
-  reg [1:0] pend_valid;
+  reg [3:0] pend_valid;
   reg [7:0] pend_row0;
   reg [7:0] pend_row1;
   reg [6:0] pend_offset0;
   reg [6:0] pend_offset1;
-  wire [6:0] buffer_row = (kind_reg == KIND_8) ? {lane_reg, 4'd0} + row_now : row_now;
+  wire [4:0] lane_base = (kind_reg == KIND_8) ? {1'b0, lane_reg, 2'd0} : 5'd0;
+  wire [4:0] buffer_group = lane_base + count_reg[5:1];
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      pend_valid <= 2'b00;
+      pend_valid <= 4'd0;
       end_pipe   <= 5'd0;
     end else begin
-      pend_valid <= {pend_valid[0], win_rd_en};
-      end_pipe   <= {end_pipe[3:0], issue && last_row && !more_lanes};
+      pend_valid <= {pend_valid[1:0], issue && inside_b, issue && inside_a};
+      end_pipe   <= {end_pipe[3:0], issue && last_read && !more_lanes};
     end
-    pend_row0    <= {half_reg, buffer_row};
+    pend_row0    <= {half_reg, buffer_group, pick_a};
     pend_offset0 <= offset;
     pend_row1    <= pend_row0;
     pend_offset1 <= pend_offset0;
   end
 
-  // Shift the row into place in two steps, by eight samples and then by one
-  reg [80*SW-1:0] coarse_reg;
+  // Shift both rows into place in two steps, by eight samples and then by one
+  reg [80*SW-1:0] coarse_reg[0:1];
   reg [7:0] coarse_row_reg;
   reg [2:0] coarse_fine_reg;
-  reg coarse_valid_reg;
-  reg [ROW_W-1:0] fine_reg;
+  reg [1:0] coarse_valid_reg;
+  reg [ROW_W-1:0] fine_reg[0:1];
   reg [7:0] fine_row_reg;
-  reg fine_valid_reg;
-  wire [1919+80*SW:0] padded = {{(80 * SW) {1'b0}}, win_rd_data};
+  reg [1:0] fine_valid_reg;
+  wire [1919+80*SW:0] padded_a = {{(80 * SW) {1'b0}}, win_rd_data};
+  wire [1919+80*SW:0] padded_b = {{(80 * SW) {1'b0}}, win_rd_data_b};
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      coarse_valid_reg <= 1'b0;
-      fine_valid_reg   <= 1'b0;
+      coarse_valid_reg <= 2'b00;
+      fine_valid_reg   <= 2'b00;
     end else begin
-      coarse_valid_reg <= pend_valid[1];
+      coarse_valid_reg <= pend_valid[3:2];
       fine_valid_reg   <= coarse_valid_reg;
     end
-    coarse_reg      <= padded[8*SW*pend_offset1[6:3]+:80*SW];
+    coarse_reg[0]   <= padded_a[8*SW*pend_offset1[6:3]+:80*SW];
+    coarse_reg[1]   <= padded_b[8*SW*pend_offset1[6:3]+:80*SW];
     coarse_row_reg  <= pend_row1;
     coarse_fine_reg <= pend_offset1[2:0];
-    fine_reg        <= coarse_reg[SW*coarse_fine_reg+:ROW_W];
+    fine_reg[0]     <= coarse_reg[0][SW*coarse_fine_reg+:ROW_W];
+    fine_reg[1]     <= coarse_reg[1][SW*coarse_fine_reg+:ROW_W];
     fine_row_reg    <= coarse_row_reg;
   end
+
+  // Footprint rows of the two lanes, two apart, so they always fall in different banks
+  wire [7:0] fine_row_a = fine_row_reg;
+  wire [7:0] fine_row_b = {fine_row_reg[7:2], ~fine_row_reg[1], fine_row_reg[0]};
 
   // Footprint buffer in eight banks by row and two halves of nine rows. The fetch writes one half while
   // the evaluation reads the other, so each half is a single-port RAM.
@@ -239,7 +259,10 @@ module jv_fme_fetch (
     for (bank = 0; bank < 8; bank = bank + 1) begin : g_bank
       wire [ROW_W-1:0] half_data[0:1];
       for (half = 0; half < 2; half = half + 1) begin : g_half
-        wire write = fine_valid_reg && fine_row_reg[2:0] == bank && fine_row_reg[7] == half;
+        wire write_a = fine_valid_reg[0] && fine_row_a[2:0] == bank && fine_row_a[7] == half;
+        wire write_b = fine_valid_reg[1] && fine_row_b[2:0] == bank && fine_row_b[7] == half;
+        wire write = write_a || write_b;
+        wire [3:0] write_addr = write_b ? fine_row_b[6:3] : fine_row_a[6:3];
         wire read = buf_re && buf_half == half;
         jv_ram_sp #(
             .WIDTH(ROW_W),
@@ -248,8 +271,8 @@ module jv_fme_fetch (
             .clk  (clk),
             .en   (write || read),
             .we   (write),
-            .addr (write ? fine_row_reg[6:3] : buf_addr),
-            .wdata(fine_reg),
+            .addr (write ? write_addr : buf_addr),
+            .wdata(write_b ? fine_reg[1] : fine_reg[0]),
             .rdata(half_data[half])
         );
       end

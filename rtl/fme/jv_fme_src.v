@@ -8,6 +8,8 @@ module jv_fme_src (
     // Copy request for the CTU in the given slot
     input wire       start,
     input wire [2:0] slot,
+    input wire [6:0] width,
+    input wire [6:0] height,
 
     // Source slot block port 2, granted on alternate cycles
     input  wire         grant,
@@ -30,7 +32,6 @@ module jv_fme_src (
   reg        active_reg;
   reg [2:0]  slot_reg;
   reg [6:0]  issued_reg;
-  reg [6:0]  landed_reg;
   reg [1:0]  pend_valid;
   reg [5:0]  pend_block0;
   reg [5:0]  pend_block1;
@@ -39,28 +40,25 @@ module jv_fme_src (
   wire [5:0] block = issued_reg[5:0];
   wire [2:0] block_x = {block[4], block[2], block[0]};
   wire [2:0] block_y = {block[5], block[3], block[1]};
-  wire issue = active_reg && grant && !issued_reg[6];
+  wire outside = ({1'b0, block[4], block[2], 4'd0} >= width) || ({1'b0, block[5], block[3], 4'd0} >= height);
+  wire issue = active_reg && grant && !outside;
+
+  // Pass over groups outside the picture, which no PU evaluates
+  wire skip = active_reg && outside;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       active_reg <= 1'b0;
       issued_reg <= 7'd0;
-      landed_reg <= 7'd0;
       pend_valid <= 2'b00;
     end else begin
       pend_valid <= {pend_valid[0], issue};
       if (start) begin
         active_reg <= 1'b1;
         issued_reg <= 7'd0;
-        landed_reg <= 7'd0;
-      end else begin
-        if (issue) begin
-          issued_reg <= issued_reg + 7'd1;
-        end
-        if (pend_valid[1]) begin
-          landed_reg <= landed_reg + 7'd1;
-        end
-        if (landed_reg == 7'd64) begin
+      end else if (issue || skip) begin
+        issued_reg <= issued_reg + 7'd1;
+        if (issued_reg == 7'd63) begin
           active_reg <= 1'b0;
         end
       end
@@ -80,7 +78,7 @@ module jv_fme_src (
   assign rd_plane   = 2'd0;
   assign rd_block_x = block_x;
   assign rd_block_y = block_y;
-  assign copied     = landed_reg[6];
+  assign copied     = issued_reg[6] && pend_valid == 2'b00;
 
   // One bank per quadrant, addressed by group
   genvar quadrant;

@@ -46,6 +46,8 @@ module tb_fme;
   logic [7:0] win_rd_col;
   logic [7:0] win_rd_row;
   logic [`JV_WIN_DATA_W-1:0] win_rd_data;
+  logic [7:0] win_rd_row_b;
+  logic [`JV_WIN_DATA_W-1:0] win_rd_data_b;
   logic [1:0] win_phase;
   logic fmv_rd_en;
   logic [`JV_PU_W-1:0] fmv_rd_pu;
@@ -92,6 +94,8 @@ module tb_fme;
       .win_rd_col        (win_rd_col),
       .win_rd_row        (win_rd_row),
       .win_rd_data       (win_rd_data),
+      .win_rd_row_b      (win_rd_row_b),
+      .win_rd_data_b     (win_rd_data_b),
       .win_phase         (win_phase),
       .fmv_rd_en         (fmv_rd_en),
       .fmv_rd_pu         (fmv_rd_pu),
@@ -164,8 +168,24 @@ module tb_fme;
     return int'(ref_luma[clamp(y, 0, height - 1) * width + clamp(x, 0, width - 1)]);
   endfunction
 
-  // Window port 2: bank phase from reset, reads answered two cycles later
-  logic [`JV_WIN_DATA_W-1:0] win_pipe[1];
+  // Read one window row of port 2 in four banks. A bank serves the lane (b - phase) mod 4 only, so a row
+  // requested outside its phase returns unknown data and counts as an error.
+  function automatic logic [`JV_WIN_DATA_W-1:0] window_row(int column, int row, int lane, logic [1:0] phase);
+    automatic int y = 64 * ctu_row[current] - 51 + row;
+    automatic logic [`JV_WIN_DATA_W-1:0] data;
+    if (row > 165 || 2'(row - int'(phase)) != 2'(lane)) begin
+      $display("TEST FAILED: window row %0d read on lane %0d in phase %0d", row, lane, phase);
+      errors++;
+      return {`JV_WIN_DATA_W{1'bx}};
+    end
+    for (int j = 0; j < 192; j++) begin
+      data[10*j+:10] = 10'(ref_sample(64 * (column - 1) + j, y));
+    end
+    return data;
+  endfunction
+
+  // Window port 2 and its second lane: bank phase from reset, reads answered two cycles later
+  logic [`JV_WIN_DATA_W-1:0] win_pipe[2];
   logic [1:0] win_pipe_valid;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -177,21 +197,18 @@ module tb_fme;
       if (win_rd_en) begin
         automatic int column = int'($signed(win_rd_col));
         automatic int n = ctu_col[current];
-        automatic int y = 64 * ctu_row[current] - 51 + int'(win_rd_row);
-        automatic logic [`JV_WIN_DATA_W-1:0] data;
         for (int c = column - 1; c <= column + 1; c++) begin
           if ((c < n - 3 || c > n + 3) && c >= 0 && 64 * c < width) begin
             $display("TEST FAILED: window read of column %0d for CTU column %0d", c, n);
             errors++;
           end
         end
-        for (int j = 0; j < 192; j++) begin
-          data[10*j+:10] = 10'(ref_sample(64 * (column - 1) + j, y));
-        end
-        win_pipe[0] <= data;
+        win_pipe[0] <= window_row(column, int'(win_rd_row), 2, win_phase);
+        win_pipe[1] <= window_row(column, int'(win_rd_row_b), 0, win_phase);
       end
       if (win_pipe_valid[0]) begin
-        win_rd_data <= win_pipe[0];
+        win_rd_data   <= win_pipe[0];
+        win_rd_data_b <= win_pipe[1];
       end
     end
   end
@@ -216,12 +233,14 @@ module tb_fme;
     end
   end
 
-  // Source block port with the alternating grant
+  // Source block port, granted in the odd cycles counted from the accept
   logic [639:0] src_pipe[1];
   logic grant_phase;
   always @(posedge clk) begin
     if (!rst_n) begin
       grant_phase <= 1'b0;
+    end else if (in_valid && in_ready) begin
+      grant_phase <= 1'b1;
     end else begin
       grant_phase <= !grant_phase;
     end
