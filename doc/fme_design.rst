@@ -10,7 +10,7 @@ specification, section "Motion search results".
 
 The unit is built around one datapath that scores one position of one 16x16 group a cycle: four 8x8 luma
 interpolations (256 samples), four residuals and four 8x8 Hadamard transforms. The reference comes from
-window port 2 into a local footprint buffer, one window row a cycle, while the datapath works on the unit
+window port 2 into a local footprint buffer, two window rows a cycle, while the datapath works on the unit
 fetched before.
 
 The predictions that mode decision will ask of ``jv_fme`` (the luma and chroma of the merge candidates and the
@@ -64,6 +64,10 @@ Ports
      - out, out, out, out, in, in
      - 1, 1, 8, 8, 1920, 2
      - Reads of window port 2, data two cycles after the request
+   * - ``win_rd_row_b``, ``win_rd_data_b``
+     - out, in
+     - 8, 1920
+     - Row and data of the second lane of port 2, read with ``win_rd_en``, plane and column
    * - ``fmv_rd_en``, ``fmv_rd_pu``, ``fmv_rd_data``
      - in, in, out
      - 1, 7, 49
@@ -119,36 +123,44 @@ The CTU is worked through in units that follow the post-order of mode decision:
 
 Each 16x16 group gives an 8x8 unit and a 16x16 unit, each quadrant ends with its 32x32 unit, and the 64x64 unit
 comes last, 37 units in all. A unit whose PUs have no vector, which includes every PU outside the picture,
-costs no fetch and writes zero words. Every PU of the CTU gets a word, in post-order, so ``fmv_count`` ends
-at 85.
+costs no fetch and no result write. It passes the datapath as a marker that keeps its place in post-order, and
+the result writer only counts its PUs. Every PU index is counted, in post-order, so ``fmv_count`` ends at 85.
+The writer keeps a written flag per PU, cleared at the accept, and a read of a word not written for the CTU
+returns zero.
 
 At the start of a CTU the sequencer reads the integer-motion words on ``imv_rd_*``, one a cycle: word 85
 (``c2``, giving ``pmv = 4 * c2``), then the 8x8 PUs, the 16x16 PUs, the 32x32 PUs and the 64x64 PU, so the
 words of the first units arrive first. A unit waits only until its own words have arrived. The source copy
 reads the CTU's 64 luma blocks on block port 2 in the granted cycles, group by group in z-order, into a local
-copy of four single-port banks. It takes about 130 cycles, and the first evaluation waits for its end so that
-the copy never shares a RAM cycle with the evaluation.
+copy of four single-port banks. Groups that lie wholly right of or below the picture are passed over, since
+no PU uses them. A full CTU takes about 130 cycles, and the first evaluation waits for the end of the copy so
+that the copy never shares a RAM cycle with the evaluation. ``fme_rd_grant`` is high in the odd cycles counted
+from the accept, and the copy reads in every granted cycle.
 
 Reference fetch and the footprint buffer
 ----------------------------------------
 
 Every position of a PU lies within three quarter samples of ``mv0 = 4 * v``, so the 8-tap filter reads only
 samples from ``v - 4`` to ``v + S + 3`` around the PU, a square of ``S + 8`` samples. The fetch reads this
-footprint once per PU, one window row a cycle, and shifts the 72 samples starting at its left edge out of the
-192 samples of the read (by eight samples, then by one, in two stages). Rows go to a footprint buffer of eight
+footprint once per PU, two window rows a cycle, and shifts the 72 samples starting at its left edge out of
+each 192-sample row (by eight samples, then by one, in two stages). Rows go to a footprint buffer of eight
 banks, footprint row ``k`` in bank ``k mod 8``, with two halves of nine rows, so the fetch fills one half while
-the evaluation reads the other. Each half of a bank is a single-port RAM of 720 bits by nine rows.
+the evaluation reads the other. The two rows of a read are two apart, so they always land in different banks.
+Each half of a bank is a single-port RAM of 720 bits by nine rows.
 
 The read column is the middle column ``m = floor(x0 / 64) + 1`` for the footprint's left sample ``x0``, moved
 into ``n - 2`` to ``n + 2`` for CTU column ``n``, which keeps every read inside the CTU's range. A footprint
 row outside window rows 0 to 165 is not read. Such rows belong only to positions outside the search range,
 which are never allowed.
 
-With the phase rule, port 2 may read window row ``k`` only when ``(k + win_phase) mod 4 = 2``, and
-``win_phase`` counts up, so a run of consecutive rows must go downward. Footprint heights (16, 24, 40, 72) are
-multiples of four, so the fetch starts each run at whichever of its bottom four rows the current phase allows,
-walks upward one row a cycle, and wraps from the top row to the bottom row. No cycle is lost to the phase rule,
-and a unit takes exactly as many cycles as it has rows.
+Under the phase rule, port 2 may read window row ``k`` only when ``(k - win_phase) mod 4 = 2``, and its
+second lane row ``k_b`` only when ``(k_b - win_phase) mod 4 = 0``. The footprint is read in groups of four rows
+from the top. In each cycle the first lane reads the row of the group that the phase gives it and the second
+lane the row two below or above it, and the next phase serves the other two rows. Any two consecutive phases
+therefore cover a group, and footprint heights (16, 24, 40, 72) are multiples of four, so a run starts in any
+phase, loses no cycle to the rule and takes half as many cycles as it has rows. A full CTU reads its 1,640
+footprint rows in 820 cycles. When one row of a read lies outside the window, that lane reads row
+``k mod 4`` or ``160 + k mod 4`` instead, which keeps the bank, and its data is dropped.
 
 Feeding the datapath
 --------------------
@@ -188,13 +200,14 @@ visit arrives. The 8x8 unit keeps one decision per lane. The rate term ``rnd(lam
 the allowed test (search range and, in clean CTUs, the clean-area limits for ``Xc = 64 * R0``) are computed at
 issue and travel with the position. The center takes the first place unconditionally, and a later allowed
 position replaces the best only with a strictly lower cost. The quarter pass starts from ``h`` and its cost.
-The words of a unit go to the result writer, which stores one word a cycle and counts ``fmv_count``.
+The words of a unit go to the result writer, which stores one word a cycle and counts ``fmv_count``. The
+counts of empty units that arrive while words are still being stored wait until those words are stored.
 
 Busy cycles
 -----------
 
 ``jv_busy`` counts from the accept to ``done`` without the wait for the window grant. Measured by
-``make test T=fme``:
+``make test T=fme``, with every PU inside the picture holding a vector:
 
 .. list-table::
    :header-rows: 1
@@ -202,24 +215,29 @@ Busy cycles
    * - CTU
      - Measured
      - Figure of the schedule table, plus 64
-   * - Full, every PU with a vector
-     - 2,172
+   * - Full
+     - 2,094
      - 1,472
-   * - 56 lines, every PU inside with a vector
-     - 1,719
+   * - 56 lines
+     - 1,526
      - 856
-   * - 8 samples wide and 64 lines
-     - 1,051
+   * - 8 samples wide, 64 or 56 lines
+     - 426, 418
      - 152
 
 Every CTU stays within the 3,000-cycle bound, but none meets the ``22 * (g + n16 + 4 * n32 + 16 * n64)``
-figure. The fetch alone cannot: window port 2 delivers one row a cycle, and a full CTU has 64 x 16 + 16 x 24
-+ 4 x 40 + 72 = 1,640 footprint rows against the figure's 1,408 cycles, before any merge prediction is read.
-The 8x8 and 16x16 units of a group are bound by their 88-row fetch, which runs back to back with the
-evaluation of the units before. A 32x32 unit holds its footprint half through both passes, because the quarter
-pass loads its tiles again, so the fetch waits for part of its evaluation. The 64x64 unit comes last, and its
-evaluation of about 300 cycles is not hidden. Starting the evaluation before the source copy ends would save
-about 50 cycles, but the fetch floor remains.
+figure. The fetch is no longer the limit, because it needs 820 cycles for a full CTU. The evaluation is. An 8x8
+or 16x16 unit loads its tiles (nine or four cycles) only after the unit before has ended, runs its nine half
+positions, and then waits 16 cycles for the half decision (the 12-cycle datapath and the decision stages)
+before its eight quarter positions, so it takes about 42 or 37 cycles against its 17 positions. The 32 such
+units of a full CTU lose about 700 cycles this way, and the first unit also waits for the source copy of about
+130 cycles. Meeting the figure needs two units in flight, for example the 8x8 and the 16x16 unit of a group,
+which depend only on the integer vectors, so that the half pass of one fills the decision wait of the other,
+with a second decision state and the tiles of the next unit loaded during the current one.
+
+Units without a vector cost two cycles each in the datapath and no result write, and the source copy passes
+over groups outside the picture, so a cut CTU takes less time. The 8-wide CTU still runs its four 8x8 units at
+about 42 cycles each, waits for the copy of its 16 blocks, and passes its other 33 units one at a time.
 
 Chroma interpolation
 --------------------
@@ -265,12 +283,13 @@ reset is asserted.
 Verification
 ------------
 
-The testbench ``dv/tests/fme`` drives ``jv_fme`` with behavioral models of block port 2 (grant on alternate
-cycles), window port 2 (phase from reset, padded reference, data two cycles after the read) and the
+The testbench ``dv/tests/fme`` drives ``jv_fme`` with behavioral models of block port 2 (grant in the odd
+cycles from the accept), window port 2 with its second lane (phase from reset, padded reference, data two
+cycles after the read, unknown data and an error for a row read outside its phase) and the
 integer-motion words, all from files that ``gen.py`` writes with the reference model's ``picture_motion``. It
 reads every word of every CTU through ``fmv_rd_*`` and compares it with the model's ``fme()``. It also feeds
 ``jv_fme_chroma`` 64 windows of the reference per run and compares with the model's ``chroma_pred()``. The
-checker ``jv_fme_chk`` holds the phase rule, the window row range, reads only while granted, source reads
+checker ``jv_fme_chk`` holds the phase rule of both lanes, the window row range, reads only while granted, source reads
 only in granted cycles, the count order, quiet outputs in reset and the 3,000-cycle bound.
 
 .. list-table::
