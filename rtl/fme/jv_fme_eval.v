@@ -95,8 +95,28 @@ module jv_fme_eval (
   wire [1:0] visit_gx = (kind_reg == 2'd3) ? {load_visit[2], load_visit[0]} : {1'b0, load_visit[0]};
   wire [1:0] visit_gy = (kind_reg == 2'd3) ? {load_visit[3], load_visit[1]} : {1'b0, load_visit[1]};
   wire source_ready = copied;
-  wire load_issue = ((state_reg == STATE_LOAD) && source_ready) || preload;
-  wire final_load = load_issue && load_count == last_load && (single || (load_quarter && load_visit == last_visit));
+  wire unit_load = ((state_reg == STATE_LOAD) && source_ready) || preload;
+  wire final_load = unit_load && load_count == last_load && (single || (load_quarter && load_visit == last_visit));
+
+  // Load the next 8x8 or 16x16 unit into the other buffer while the current one waits for its half
+  // decision. Started in that wait, the load ends before the current quarter pass does.
+  reg next_loading_reg;
+  reg next_ready_reg;
+  reg [3:0] next_load_reg;
+  reg [1:0] next_kind_reg;
+  reg [3:0] next_lanes_reg;
+  reg [35:0] next_vx_reg;
+  reg [27:0] next_vy_reg;
+  reg [23:0] next_x_reg;
+  reg [6:0] next_pu_reg;
+  reg [3:0] next_group_reg;
+  reg next_half_reg;
+  wire head_single = (unit_kind == KIND_8) || (unit_kind == KIND_16);
+  wire next_start = single && (state_reg == STATE_HALF) && !next_loading_reg && !next_ready_reg && unit_valid
+      && !released_reg && head_single && (unit_lanes != 4'd0);
+  wire [3:0] next_last_load = (next_kind_reg == KIND_8) ? 4'd7 : 4'd2;
+  wire next_final = next_loading_reg && next_load_reg == next_last_load;
+  wire load_issue = unit_load || next_loading_reg;
 
   // Offsets of the eight neighbors in order O
   function [5:0] neighbor;
@@ -167,14 +187,31 @@ module jv_fme_eval (
       parity_reg   <= 1'b0;
       released_reg <= 1'b0;
       preload_reg  <= 4'd0;
+      next_loading_reg <= 1'b0;
+      next_ready_reg   <= 1'b0;
+      next_load_reg    <= 4'd0;
     end else begin
       released_reg <= 1'b0;
       if (preload) begin
         preload_reg <= preload_reg + 4'd1;
       end
-      if (final_load) begin
+      if (final_load || next_final) begin
         released_reg <= 1'b1;
       end
+
+      // Next unit load
+      if (next_start) begin
+        next_loading_reg <= 1'b1;
+        next_load_reg    <= 4'd0;
+      end
+      if (next_loading_reg) begin
+        next_load_reg <= next_load_reg + 4'd1;
+      end
+      if (next_final) begin
+        next_loading_reg <= 1'b0;
+        next_ready_reg   <= 1'b1;
+      end
+
       case (state_reg)
         STATE_IDLE: begin
           if (unit_valid && !released_reg) begin
@@ -210,6 +247,12 @@ module jv_fme_eval (
             end else if (!quarter_reg) begin
               visit_reg <= 4'd0;
               state_reg <= STATE_HALF;
+            end else if (next_ready_reg) begin
+              // Go on with the loaded next unit from its own buffer
+              quarter_reg    <= 1'b0;
+              visit_reg      <= 4'd0;
+              parity_reg     <= !parity_reg;
+              next_ready_reg <= 1'b0;
             end else begin
               state_reg <= STATE_IDLE;
             end
@@ -247,6 +290,27 @@ module jv_fme_eval (
       group_reg <= unit_group;
       half_reg  <= unit_half;
     end
+    if (state_reg == STATE_STEP && step_reg == last_step && quarter_reg && visit_reg == last_visit
+        && next_ready_reg) begin
+      kind_reg  <= next_kind_reg;
+      lanes_reg <= next_lanes_reg;
+      vx_reg    <= next_vx_reg;
+      vy_reg    <= next_vy_reg;
+      x_reg     <= next_x_reg;
+      pu_reg    <= next_pu_reg;
+      group_reg <= next_group_reg;
+      half_reg  <= next_half_reg;
+    end
+    if (next_start) begin
+      next_kind_reg  <= unit_kind;
+      next_lanes_reg <= unit_lanes;
+      next_vx_reg    <= unit_vx;
+      next_vy_reg    <= unit_vy;
+      next_x_reg     <= unit_x;
+      next_pu_reg    <= unit_pu;
+      next_group_reg <= unit_group;
+      next_half_reg  <= unit_half;
+    end
     if (half_done) begin
       h_reg <= half_delta;
     end
@@ -254,12 +318,14 @@ module jv_fme_eval (
 
   assign unit_release = released_reg;
   assign buf_re = load_issue;
-  assign buf_half = half_reg;
-  assign buf_addr = (kind_reg == KIND_8) ? load_count : {1'b0, visit_gy, 1'b0} + load_count;
+  assign buf_half = next_loading_reg ? next_half_reg : half_reg;
+  assign buf_addr = next_loading_reg ? next_load_reg :
+      (kind_reg == KIND_8) ? load_count : {1'b0, visit_gy, 1'b0} + load_count;
   // Read the next visit's source only once the last position that uses this buffer has passed the residual
   assign group_re = (state_reg == STATE_LOAD && source_ready && load_reg == 4'd0)
-      || (preload_window && state_reg == STATE_STEP && step_reg == 4'd5);
-  assign group_addr = visit_group;
+      || (preload_window && state_reg == STATE_STEP && step_reg == 4'd5)
+      || (next_loading_reg && next_load_reg == 4'd0);
+  assign group_addr = next_loading_reg ? next_group_reg : visit_group;
 
   // Fill the lane tiles from the footprint rows, one cycle after each read
   reg         fill_valid;
@@ -277,9 +343,9 @@ module jv_fme_eval (
     end else begin
       fill_valid <= load_issue;
     end
-    fill_load   <= load_count;
-    fill_gx     <= visit_gx;
-    fill_eight  <= (kind_reg == KIND_8);
+    fill_load   <= next_loading_reg ? next_load_reg : load_count;
+    fill_gx     <= next_loading_reg ? 2'd0 : visit_gx;
+    fill_eight  <= next_loading_reg ? (next_kind_reg == KIND_8) : (kind_reg == KIND_8);
     fill_source <= group_re;
     fill_parity <= parity_reg;
   end
