@@ -178,6 +178,9 @@ unit is loaded before its positions start (four cycles, nine for the 8x8 unit). 
 or 64x64 unit, the tiles of the next visit, or of the first quarter visit, are loaded into the other buffer,
 so the visits follow each other without a gap.
 
+An 8x8 or 16x16 unit that follows an 8x8 or 16x16 unit is loaded into the other buffer while the unit before
+waits for its half decision, and its first position follows the last quarter position of the unit before.
+
 The next visit's source is read at the sixth position of the current visit, not with its tiles. The buffer it
 overwrites belonged to the visit before, whose last positions reach the residual six cycles after their issue,
 and an earlier read would change their source.
@@ -216,10 +219,10 @@ Busy cycles
      - Measured
      - Figure of the schedule table, plus 64
    * - Full
-     - 2,094
+     - 1,894
      - 1,472
    * - 56 lines
-     - 1,526
+     - 1,366
      - 856
    * - 8 samples wide, 64 or 56 lines
      - 426, 418
@@ -227,17 +230,17 @@ Busy cycles
 
 Every CTU stays within the 3,000-cycle bound, but none meets the ``22 * (g + n16 + 4 * n32 + 16 * n64)``
 figure. The fetch is no longer the limit, because it needs 820 cycles for a full CTU. The evaluation is. An 8x8
-or 16x16 unit loads its tiles (nine or four cycles) only after the unit before has ended, runs its nine half
-positions, and then waits 16 cycles for the half decision (the 12-cycle datapath and the decision stages)
-before its eight quarter positions, so it takes about 42 or 37 cycles against its 17 positions. The 32 such
-units of a full CTU lose about 700 cycles this way, and the first unit also waits for the source copy of about
-130 cycles. Meeting the figure needs two units in flight, for example the 8x8 and the 16x16 unit of a group,
-which depend only on the integer vectors, so that the half pass of one fills the decision wait of the other,
-with a second decision state and the tiles of the next unit loaded during the current one.
+or 16x16 unit runs its nine half positions and then waits 16 cycles for the half decision (the 12-cycle
+datapath and the decision stages) before its eight quarter positions, so it takes about 33 cycles against its
+17 positions. The 32 such units of a full CTU lose about 500 cycles this way, and the first unit also waits for
+the source copy of about 130 cycles. Meeting the figure needs two units in flight, for example the 8x8 and the
+16x16 unit of a group, which depend only on the integer vectors, so that the half pass of one fills the
+decision wait of the other. That takes a second decision state.
 
 Units without a vector cost two cycles each in the datapath and no result write, and the source copy passes
 over groups outside the picture, so a cut CTU takes less time. The 8-wide CTU still runs its four 8x8 units at
-about 42 cycles each, waits for the copy of its 16 blocks, and passes its other 33 units one at a time.
+about 42 cycles each (none follows another 8x8 or 16x16 unit with a vector, so none is loaded ahead), waits for
+the copy of its 16 blocks, and passes its other 33 units one at a time.
 
 Chroma interpolation
 --------------------
