@@ -152,8 +152,9 @@ marked "Not yet run", with the run that is planned for it.
      - Port 2 has a second lane on the bank phase that no other port uses, so DECIDE reads two rows a cycle.
        The predictions that mode decision asks of jv_fme need far more rows and get their own design with the
        inter candidates.
-     - ``fme`` runs measure the busy cycles against the schedule, and ``refc`` runs compare second-lane reads
-       with the model
+     - ``refc`` runs compare second-lane reads with the model, and ``fme`` runs read two rows a cycle under the
+       checker's phase assertions. jv_fme still misses its schedule term for another reason, listed as a known
+       issue
    * - A decimated sample left of the picture is the decimation of luma column ``x = 0`` repeated, which
        differs from the nearest stored decimated sample (0 against 767 for a step between ``x = 0`` and
        ``x = 1``).

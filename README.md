@@ -58,7 +58,18 @@ REFINE has no unit yet, so SEARCH hands its CTUs straight to DECIDE. Each unit h
 covers transforms, quantization, intra preselection, mode decision of intra-only CTUs and RECON, and writes the
 expected files of the top-level intra test.
 
-Not built yet: `jv_refc`, `jv_ime`, `jv_fme`, rate control, inter candidates, and the stream build `jv_stream`.
+The motion-search units are built and pass their own testbenches against the reference model, and wait to be
+connected in `jv_frame`:
+
+| Unit | Stage | Contents |
+| --- | --- | --- |
+| `jv_refc` | SEARCH to RECON | Reference window of ten column slots over AXI4 (ID 0), edge padding, decimated luma, reference progress and four consumer ports |
+| `jv_ime` | SEARCH, REFINE | Decimated full search and full-pel refinement of all 85 partitions, with the coarse and integer-motion rings |
+| `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, and the chroma interpolation that mode decision will use |
+
+P pictures are therefore still decided and coded as intra. Not built yet: the predictions that `jv_fme` serves
+to mode decision, inter candidates in `jv_md`, inter reconstruction in RECON, rate control, and the stream build
+`jv_stream`.
 
 ## Running the checks
 
@@ -68,11 +79,11 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab` 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang (Verilog-2005, warnings as errors) on every file list `rtl/<top>.f` |
-| `make test` | The reference model's unit tests, then every testbench in `dv/tests/` on its fixed seeds, with assertions on and random initial state. `make test T=name` runs one |
-| `make elab` | Yosys reads each file list and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make test` | The reference model's unit tests beside every testbench in `dv/tests/` on its fixed seeds, with assertions on and random initial state. Testbenches compile at -O0 and recompile only changed generated files. `make test T=name` runs one |
+| `make elab` | Yosys reads each file list and fails on a latch, a combinational loop, an undriven or a multiply driven net. Lint and elab run the builds in parallel |
 | `make formal` | The SymbiYosys proofs in `dv/formal/` (outside CI) |
 | `make synth` | Synthesis and pre-placement timing of each unit with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc` (outside CI, `TOP=<unit>` for one) |
-| `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, against the test named in its row |
+| `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs its test, built from the unmutated test's objects, and counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent` |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and SciPy, and
 ffmpeg.
@@ -107,8 +118,28 @@ slow corner for setup and fast corner for hold).
 | Forward transform against SciPy's orthonormal DCT (model tests) | epsilon 0.034 | 0.0182 |
 | Transpose mapping conflict-free and a permutation (`make formal`, `tpm`) | proof | pass, bounded at depth 3 with every index free |
 | Ring slot ownership (`make formal`, `ring`) | proof | pass, k-induction |
-| Worst setup and hold slack of `jv_quant` (`make synth`) | 0 ps or more | +734.6 ps, +19.2 ps (138,553 cells) |
-| Worst setup and hold slack of `jv_x4` (`make synth`) | 0 ps or more | +107.9 ps, +19.2 ps (187,273 cells) |
+| Reference reads per P picture, 3840x2160 and 1920x1080 at 8 and 10 bits (model test `test_read_ratio`) | under 2.6 times the reference | 2.547 and 2.501 |
+| Reference reads of `jv_refc` on a 1920x1080 picture at 10 bits (`refc`, run `fast_1080p_s9`) | under 2.6 times the reference | 2.501, equal to the model's bytes |
+| Largest window grant wait once the pipeline is full, 576-cycle read latency (`refc`, run `period_576_s10`) | | 2 cycles, RECON period 3,006 cycles for 3,000 of work |
+| SEARCH busy cycles of `jv_ime`, full, 56-line and 8-line CTUs (`ime`) | 3,000 (schedule 1,694 + 64) | 1,699, 1,694, 1,697 |
+| REFINE busy cycles of `jv_ime`, full and 56-line CTUs (`ime`) | 3,000 (schedule 2,376 + 64) | 2,393 |
+| DECIDE busy cycles of `jv_fme`, full, 56-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792 and 88, each + 64) | 1,894, 1,366, 426 (known issue) |
+
+Synthesis and pre-placement timing, one unit at a time (`make synth TOP=<unit>`, 2.6 ns, slow corner for setup
+and fast corner for hold; area includes macros):
+
+| Unit | Cells | Area (um2) | Macros | WC setup slack (ps) | BC hold slack (ps) |
+| --- | --- | --- | --- | --- | --- |
+| `jv_ring` | 29 | 4 | 0 | +1645.7 | +20.1 |
+| `jv_axi` | 47,494 | 6,696 | 0 | +675.1 | +19.2 |
+| `jv_rc` | 2,368 | 1,064 | 3 | +987.2 | -1.9 (known issue) |
+| `jv_src` | 283,325 | 89,810 | 192 | +432.1 | +19.2 |
+| `jv_rec_syntax` | 40,068 | 11,916 | 24 | +807.7 | +13.4 |
+| `jv_quant` | 138,553 | 16,954 | 0 | +734.6 | +19.2 |
+| `jv_x4` | 187,273 | 22,440 | 0 | +107.9 | +19.2 |
+| `jv_refc` | 568,916 | 253,552 | 130 | +386.6 | +19.5 |
+| `jv_ime` | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 |
+| `jv_frame` before the stages after LOAD were connected | 27,772 | 3,825 | 0 | +870.0 | +19.6 |
 
 ## Known issues
 
@@ -117,19 +148,37 @@ Each line is a feature not built yet, a missed target, a known failing test run 
 
 Features not built yet:
 
-- `jv_refc`, `jv_ime`, `jv_fme`, inter candidates in `jv_md` and inter reconstruction in RECON are not built, so
-  every CTU is decided and coded as intra. `s_ref_*` records are counted but nothing fetches the reference, and
-  AXI ID 0 stays idle. REFINE has no unit, so SEARCH hands its CTUs straight to DECIDE and STAGE_LAST2 and
-  STAGE_MAX2 read zero.
+- `jv_refc`, `jv_ime` and `jv_fme` pass their own testbenches but are not connected in `jv_frame`, and inter
+  candidates in `jv_md`, inter reconstruction in RECON and the predictions that `jv_fme` serves to mode decision
+  are not built, so every CTU is decided and coded as intra. `s_ref_*` records are counted but nothing fetches the
+  reference, and AXI ID 0 stays idle. SEARCH hands its CTUs straight to DECIDE, and STAGE_LAST2 and STAGE_MAX2
+  read zero.
 - Rate control is not built: every CTU takes the slice QP.
 - The stream build `jv_stream` is not built.
 - `make pnr`, coverage, and the formal proofs of reference-row progress and of the stream row halves are not in
   place.
-- `make synth` refuses `jv_xfm` and `jv_md`, and every build that contains them, because the flow counts register
-  arrays over 4,096 bits as memories: `node_reg` in `jv_xfm_r` and `best_j_reg` in `jv_md_eval`, and the
-  `jv_ram_1r1w` arrays of `jv_md`, whose wrapper has no macro mapping yet. They have no timing figure.
+- Every unit now passes the flow's memory check, but `make synth` has no figures yet for `jv_xfm` (stopped after
+  2,708 s in the flow's final mapping), `jv_recw` (stopped after 2,402 s), `jv_ipre` (stopped after 1,205 s) and
+  `jv_fme`, on a machine shared with other builds. `jv_md`, `jv_rec_core`, `jv_rec` and the connected `jv_frame`,
+  which contain `jv_xfm`, have not been run. Their timing is unknown.
+- The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) are outside `make test`
+  and are run by hand as `doc/refc_design.rst` describes.
 
 Missed targets:
+
+- `jv_fme` takes 1,894 busy cycles on a full CTU (`make test T=fme`) against the DECIDE schedule's jv_fme term
+  of 1,408 plus 64, and 1,366 and 426 on 56-line and 8-wide CTUs. The window fetch fits. Each 8x8 and 16x16
+  unit waits 16 cycles between its last half-pel position and its half-pel decision, about 500 cycles a CTU,
+  and the first unit waits about 130 cycles for its source. Keeping three units in flight would hide the wait.
+  Every count stays under the 3,000-cycle bound, and the unit's tests do not check the schedule figure.
+
+- `jv_rc` misses fast-corner hold by 1.9 ps before layout (`make synth TOP=jv_rc`), from its FIFO write register
+  to the register-file macro: the flop's 48.1 ps clock-to-output against the macro's flat 50 ps hold time. No
+  RTL path is shorter than one flop, so this is left to the hold repair of the layout flow.
+- A P picture whose last CTU column is narrow reads a whole 32-byte beat a row for it, so the reference reads
+  exceed 2.6 times the reference: 3.40 for 72x2160 at 8 bits, 2.83 at 10 bits and 2.85 for 200x2160 at 8 bits
+  (the reference model's `window_fetch_bytes`, which `refc` matches byte for byte). The sizes that the
+  requirements name stay under the target.
 
 - An intra 8x8 TU takes 46 cycles from issue to reconstruction on engine B (`make test T=rec`, run
   `chain8x8_8`, known failing), against the architecture's 40. A CTU whose TUs are all chained intra 8x8 takes
@@ -158,8 +207,6 @@ Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected 
   no consumer can observe.
 - M019 (`jv_rec_side`): the boundary-strength rule for nonzero levels is only reachable with inter CUs, which do
   not exist yet. It becomes testable with inter prediction.
-- M023 (`jv_ctl_seq`): the mutant changes the reset value of a register that every picture start clears and
-  that is read only while a picture runs, so no port can show it. eqy's partitioned proof fails on that register
-  itself, and a proof of the whole block with its reset has not been written. This is a third waiver, one over
-  the requirements' limit of two.
-- M022 (`jv_ctl_seq`) is not a waiver: `dv/mutants/equivalent/M022.eqy` proves it equivalent with eqy.
+- M022 and M023 (`jv_ctl_seq`) are not waivers: `make mutants` proves M022 equivalent with eqy
+  (`dv/mutants/equivalent/M022.eqy`) and M023 equivalent from reset with a SymbiYosys miter and PDR, unbounded
+  (`dv/mutants/equivalent/M023.sby`). Two mutants are waived, the requirements' limit.
