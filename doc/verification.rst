@@ -43,8 +43,10 @@ optional ``gen.py`` writes the run's input files. It is called as ``python3 dv/t
 <plusargs>`` and the simulation then runs in ``<rundir>``.
 
 ``make test`` builds and runs everything, and ``python3 dv/run_tests.py --only <name>`` runs one testbench. The
-runner builds with ``verilator --binary --timing --assert --x-assign unique --x-initial unique`` and the include
-paths ``rtl/include``, ``dv/bfm`` and the test folder. A run passes when the simulator exits with status 0,
+runner generates C++ with ``verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique``
+and the include paths ``rtl/include``, ``dv/bfm`` and the test folder, and compiles it at ``-O0`` (``--opt``
+changes the level), because compiling takes far longer than the runs. It recompiles only the generated files
+that changed. A run passes when the simulator exits with status 0,
 printed a line that starts with ``TEST PASSED`` and printed no line with ``TEST FAILED``, ``%Error`` or
 ``%Fatal``. Build folders are ``build/tests/<name>``, and each run's log is ``build/tests/<name>/<run>/sim.log``.
 
