@@ -688,6 +688,25 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        neighbor availability against the units a decoder holds in z-order, each TU's reconstruction against
        the model as RECON writes it, and every stage's busy count against 3,000 and the schedule table
      - passed, 8 known failing (README)
+   * - Reference window
+     - ``refc``: 14 runs
+     - Every window read of the four ports and of DECIDE's second lane against the model, requested bytes against
+       the model, padding at the four corners, 56-line rows, widths 16 to 200, 4 KB crossings, reference rows
+       reported late and after the picture start, the complete flag, an I picture, slow memory with outliers
+       and an error response, abort and reset while consumers hold CTUs, the CTU period at 576 cycles of latency
+     - passed
+   * - Integer motion search
+     - ``ime``: 16 runs
+     - Every coarse result and integer-motion word against the model, noise and smooth content, panning to each
+       corner, cut CTUs, clean CTUs at the refresh limit, stalls and late grants, abort and reset, QP -12 and
+       51, busy cycles of SEARCH and REFINE
+     - passed
+   * - Fractional motion search
+     - ``fme``: 14 runs
+     - Every fractional-motion word against the model as soon as ``fmv_count`` passes it, the chroma
+       interpolation against the model, panning into the padded corners, cut CTUs, clean CTUs, vectors at the
+       range limits, abort, reset and a one-cycle reset, an I picture
+     - passed
    * - Stream build
      - not yet written
      - Line store, stream faults, and the review cases: a source that stalls for 500 cycles before the CbCr line
