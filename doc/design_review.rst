@@ -23,8 +23,10 @@ marked "Not yet run", with the run that is planned for it.
      - The filter engine reports each finished reference CTU row on ``s_ref_*``. A window column is fetched
        only after every row it covers is reported. The REF_COMPLETE command flag marks a reference that needs
        no reports.
-     - Not yet run. Planned: a filter-engine model that delays its writes and reports, with back-to-back P
-       pictures, compared with the model
+     - Unit level: ``refc`` runs report reference rows late and only after the picture has started, set the
+       complete flag, and check that no column is granted before its rows are reported, with every read
+       compared with the model. Planned at the top level: a filter-engine model that delays its writes and
+       reports, with back-to-back P pictures, compared with the model
    * - In the stream build, row ``r`` needs line 63 of row ``r - 1`` as above neighbors, but that line lives in
        the row-store half that row ``r + 1`` is written into. A back-to-back source or a 12,000-cycle sink
        stall lets row ``r + 1`` overwrite it before the last CTUs of row ``r`` are loaded.
@@ -75,7 +77,9 @@ marked "Not yet run", with the run that is planned for it.
        one CTU per 3,000 cycles while the busy-cycle assertions, which exclude AXI waits, still pass.
      - Medium: the CTU rate falls under long memory latency
      - Ten column slots, with SEARCH counted as a consumer.
-     - Not yet run. Planned: a frame-build run with long random read latency that measures the CTU period
+     - Unit level: ``refc/period_576_s10`` runs four consumers of 3,000 cycles a CTU in pipeline order at 576
+       cycles of read latency, and the largest grant wait once the pipeline is full is 2 cycles. Planned at the
+       top level: a frame-build run with long random read latency that measures the CTU period
    * - In DECIDE, engine A takes 16 residual samples a cycle, jv_fme reads every PU's luma and chroma, and the
        intra candidates need source neighbors, about 58,000 samples in 2,900 cycles through a 32-sample port.
      - Low: pass 2 is cut short on intra content
@@ -98,9 +102,10 @@ marked "Not yet run", with the run that is planned for it.
      - High: silent mismatch with every decoder
      - Each ``s_ref_*`` record carries the picture index and the row. Progress is kept separately for the
        reference and for the picture being encoded, and the reports of an aborted picture are dropped.
-     - Not yet run: ``jv_ctl`` keeps both progress counts, but nothing fetches the reference yet. Planned: a
-       filter-engine model that reports rows of the picture being encoded before those of its reference, and an
-       abort mid-picture, compared with the model
+     - Not yet run at the top level: ``jv_ctl`` keeps both progress counts, and ``jv_refc``, which fetches only
+       reported rows, passes its unit test but is not connected yet. Planned: a filter-engine model that reports
+       rows of the picture being encoded before those of its reference, and an abort mid-picture, compared with
+       the model
    * - The stream build starts a row when its last luma line lands, while the CbCr line that follows it is
        still arriving, so LOAD can read chroma that has not been written.
      - High: wrong samples, and decisions depend on input timing
