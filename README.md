@@ -85,6 +85,10 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab` 
 | `make synth` | Synthesis and pre-placement timing of each unit with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc` (outside CI, `TOP=<unit>` for one) |
 | `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs its test, built from the unmutated test's objects, and counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent` |
 
+On an 8-core machine with 23 GB of memory, `.ci/run` took 15 minutes 14 seconds (`make ci` 913 s: 224 runs
+passed and 9 known failing, 36 mutants as expected), with one synthesis running beside it. The aim is ten
+minutes.
+
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and SciPy, and
 ffmpeg.
 
