@@ -356,6 +356,30 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - not run
      - not run
      - not run
+   * - ``jv_refc``
+     - 568,916
+     - 253,552
+     - 130
+     - +386.6
+     - +19.5
+     -
+   * - ``jv_ime``
+     - 1,207,448
+     - 174,936
+     - 0
+     - +812.7
+     - +19.2
+     - 4,451
+   * - ``jv_fme``
+     - stopped
+     - stopped
+     - stopped
+     - stopped
+     - stopped
+     - stopped
+
+The ``jv_ime`` run ended during the timing of its reset paths, so its summary holds no reset figure, and its
+netlist predates the last change of the unit, which holds two output valids low during abort.
 
 .. list-table:: Worst paths
    :header-rows: 1
@@ -396,6 +420,14 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - input ``aborting`` to ``cu_ready``
      - 5
      - ``level_wdata_reg[0]`` to ``u_levels`` macro pin ``wdata_in[0]``
+   * - ``jv_refc``
+     - input ``pic_height`` to a slot RAM enable
+     - 25
+     -
+   * - ``jv_ime``
+     - input ``abort`` to ``refine_ready``
+     -
+     -
 
 Known misses
 ~~~~~~~~~~~~
