@@ -244,7 +244,7 @@ The figures below were measured with ``make synth``, one unit at a time (``TOP=<
 with other work (load average about 14 to 20 on 8 cores), so the times are long and vary. Cells and area
 include the macros. The figures of ``jv_quant`` and ``jv_x4`` were measured on the same sources before the
 macro mapping was added, which does not touch them. A run marked stopped was ended by hand after the time
-given, with no netlist. ``jv_frame`` is measured as it stands, with the stages after LOAD not connected.
+given, with no netlist. ``jv_xfm`` was stopped once after 2,708 s and finished in a second run. ``jv_frame`` is measured as it stands, with the stages after LOAD not connected.
 Synthesis removes the logic whose results reach no output, among it the source slots and their macros, so its
 figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
 
@@ -322,12 +322,12 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - +19.2
      - 1,165
    * - ``jv_xfm``
-     - stopped
-     - stopped
-     - stopped
-     - stopped
-     - stopped
-     - 2,708, stopped
+     - 387,711
+     - 53,650
+     - 0
+     - +739.8
+     - +19.6
+     - 2,052
    * - ``jv_md``
      - not run
      - not run
@@ -420,6 +420,10 @@ netlist predates the last change of the unit, which holds two output valids low 
      - input ``aborting`` to ``cu_ready``
      - 5
      - ``level_wdata_reg[0]`` to ``u_levels`` macro pin ``wdata_in[0]``
+   * - ``jv_xfm``
+     - ``u_core.data_s2_reg[203]`` to ``u_core.g_four[2].u_dst.pair_reg[0][54]``
+     - 39
+     - ``u_core.size_reg[6][0]`` to output ``m_size[0]``
    * - ``jv_refc``
      - input ``pic_height`` to a slot RAM enable
      - 25

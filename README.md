@@ -141,6 +141,7 @@ and fast corner for hold; area includes macros):
 | `jv_rec_syntax` | 40,068 | 11,916 | 24 | +807.7 | +13.4 |
 | `jv_quant` | 138,553 | 16,954 | 0 | +734.6 | +19.2 |
 | `jv_x4` | 187,273 | 22,440 | 0 | +107.9 | +19.2 |
+| `jv_xfm` | 387,711 | 53,650 | 0 | +739.8 | +19.6 |
 | `jv_refc` | 568,916 | 253,552 | 130 | +386.6 | +19.5 |
 | `jv_ime` | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 |
 | `jv_frame` before the stages after LOAD were connected | 27,772 | 3,825 | 0 | +870.0 | +19.6 |
@@ -161,10 +162,10 @@ Features not built yet:
 - The stream build `jv_stream` is not built.
 - `make pnr`, coverage, and the formal proofs of reference-row progress and of the stream row halves are not in
   place.
-- Every unit now passes the flow's memory check, but `make synth` has no figures yet for `jv_xfm` (stopped after
-  2,708 s in the flow's final mapping), `jv_recw` (stopped after 2,402 s), `jv_ipre` (stopped after 1,205 s) and
-  `jv_fme`, on a machine shared with other builds. `jv_md`, `jv_rec_core`, `jv_rec` and the connected `jv_frame`,
-  which contain `jv_xfm`, have not been run. Their timing is unknown.
+- Every unit now passes the flow's memory check, but `make synth` has no figures yet for `jv_recw` (stopped after
+  2,402 s), `jv_ipre` (stopped after 1,205 s) and `jv_fme`, on a machine shared with other builds. `jv_xfm`
+  took 2,052 s of synthesis alone. `jv_md`, `jv_rec_core`, `jv_rec` and the connected `jv_frame`, which contain
+  it, have not been run. Their timing is unknown.
 - The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) are outside `make test`
   and are run by hand as `doc/refc_design.rst` describes.
 
