@@ -244,7 +244,8 @@ The figures below were measured with ``make synth``, one unit at a time (``TOP=<
 with other work (load average about 14 to 20 on 8 cores), so the times are long and vary. Cells and area
 include the macros. The figures of ``jv_quant`` and ``jv_x4`` were measured on the same sources before the
 macro mapping was added, which does not touch them. A run marked stopped was ended by hand after the time
-given, with no netlist. ``jv_xfm`` was stopped once after 2,708 s and finished in a second run. ``jv_frame`` is measured as it stands, with the stages after LOAD not connected.
+given, with no netlist. ``jv_xfm`` was stopped once after 2,708 s and finished in a second run. ``jv_frame``
+is measured as it stands, with the stages after LOAD not connected.
 Synthesis removes the logic whose results reach no output, among it the source slots and their macros, so its
 figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
 
