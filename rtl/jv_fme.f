@@ -4,6 +4,7 @@ rtl/common/jv_ram_sp.v
 rtl/common/jv_busy.v
 rtl/md/jv_md_lambda.v
 rtl/fme/jv_fme_filter.v
+rtl/fme/jv_fme_weight.v
 rtl/fme/jv_fme_interp.v
 rtl/fme/jv_fme_satd.v
 rtl/fme/jv_fme_cost.v

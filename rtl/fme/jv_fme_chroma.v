@@ -24,7 +24,7 @@ module jv_fme_chroma (
   reg [11*8*HW-1:0] h_reg;
   reg [8*8*24-1:0] vsum_reg;
   reg [8*8*17-1:0] v_reg;
-  reg [8*8*SW-1:0] pred_reg;
+  wire [ 8*8*SW-1:0] pred_weighted;
 
   // Filter taps 0 to 3 of an eighth fraction
   function [31:0] taps;
@@ -96,22 +96,17 @@ module jv_fme_chroma (
           v_reg[17*(8*y+x)+:17] <= vshift[16:0];
         end
 
-        wire signed [17:0] rounded = $signed(v_reg[17*(8*y+x)+:17]) + (ten_bit_pipe[3] ? 18'sd8 : 18'sd32);
-        wire signed [17:0] scaled = ten_bit_pipe[3] ? (rounded >>> 4) : (rounded >>> 6);
-        wire [SW-1:0] top = ten_bit_pipe[3] ? 10'd1023 : 10'd255;
-        always @(posedge clk) begin
-          if (scaled < 0) begin
-            pred_reg[SW*(8*y+x)+:SW] <= {SW{1'b0}};
-          end else if (scaled > $signed({8'd0, top})) begin
-            pred_reg[SW*(8*y+x)+:SW] <= top;
-          end else begin
-            pred_reg[SW*(8*y+x)+:SW] <= scaled[SW-1:0];
-          end
-        end
+        // Apply the default weighted prediction
+        jv_fme_weight u_weight (
+            .clk    (clk),
+            .ten_bit(ten_bit_pipe[3]),
+            .value  ($signed(v_reg[17*(8*y+x)+:17])),
+            .pred   (pred_weighted[SW*(8*y+x)+:SW])
+        );
       end
     end
   endgenerate
 
-  assign pred = pred_reg;
+  assign pred = pred_weighted;
 
 endmodule
