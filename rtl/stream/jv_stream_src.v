@@ -1,0 +1,382 @@
+// LOAD stage, stream build
+
+`include "jv_defs.vh"
+
+module jv_stream_src #(
+    parameter MAX_WIDTH = `JV_MAX_WIDTH
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Geometry of the picture on the stream
+    input wire [`JV_DIM_W-1:0] stream_width,
+    input wire [`JV_DIM_W-1:0] stream_height,
+    input wire                 stream_ten_bit,
+
+    // Source lines
+    input  wire                       s_axis_tvalid,
+    output wire                       s_axis_tready,
+    input  wire [`JV_AXIS_DATA_W-1:0] s_axis_tdata,
+    input  wire [                0:0] s_axis_tuser,
+    input  wire                       s_axis_tlast,
+
+    // CTU descriptors in
+    input  wire                  ctu_valid,
+    output wire                  ctu_ready,
+    input  wire [`JV_DESC_W-1:0] ctu_desc,
+
+    // Loaded CTUs out to SEARCH
+    output wire                  out_valid,
+    input  wire                  out_ready,
+    output wire [`JV_DESC_W-1:0] out_desc,
+    output wire [           2:0] out_slot,
+
+    // Slot release by RECON
+    input  wire       src_release,
+    output wire       src_cons_valid,
+    output wire [2:0] src_cons_slot,
+
+    // Block read ports: 0 SEARCH, 1 REFINE, 2 DECIDE, 3 RECON
+    input  wire [   3:0] rd_en,
+    input  wire [  11:0] rd_slot,
+    input  wire [   7:0] rd_plane,
+    input  wire [  11:0] rd_block_x,
+    input  wire [  11:0] rd_block_y,
+    output wire [2559:0] rd_data,
+
+    // Neighbor read ports
+    input  wire [  3:0] nb_en,
+    input  wire [ 11:0] nb_slot,
+    input  wire [ 11:0] nb_line,
+    input  wire [ 19:0] nb_group,
+    output wire [319:0] nb_data,
+
+    // Busy cycles of the last CTU
+    output wire                         stat_valid,
+    output wire [`JV_CYCLE_COUNT_W-1:0] stat_cycles,
+
+    // Stream faults: line of wrong length, early start of frame
+    output wire err_line,
+    output wire err_sof,
+
+    input  wire aborting,
+    output wire idle
+);
+
+  localparam integer COLUMNS = MAX_WIDTH / 64;
+  localparam integer ENTRIES = MAX_WIDTH / 32;
+  localparam integer ROW_ADDR_W = $clog2(192 * COLUMNS);
+  localparam integer RING_ADDR_W = $clog2(6 * ENTRIES);
+
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_LOAD = 2'd1;
+  localparam [1:0] STATE_COMMIT = 2'd2;
+
+  reg [1:0] state_reg;
+  reg phase_reg;
+  reg [`JV_DESC_W-1:0] desc_reg;
+  reg [2:0] slot_reg;
+  reg out_valid_reg;
+  reg [`JV_DESC_W-1:0] out_desc_reg;
+  reg [2:0] out_slot_reg;
+
+  wire prod_ready;
+  wire [2:0] prod_slot;
+  wire [2:0] ring_count;
+  wire load_busy;
+  wire load_waiting;
+  wire load_done;
+
+  wire accept = state_reg == STATE_IDLE && ctu_valid && ctu_ready;
+  wire commit = state_reg == STATE_COMMIT && !aborting && (!out_valid_reg || out_ready);
+
+  // Alternate row store cycles: intake writes while the phase is set, LOAD reads while it is clear
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_reg <= 1'b0;
+    end else begin
+      phase_reg <= !phase_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || aborting) begin
+      state_reg <= STATE_IDLE;
+    end else begin
+      case (state_reg)
+        STATE_IDLE: begin
+          if (accept) begin
+            state_reg <= STATE_LOAD;
+          end
+        end
+        STATE_LOAD: begin
+          if (load_done) begin
+            state_reg <= STATE_COMMIT;
+          end
+        end
+        STATE_COMMIT: begin
+          if (commit) begin
+            state_reg <= STATE_IDLE;
+          end
+        end
+        default: begin
+          state_reg <= STATE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      desc_reg <= ctu_desc;
+      slot_reg <= prod_slot;
+    end
+  end
+
+  // Offer the loaded CTU
+  always @(posedge clk) begin
+    if (!rst_n || aborting) begin
+      out_valid_reg <= 1'b0;
+    end else if (commit) begin
+      out_valid_reg <= 1'b1;
+    end else if (out_ready) begin
+      out_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit) begin
+      out_desc_reg <= desc_reg;
+      out_slot_reg <= slot_reg;
+    end
+  end
+
+  jv_ring #(
+      .SLOTS(6)
+  ) u_ring (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .prod_ready  (prod_ready),
+      .prod_slot   (prod_slot),
+      .prod_commit (commit),
+      .cons_valid  (src_cons_valid),
+      .cons_slot   (src_cons_slot),
+      .cons_release(src_release),
+      .flush       (aborting),
+      .count       (ring_count)
+  );
+
+  // Row store, above-line ring and their owners
+  wire rs_we;
+  wire [2:0] rs_bank;
+  wire [ROW_ADDR_W-1:0] rs_addr;
+  wire [79:0] rs_data_a;
+  wire [79:0] rs_data_b;
+  wire rs_two;
+  wire [7:0] rs_rd_en;
+  wire [8*ROW_ADDR_W-1:0] rs_rd_addr;
+  wire [639:0] rs_rd_data;
+
+  wire ring_we;
+  wire [RING_ADDR_W-1:0] ring_waddr;
+  wire [319:0] ring_wdata;
+  wire intake_ring_re;
+  wire [RING_ADDR_W-1:0] intake_ring_raddr;
+  wire load_ring_re;
+  wire [RING_ADDR_W-1:0] load_ring_raddr;
+  wire [319:0] ring_rdata;
+
+  wire pair_ready;
+  wire [1:0] pair_slot;
+  wire pair_commit;
+  wire pair_valid;
+  wire [1:0] pair_cons_slot;
+  wire pair_release;
+  wire [1:0] pair_count;
+
+  wire row_ready;
+  wire row_half;
+  wire [`JV_DIM_W-1:0] row_width;
+  wire row_release;
+  wire [1:0] half_state0;
+  wire [1:0] half_state1;
+  wire [2:0] fifo_count;
+
+  jv_stream_src_intake #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_intake (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .aborting      (aborting),
+      .write_phase   (phase_reg),
+      .stream_width  (stream_width),
+      .stream_height (stream_height),
+      .stream_ten_bit(stream_ten_bit),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tuser  (s_axis_tuser),
+      .s_axis_tlast  (s_axis_tlast),
+      .rs_we         (rs_we),
+      .rs_bank       (rs_bank),
+      .rs_addr       (rs_addr),
+      .rs_data_a     (rs_data_a),
+      .rs_data_b     (rs_data_b),
+      .rs_two        (rs_two),
+      .ring_we       (ring_we),
+      .ring_waddr    (ring_waddr),
+      .ring_wdata    (ring_wdata),
+      .ring_re       (intake_ring_re),
+      .ring_raddr    (intake_ring_raddr),
+      .ring_rdata    (ring_rdata),
+      .pair_ready    (pair_ready),
+      .pair_slot     (pair_slot),
+      .pair_commit   (pair_commit),
+      .row_ready     (row_ready),
+      .row_half      (row_half),
+      .row_width     (row_width),
+      .row_release   (row_release),
+      .half_state0   (half_state0),
+      .half_state1   (half_state1),
+      .fifo_count    (fifo_count),
+      .err_line      (err_line),
+      .err_sof       (err_sof)
+  );
+
+  jv_ring #(
+      .SLOTS(3)
+  ) u_pairs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .prod_ready  (pair_ready),
+      .prod_slot   (pair_slot),
+      .prod_commit (pair_commit),
+      .cons_valid  (pair_valid),
+      .cons_slot   (pair_cons_slot),
+      .cons_release(pair_release),
+      .flush       (aborting),
+      .count       (pair_count)
+  );
+
+  jv_stream_src_rows #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_rows (
+      .clk      (clk),
+      .wr_en    (rs_we),
+      .wr_bank  (rs_bank),
+      .wr_addr  (rs_addr),
+      .wr_data_a(rs_data_a),
+      .wr_data_b(rs_data_b),
+      .wr_two   (rs_two),
+      .rd_en    (rs_rd_en),
+      .rd_addr  (rs_rd_addr),
+      .rd_data  (rs_rd_data)
+  );
+
+  // Ring reads: LOAD in read-phase cycles, the intake's line repeat in write-phase cycles
+  jv_ram_1r1w #(
+      .WIDTH(320),
+      .DEPTH(6 * ENTRIES)
+  ) u_above (
+      .clk  (clk),
+      .we   (ring_we),
+      .waddr(ring_waddr),
+      .wdata(ring_wdata),
+      .re   (intake_ring_re || load_ring_re),
+      .raddr(phase_reg ? intake_ring_raddr : load_ring_raddr),
+      .rdata(ring_rdata)
+  );
+
+  wire [2:0] wr_slot;
+  wire [7:0] wr_main_we;
+  wire [63:0] wr_main_addr;
+  wire [639:0] wr_main_data;
+  wire [3:0] wr_nb_we;
+  wire [15:0] wr_nb_addr;
+  wire [319:0] wr_nb_data;
+
+  jv_stream_src_load #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_load (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .aborting      (aborting),
+      .read_phase    (!phase_reg),
+      .start         (accept),
+      .start_col     (ctu_desc[`JV_DESC_COL]),
+      .start_row     (ctu_desc[`JV_DESC_ROW]),
+      .start_width   (ctu_desc[`JV_DESC_WIDTH]),
+      .start_height  (ctu_desc[`JV_DESC_HEIGHT]),
+      .start_row_last(ctu_desc[`JV_DESC_ROW_LAST]),
+      .start_slot    (prod_slot),
+      .row_ready     (row_ready),
+      .row_half      (row_half),
+      .row_width     (row_width),
+      .row_release   (row_release),
+      .pair_valid    (pair_valid),
+      .pair_slot     (pair_cons_slot),
+      .pair_release  (pair_release),
+      .rs_rd_en      (rs_rd_en),
+      .rs_rd_addr    (rs_rd_addr),
+      .rs_rd_data    (rs_rd_data),
+      .ring_re       (load_ring_re),
+      .ring_raddr    (load_ring_raddr),
+      .ring_rdata    (ring_rdata),
+      .wr_slot       (wr_slot),
+      .wr_main_we    (wr_main_we),
+      .wr_main_addr  (wr_main_addr),
+      .wr_main_data  (wr_main_data),
+      .wr_nb_we      (wr_nb_we),
+      .wr_nb_addr    (wr_nb_addr),
+      .wr_nb_data    (wr_nb_data),
+      .busy          (load_busy),
+      .waiting       (load_waiting),
+      .done          (load_done)
+  );
+
+  jv_src_store u_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_slot     (wr_slot),
+      .wr_main_we  (wr_main_we),
+      .wr_main_addr(wr_main_addr),
+      .wr_main_data(wr_main_data),
+      .wr_nb_we    (wr_nb_we),
+      .wr_nb_addr  (wr_nb_addr),
+      .wr_nb_data  (wr_nb_data),
+      .rd_en       (rd_en),
+      .rd_slot     (rd_slot),
+      .rd_plane    (rd_plane),
+      .rd_block_x  (rd_block_x),
+      .rd_block_y  (rd_block_y),
+      .rd_data     (rd_data),
+      .nb_en       (nb_en),
+      .nb_slot     (nb_slot),
+      .nb_line     (nb_line),
+      .nb_group    (nb_group),
+      .nb_data     (nb_data)
+  );
+
+  // Busy cycles exclude waits for the row to land and for the output slot
+  wire busy = accept || load_busy || commit;
+
+  jv_busy u_busy (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (accept),
+      .busy       (busy),
+      .done       (commit),
+      .stat_valid (stat_valid),
+      .stat_cycles(stat_cycles)
+  );
+
+  // Leave the observation nets to the bound checker
+  wire unused = &{1'b0, ring_count, pair_count, half_state0, half_state1, fifo_count, load_waiting};
+
+  assign ctu_ready = state_reg == STATE_IDLE && prod_ready && !aborting;
+  assign out_valid = out_valid_reg;
+  assign out_desc  = out_desc_reg;
+  assign out_slot  = out_slot_reg;
+  assign idle      = state_reg == STATE_IDLE && !out_valid_reg;
+
+endmodule
