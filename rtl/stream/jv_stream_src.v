@@ -173,6 +173,9 @@ module jv_stream_src #(
   wire [79:0] rs_data_a;
   wire [79:0] rs_data_b;
   wire rs_two;
+  wire rs_half;
+  wire read_half;
+  wire [1:0] read_pair;
   wire [7:0] rs_rd_en;
   wire [8*ROW_ADDR_W-1:0] rs_rd_addr;
   wire [639:0] rs_rd_data;
@@ -223,6 +226,7 @@ module jv_stream_src #(
       .rs_data_a     (rs_data_a),
       .rs_data_b     (rs_data_b),
       .rs_two        (rs_two),
+      .rs_half       (rs_half),
       .ring_we       (ring_we),
       .ring_waddr    (ring_waddr),
       .ring_wdata    (ring_wdata),
@@ -329,6 +333,8 @@ module jv_stream_src #(
       .wr_nb_we      (wr_nb_we),
       .wr_nb_addr    (wr_nb_addr),
       .wr_nb_data    (wr_nb_data),
+      .read_half     (read_half),
+      .read_pair     (read_pair),
       .busy          (load_busy),
       .waiting       (load_waiting),
       .done          (load_done)
@@ -371,7 +377,8 @@ module jv_stream_src #(
   );
 
   // Leave the observation nets to the bound checker
-  wire unused = &{1'b0, ring_count, pair_count, half_state0, half_state1, fifo_count, load_waiting};
+  wire unused = &{1'b0, ring_count, pair_count, half_state0, half_state1, fifo_count, load_waiting, rs_half,
+                  read_half, read_pair};
 
   assign ctu_ready = state_reg == STATE_IDLE && prod_ready && !aborting;
   assign out_valid = out_valid_reg;

@@ -32,6 +32,7 @@ module jv_stream_src_intake #(
     output wire [          79:0] rs_data_a,
     output wire [          79:0] rs_data_b,
     output wire                  rs_two,
+    output wire                  rs_half,
 
     // Above-line ring: writes as lines land, replay reads in write-phase cycles
     output wire                   ring_we,
@@ -70,8 +71,27 @@ module jv_stream_src_intake #(
   localparam [1:0] HALF_FULL = 2'd2;
 
   localparam integer FIFO_DEPTH = 4;
-  localparam [ROW_ADDR_W-1:0] COLUMNS_W = COLUMNS;
-  localparam [RING_ADDR_W-1:0] ENTRIES_W = ENTRIES;
+  localparam integer COLUMN_COUNT = COLUMNS;
+  localparam integer ENTRY_COUNT = ENTRIES;
+  localparam [19:0] COLUMNS_WIDE = COLUMN_COUNT[19:0];
+  localparam [19:0] ENTRIES_WIDE = ENTRY_COUNT[19:0];
+
+  // Word address of a row store line, and of a ring entry
+  function [ROW_ADDR_W-1:0] row_address(input [7:0] line, input [5:0] column);
+    reg [19:0] wide;
+    begin
+      wide        = {12'd0, line} * COLUMNS_WIDE + {14'd0, column};
+      row_address = wide[ROW_ADDR_W-1:0];
+    end
+  endfunction
+
+  function [RING_ADDR_W-1:0] ring_address(input [3:0] line, input [6:0] entry);
+    reg [19:0] wide;
+    begin
+      wide         = {16'd0, line} * ENTRIES_WIDE + {13'd0, entry};
+      ring_address = wide[RING_ADDR_W-1:0];
+    end
+  endfunction
   localparam integer ENTRY_W = 1 + 1 + 1 + 3 + ROW_ADDR_W + 160;
 
   reg [2:0] state_reg;
@@ -112,6 +132,7 @@ module jv_stream_src_intake #(
   wire [5:0] row_last = height_last[11:6];
   wire last_row = row_reg == row_last;
   wire [4:0] pair_last = last_row ? height_last[5:1] : 5'd31;
+  wire unused_height = height_last[0];
   wire line_end = beat_reg == beat_last;
   wire chroma = member_reg == 2'd2;
   wire row_end = line_end && chroma && pair_reg == pair_last;
@@ -159,7 +180,7 @@ module jv_stream_src_intake #(
   // Decide whether a beat is taken this cycle
   wire half_free = half_state_reg[fill_half_reg] == HALF_FREE;
   wire open_ok = row_open_reg || !row_start || (half_free && pair_ready);
-  wire axis_sof = s_axis_tuser[0];
+  wire axis_sof = s_axis_tvalid && s_axis_tuser[0];
   wire run_state = state_reg == STATE_RUN;
   wire early_sof = run_state && axis_sof;
   wire synthetic_state = state_reg == STATE_PAD || state_reg == STATE_REPEAT;
@@ -172,7 +193,6 @@ module jv_stream_src_intake #(
   wire [4*SW-1:0] samples = synthetic_state ? synthetic_samples : axis_samples;
 
   wire drop_end = state_reg == STATE_DROP && s_axis_tvalid && (s_axis_tlast || axis_sof);
-  wire drop_take = axis_take && state_reg == STATE_DROP && !axis_sof;
 
   reg ready_next;
   always @(*) begin
@@ -220,8 +240,7 @@ module jv_stream_src_intake #(
   wire chroma_push = beat_use && chroma && (chroma_step == 2'd3 || line_end);
   wire [6:0] store_line = chroma ? {2'b10, pair_reg} : {1'b0, luma_line};
   wire [7:0] half_line = {1'b0, store_line} + (fill_half_reg ? 8'd96 : 8'd0);
-  wire [ROW_ADDR_W-1:0] push_addr = half_line * COLUMNS_W
-                                  + (chroma ? chroma_word[7:2] : word_index[8:3]);
+  wire [ROW_ADDR_W-1:0] push_addr = row_address(half_line, chroma ? chroma_word[7:2] : word_index[8:3]);
   wire [2:0] push_bank = chroma ? {1'b0, chroma_word[1:0]} + pair_reg[2:0] : word_index[2:0] + luma_line[2:0];
   wire [159:0] push_data = chroma ? {cr_merged, cb_merged} : {80'd0, s3, s2, s1, s0, luma_low_reg};
   wire [ENTRY_W-1:0] push_entry = {row_end, fill_half_reg, chroma, push_bank, push_addr, push_data};
@@ -269,6 +288,7 @@ module jv_stream_src_intake #(
   assign rs_addr   = head[160+:ROW_ADDR_W];
   assign rs_data_a = head[0+:80];
   assign rs_data_b = head[80+:80];
+  assign rs_half   = head_half;
 
   // Copy every line into the row's ring pair, so the pair ends with the row's last luma and CbCr lines
   wire [2:0] entry_step = beat_reg[2:0];
@@ -292,7 +312,7 @@ module jv_stream_src_intake #(
 
   wire [3:0] ring_line = {1'b0, pair_slot, chroma};
   assign ring_we     = beat_use && (entry_step == 3'd7 || line_end);
-  assign ring_waddr  = ring_line * ENTRIES_W + {{(RING_ADDR_W - 7) {1'b0}}, entry_index};
+  assign ring_waddr  = ring_address(ring_line, entry_index);
   assign ring_wdata  = entry_merged;
   assign pair_commit = beat_use && row_end && !last_row;
 
@@ -300,8 +320,7 @@ module jv_stream_src_intake #(
   wire [1:0] replay_pair = chroma ? chroma_source_reg : luma_source_reg;
   wire replay_read = write_phase && state_reg == STATE_REPEAT && !replay_have_reg && !replay_read_reg && !aborting;
   assign ring_re    = replay_read;
-  assign ring_raddr = {1'b0, replay_pair, chroma} * ENTRIES_W
-                    + {{(RING_ADDR_W - 7) {1'b0}}, entry_index};
+  assign ring_raddr = ring_address({1'b0, replay_pair, chroma}, entry_index);
 
   always @(posedge clk) begin
     if (!rst_n || aborting || state_reg != STATE_REPEAT) begin

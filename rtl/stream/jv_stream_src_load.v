@@ -49,15 +49,36 @@ module jv_stream_src_load #(
     output wire [ 15:0] wr_nb_addr,
     output wire [319:0] wr_nb_data,
 
-    output wire busy,
-    output wire waiting,
+    output wire       read_half,
+    output wire [1:0] read_pair,
+    output wire       busy,
+    output wire       waiting,
     output wire done
 );
 
   localparam integer SW = `JV_SAMPLE_W;
   localparam integer GW = 8 * `JV_SAMPLE_W;
-  localparam [ROW_ADDR_W-1:0] COLUMNS_W = COLUMNS;
-  localparam [RING_ADDR_W-1:0] ENTRIES_W = ENTRIES;
+  localparam integer COLUMN_COUNT = COLUMNS;
+  localparam integer ENTRY_COUNT = ENTRIES;
+  localparam [19:0] COLUMNS_WIDE = COLUMN_COUNT[19:0];
+  localparam [19:0] ENTRIES_WIDE = ENTRY_COUNT[19:0];
+
+  // Word address of a row store line, and of a ring entry
+  function [ROW_ADDR_W-1:0] row_address(input [7:0] line, input [5:0] column);
+    reg [19:0] wide;
+    begin
+      wide        = {12'd0, line} * COLUMNS_WIDE + {14'd0, column};
+      row_address = wide[ROW_ADDR_W-1:0];
+    end
+  endfunction
+
+  function [RING_ADDR_W-1:0] ring_address(input [3:0] line, input [6:0] entry);
+    reg [19:0] wide;
+    begin
+      wide         = {16'd0, line} * ENTRIES_WIDE + {13'd0, entry};
+      ring_address = wide[RING_ADDR_W-1:0];
+    end
+  endfunction
 
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_WAIT = 3'd1;
@@ -78,7 +99,7 @@ module jv_stream_src_load #(
   reg [3:0] tail_reg;
   reg [5:0] col_reg;
   reg [5:0] row_reg;
-  reg [6:0] width_reg;
+  reg [5:0] width_reg;
   reg [6:0] height_reg;
   reg row_last_reg;
   reg [2:0] slot_reg;
@@ -88,12 +109,12 @@ module jv_stream_src_load #(
 
   // Edge geometry of the CTU and of its picture line
   wire [2:0] last_word = width_reg[5:3] - 3'd1;
-  wire [6:0] width_minus = width_reg - 7'd1;
+  wire [5:0] width_minus = width_reg - 6'd1;
   wire [1:0] chroma_last_word = width_minus[5:4];
   wire [5:0] luma_last_line = height_reg[5:0] - 6'd1;
-  wire [5:0] chroma_last_line = {1'b0, height_reg[6:1]} - 6'd1;
+  wire [5:0] chroma_last_line = height_reg[6:1] - 6'd1;
   wire [`JV_DIM_W-1:0] picture_last = picture_width_reg - 1'b1;
-  wire [`JV_DIM_W-1:0] picture_chroma_last = picture_width_reg - 2'd2;
+  wire [`JV_DIM_W-1:0] picture_chroma_last = picture_width_reg - 12'd2;
   wire [6:0] luma_last_entry = picture_last[11:5];
   wire [1:0] luma_edge_group = picture_last[4:3];
   wire [6:0] chroma_last_entry = picture_chroma_last[11:5];
@@ -156,7 +177,7 @@ module jv_stream_src_load #(
     if (start && state_reg == STATE_IDLE) begin
       col_reg      <= start_col;
       row_reg      <= start_row;
-      width_reg    <= start_width;
+      width_reg    <= start_width[5:0];
       height_reg   <= start_height;
       row_last_reg <= start_row_last;
       slot_reg     <= start_slot;
@@ -180,6 +201,7 @@ module jv_stream_src_load #(
   wire [2:0] above_index = above_chroma ? step_reg[2:0] - 3'd5 : step_reg[2:0];
   wire [6:0] above_entry = {col_reg, 1'b0} - 7'd1 + {4'd0, above_index};
   wire [6:0] above_last = above_chroma ? chroma_last_entry : luma_last_entry;
+  wire [7:0] above_line = (above_chroma ? 8'd64 : 8'd0) + (half_reg ? 8'd96 : 8'd0);
   wire above_on = above_index == 3'd0 ? (from_ring && col_reg != 6'd0) : above_entry <= above_last;
 
   reg [5:0] lane_line[0:3];
@@ -202,12 +224,11 @@ module jv_stream_src_load #(
         // Above entries from line 0 of the half: luma words 4e to 4e + 3, or two Cb and two Cr words
         lane_on[l]   = l < 4 && above_on && !from_ring && above_index != 3'd0;
         lane_bank[l] = above_chroma ? {l[1], above_entry[0], l[0]} : {above_entry[0], l[1:0]};
-        lane_addr[l] = ({1'b0, above_chroma, 6'd0} + (half_reg ? 8'd96 : 8'd0)) * COLUMNS_W
-                     + {{(ROW_ADDR_W - 6) {1'b0}}, above_entry[6:1]};
+        lane_addr[l] = row_address(above_line, above_entry[6:1]);
       end else begin
         lane_on[l]   = (l < 4) ? lane_a_on : lane_b_on;
         lane_bank[l] = {l[2], pair_word} + lane_line[l%4][2:0];
-        lane_addr[l] = store_line[l%4] * COLUMNS_W + {{(ROW_ADDR_W - 6) {1'b0}}, col_reg};
+        lane_addr[l] = row_address(store_line[l%4], col_reg);
       end
     end
   end
@@ -232,7 +253,7 @@ module jv_stream_src_load #(
   assign rs_rd_en   = bank_en;
   assign rs_rd_addr = bank_addr;
   assign ring_re    = above_issue && from_ring && above_on;
-  assign ring_raddr = {1'b0, pair_reg, above_chroma} * ENTRIES_W + {{(RING_ADDR_W - 7) {1'b0}}, above_entry};
+  assign ring_raddr = ring_address({1'b0, pair_reg, above_chroma}, above_entry);
 
   // Carry the read through the bank cycle and the lane register
   reg valid1_reg;
@@ -402,6 +423,9 @@ module jv_stream_src_load #(
     round_b_high = sum_b_high + 14'd8;
   end
 
+  wire unused_round = ^{round_a_low[3:0], round_a_high[3:0], round_b_low[3:0], round_b_high[3:0],
+                        picture_last[2:0], picture_chroma_last[2:0], width_minus[3:0], start_width[6]};
+
   reg [GW-1:0] decimated_reg[0:1];
   reg decimated_ready_reg;
   reg [3:0] decimated_row_reg;
@@ -554,7 +578,7 @@ module jv_stream_src_load #(
   reg [3:0] nb_we_next;
   reg [15:0] nb_addr_next;
   reg [319:0] nb_data_next;
-  reg [4:0] group;
+  reg [2:0] group;
   reg [1:0] group_bank;
   reg [1:0] tail_step;
 
@@ -574,17 +598,17 @@ module jv_stream_src_load #(
       end
     end else if (above_data && above_index2_reg != 3'd0) begin
       for (i = 0; i < 2; i = i + 1) begin
-        group      = {2'b00, entry_number, i[0]};
+        group      = {entry_number, i[0]};
         group_bank = group[1:0];
         nb_we_next[group_bank]          = 1'b1;
-        nb_addr_next[4*group_bank+:4]   = 4'd7 + {2'b00, group[3:2]};
+        nb_addr_next[4*group_bank+:4]   = 4'd7 + {3'b000, group[2]};
         nb_data_next[GW*group_bank+:SW] = (i == 0) ? cb_in : clamped[8*i-1];
         for (t = 1; t < 8; t = t + 1) begin
           nb_data_next[GW*group_bank+SW*t+:SW] = clamped[8*i+t-1];
         end
         group_bank = group[1:0] + 2'd2;
         nb_we_next[group_bank]          = 1'b1;
-        nb_addr_next[4*group_bank+:4]   = 4'd11 + {2'b00, group[3:2]};
+        nb_addr_next[4*group_bank+:4]   = 4'd11 + {3'b000, group[2]};
         nb_data_next[GW*group_bank+:SW] = (i == 0) ? cr_in : clamped[16+8*i-1];
         for (t = 1; t < 8; t = t + 1) begin
           nb_data_next[GW*group_bank+SW*t+:SW] = clamped[16+8*i+t-1];
@@ -684,6 +708,8 @@ module jv_stream_src_load #(
 
   assign row_release  = finish && row_last_reg;
   assign pair_release = finish && row_last_reg && from_ring;
+  assign read_half    = half_reg;
+  assign read_pair    = pair_reg;
   assign busy         = state_reg == STATE_MAIN || state_reg == STATE_ABOVE || state_reg == STATE_TAIL;
   assign waiting      = state_reg == STATE_WAIT;
   assign done         = finish;

@@ -304,6 +304,8 @@ module tb_stream;
   read_t pipe[READ_LATENCY+1];
   int out_stall;
   int hold_max;
+  int hold_at;
+  int hold_cycles;
   int read_gap;
   int next_slot;
   int loaded_count;
@@ -477,7 +479,13 @@ module tb_stream;
       // Release the oldest slot once it is read and held
       src_release <= 1'b0;
       if (!src_release && loaded.size() > 0 && loaded[0].queued && loaded[0].reads_left == 0) begin
-        if (loaded[0].hold_until == 0) loaded[0].hold_until = cycle + longint'(rng.range(1, hold_max + 1));
+        if (loaded[0].hold_until == 0) begin
+          loaded[0].hold_until = cycle + longint'(rng.range(1, hold_max + 1));
+          if (released_count == hold_at) begin
+            loaded[0].hold_until += longint'(hold_cycles);
+            $display("consumer holds CTU %0d for %0d cycles from cycle %0d", released_count, hold_cycles, cycle);
+          end
+        end
         if (cycle >= loaded[0].hold_until) begin
           if (!src_cons_valid || int'(src_cons_slot) != loaded[0].slot) begin
             fail($sformatf("release of slot %0d: cons_valid %0d cons_slot %0d", loaded[0].slot, src_cons_valid,
@@ -627,6 +635,8 @@ module tb_stream;
     stream_ten_bit = 1'b0;
     out_stall = jv_plusarg_int("out_stall", 0);
     hold_max = jv_plusarg_int("hold_max", 0);
+    hold_at = jv_plusarg_int("hold_at", -1);
+    hold_cycles = jv_plusarg_int("hold_cycles", 0);
     read_gap = jv_plusarg_int("read_gap", 0);
     desc_gap = jv_plusarg_int("desc_gap", 0);
     row_stall = jv_plusarg_int("row_stall", 0);
