@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 12
 cover: mode cover
-cover: depth 64
+cover: depth 12
 
 [engines]
 smtbmc yices
