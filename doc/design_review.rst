@@ -33,8 +33,10 @@ marked "Not yet run", with the run that is planned for it.
      - High: decisions depend on input timing
      - The last luma and CbCr lines of each row are copied into an above-line buffer as they land. A row-store
        half is freed only when every CTU of its row is loaded.
-     - Not yet run. Planned: a back-to-back stream source and a 12,000-cycle sink stall mid-row, compared with
-       the model, and the slot-ownership proof of the row halves
+     - Unit level: the ``stream`` runs ``sink_stall_s16`` and ``sink_stall_48_s17`` hold one CTU for 12,000
+       cycles mid-row under a back-to-back source and compare every slot with the model, and ``make formal``
+       (``stream``) proves that no row half is written before LOAD frees it. Planned at the top level: the
+       same cases in ``jv_stream``
    * - The first 32x32 CU of a CTU is skip and the second carries the QP delta, so a decoder gives the skip CU
        the predicted QP, not the CTU's QP. Ten CTUs without residual while rate control steps down by 3 leave a
        delta of -30 at 8 bits, outside -26 to 25.
@@ -111,8 +113,9 @@ marked "Not yet run", with the run that is planned for it.
      - High: wrong samples, and decisions depend on input timing
      - A row starts loading only when the CbCr line after its last luma line has been completely written. The
        picture's last row starts on the picture's last line.
-     - Not yet run. Planned: a stream source that stalls before the CbCr line that ends each row, compared
-       with the model
+     - Unit level: the ``stream`` run ``row_end_stall_s5`` stalls the source for 500 cycles before the CbCr line
+       that ends each row and compares every slot with the model, and the proof and the checker show that LOAD
+       reads only a complete half. Planned at the top level: the same case in ``jv_stream``
    * - A low budget register, or a partial CTU whose scaled budget no longer covers the FME lead and the
        closing decision, stops mode decision inside pass 1, so some CUs have no evaluated option.
      - High: no defined decision for those CUs
@@ -129,7 +132,9 @@ marked "Not yet run", with the run that is planned for it.
      - High: wrong above neighbors in the stream build
      - The above-line buffer holds three luma and CbCr line pairs in a ring, and a pair is freed only when
        every CTU of the row below it has been loaded.
-     - Not yet run. Planned: a back-to-back stream source with a sink stall mid-row, compared with the model
+     - Unit level: ``sink_stall_s16`` and ``sink_stall_48_s17`` (as above), and ``make formal`` (``stream``)
+       proves that no above-line pair is written while held. Planned at the top level: the same cases in
+       ``jv_stream``
    * - Rate control uses whatever bit counts have arrived when it chooses a CTU's QP, so the latency of the
        CABAC engine changes the chosen QPs and no untimed model can predict the output.
      - Medium: the output cannot be checked against the model

@@ -226,6 +226,20 @@ A slot is written only by LOAD, while the source ring gives it to LOAD, and it i
 work on different CTUs, so two read ports never address the same slot in one cycle. If they do, only the
 lowest-numbered port gets the data.
 
+Stream build source
+-------------------
+
+In the stream build, ``jv_stream_src`` takes the place of ``jv_src``. It is a second implementation of
+``jv_src``'s ports: the descriptor handshakes, ``src_release``, the four block and neighbor read ports, the six
+source slots and their ``jv_src_store`` are the same, so every consumer stage is unchanged. It has no AXI
+client, and AXI ID 1 stays idle. In place of the frame build's ``pic_src_*`` inputs it takes ``s_axis_*`` and
+the geometry of the picture on the stream (``stream_width``, ``stream_height``, ``stream_ten_bit``), which it
+samples with the picture's first beat, and it reports stream faults on ``err_line`` and ``err_sof`` (one-cycle
+pulses for ERR_CAUSE[2] and ERR_CAUSE[3]). The top level ``jv_stream`` is ``jv_frame`` with this unit in place
+of ``jv_src`` and ``s_axis_*`` added. Because a picture's lines can arrive while the previous picture is still
+in the pipeline, ``jv_ctl`` must present the geometry of the picture on the stream, not that of the running
+picture, on these inputs.
+
 Reference window
 ----------------
 

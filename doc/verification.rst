@@ -707,12 +707,17 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        interpolation against the model, panning into the padded corners, cut CTUs, clean CTUs, vectors at the
        range limits, abort, reset and a one-cycle reset, an I picture
      - passed
+   * - Stream build source
+     - ``stream``: 17 runs, 2 more in ``long_runs``; ``make formal`` (``stream``)
+     - Every slot block and neighbor group against the model, 8 and 10 bits, cut CTUs, 48-line and 56-line last
+       rows, stream faults, abort and reset, and the review cases at unit level: a source that stalls for 500
+       cycles before the CbCr line that ends each row, and a back-to-back source with a 12,000-cycle consumer
+       stall mid-row and a 48-line last row
+     - passed; ``long_runs`` passed by hand
    * - Stream build
      - not yet written
-     - Line store, stream faults, and the review cases: a source that stalls for 500 cycles before the CbCr line
-       that ends each row (the row must not start before that line is written), and a back-to-back source with a
-       sink stall mid-row on a 4K60 line timing with a 48-line last row (the above-line ring of three pairs must
-       keep every row's neighbors), both compared with the model
+     - The review cases at the top level: the row-end stall, and a back-to-back source with a sink stall
+       mid-row on a 4K60 line timing with a 48-line last row, both compared with the model
      - not yet run
    * - Reference progress
      - not yet written

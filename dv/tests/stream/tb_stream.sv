@@ -552,6 +552,7 @@ module tb_stream;
     reset_before = rst_n;
   end
 
+  // Print the position of the intake and of LOAD every +debug=N cycles
   int debug_every;
   initial debug_every = jv_plusarg_int("debug", 0);
   always @(posedge clk) begin

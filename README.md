@@ -58,14 +58,15 @@ REFINE has no unit yet, so SEARCH hands its CTUs straight to DECIDE. Each unit h
 covers transforms, quantization, intra preselection, mode decision of intra-only CTUs and RECON, and writes the
 expected files of the top-level intra test.
 
-The motion-search units are built and pass their own testbenches against the reference model, and wait to be
-connected in `jv_frame`:
+The motion-search units and the stream source are built and pass their own testbenches against the reference
+model, and wait to be connected in `jv_frame` and `jv_stream`:
 
 | Unit | Stage | Contents |
 | --- | --- | --- |
 | `jv_refc` | SEARCH to RECON | Reference window of ten column slots over AXI4 (ID 0), edge padding, decimated luma, reference progress and four consumer ports |
 | `jv_ime` | SEARCH, REFINE | Decimated full search and full-pel refinement of all 85 partitions, with the coarse and integer-motion rings |
 | `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, and the chroma interpolation that mode decision will use |
+| `jv_stream_src` | LOAD | The stream build's source: `s_axis_*` intake, two-CTU-row store, above-line ring of three pairs, and LOAD into the same source slots as `jv_src` |
 
 P pictures are therefore still decided and coded as intra. Not built yet: the predictions that `jv_fme` serves
 to mode decision, inter candidates in `jv_md`, inter reconstruction in RECON, rate control, and the stream build
@@ -122,6 +123,8 @@ slow corner for setup and fast corner for hold).
 | Forward transform against SciPy's orthonormal DCT (model tests) | epsilon 0.034 | 0.0182 |
 | Transpose mapping conflict-free and a permutation (`make formal`, `tpm`) | proof | pass, bounded at depth 3 with every index free |
 | Ring slot ownership (`make formal`, `ring`) | proof | pass, k-induction |
+| Row half and above-line pair ownership of the stream source (`make formal`, `stream`) | proof | pass, k-induction at depth 12 |
+| LOAD busy cycles per CTU, stream build (`stream`) | 3,000 (schedule 224) | 223 on every CTU |
 | Reference reads per P picture, 3840x2160 and 1920x1080 at 8 and 10 bits (model test `test_read_ratio`) | under 2.6 times the reference | 2.547 and 2.501 |
 | Reference reads of `jv_refc` on a 1920x1080 picture at 10 bits (`refc`, run `fast_1080p_s9`) | under 2.6 times the reference | 2.501, equal to the model's bytes |
 | Largest window grant wait once the pipeline is full, 576-cycle read latency (`refc`, run `period_576_s10`) | | 2 cycles, RECON period 3,006 cycles for 3,000 of work |
@@ -159,9 +162,10 @@ Features not built yet:
   reference, and AXI ID 0 stays idle. SEARCH hands its CTUs straight to DECIDE, and STAGE_LAST2 and STAGE_MAX2
   read zero.
 - Rate control is not built: every CTU takes the slice QP.
-- The stream build `jv_stream` is not built.
-- `make pnr`, coverage, and the formal proofs of reference-row progress and of the stream row halves are not in
-  place.
+- The stream build's top level `jv_stream` is not built. Its source `jv_stream_src` passes its own testbench
+  and proof. Its 3840-wide runs (`dv/tests/stream/long_runs`, about 45 s each) are outside `make test` and are
+  run by hand as `doc/stream_design.rst` describes. `jv_stream_src` has not been synthesized.
+- `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
 - Every unit now passes the flow's memory check, but `make synth` has no figures yet for `jv_recw` (stopped after
   2,402 s), `jv_ipre` (stopped after 1,205 s) and `jv_fme`, on a machine shared with other builds. `jv_xfm`
   took 2,052 s of synthesis alone. `jv_md`, `jv_rec_core`, `jv_rec` and the connected `jv_frame`, which contain
@@ -196,6 +200,13 @@ Missed targets:
   specification's frame-build schedule, `(3 * h / 2) * ceil(bytes * w / 32) + 32`, gives 44 for the 8x8 CTU of
   `top_intra/width200_10b_q37`. Full CTUs and full-width CTUs of 56 lines meet it within the 64 cycles of fill
   and drain.
+
+- The stream build's LOAD reads a full CTU whatever its size inside the picture, so every CTU takes 223 busy
+  cycles (`make test T=stream`). A CTU of fewer than 43 8x8 blocks exceeds the encoding specification's
+  `3 * n8 + 32` plus 64 cycles of fill and drain.
+- `jv_stream_src` holds `s_axis_tready` low while it pads a short line (one cycle a missing beat) or the rest of
+  a picture cut by an early start of frame, not only while the row store is full. A picture cut before its
+  first CbCr line has unspecified chroma.
 
 Known failing runs:
 
