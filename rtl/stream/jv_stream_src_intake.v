@@ -389,11 +389,16 @@ module jv_stream_src_intake #(
   end
 
   always @(posedge clk) begin
-    if (beat_use && line_end && !chroma) begin
-      luma_source_reg <= pair_slot;
-    end
-    if (beat_use && line_end && chroma) begin
-      chroma_source_reg <= pair_slot;
+    if (!rst_n || aborting) begin
+      luma_source_reg   <= 2'd0;
+      chroma_source_reg <= 2'd0;
+    end else begin
+      if (beat_use && line_end && !chroma) begin
+        luma_source_reg <= pair_slot;
+      end
+      if (beat_use && line_end && chroma) begin
+        chroma_source_reg <= pair_slot;
+      end
     end
   end
 
