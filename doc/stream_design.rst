@@ -214,7 +214,7 @@ before the CbCr line that ends each row, blanking, a slow consumer that fills th
 stall mid-row with a back-to-back source, a short luma line and a short CbCr line, a long line, a start of frame
 in mid-picture and at a row boundary, an abort mid-picture followed by a clean picture, and a reset mid-picture.
 ``dv/tests/stream/long_runs`` lists two 3840-wide pictures, of three rows at 10 bits and two rows at 8 bits, that
-``make test`` does not read because each takes about 45 s. Run them with the test's binary from a folder of
+``make test`` does not read because each takes about a minute. Run them with the test's binary from a folder of
 their own, for example::
 
    mkdir -p build/long && cd build/long && python3 ../../dv/tests/stream/gen.py . +seed=21 +pictures=3840x192x10

@@ -163,7 +163,7 @@ Features not built yet:
   read zero.
 - Rate control is not built: every CTU takes the slice QP.
 - The stream build's top level `jv_stream` is not built. Its source `jv_stream_src` passes its own testbench
-  and proof. Its 3840-wide runs (`dv/tests/stream/long_runs`, about 45 s each) are outside `make test` and are
+  and proof. Its 3840-wide runs (`dv/tests/stream/long_runs`, about a minute each) are outside `make test` and are
   run by hand as `doc/stream_design.rst` describes. `jv_stream_src` has not been synthesized.
 - `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
 - Every unit now passes the flow's memory check, but `make synth` has no figures yet for `jv_recw` (stopped after
