@@ -832,6 +832,12 @@ are dropped; both set ERR_CAUSE[2]. A ``tuser[0]`` before the picture's last lin
 picture by repeating its last line, sets ERR_CAUSE[3] and starts the new picture. After an abort the input is
 discarded until the next ``tuser[0]``.
 
+``s_axis_tready`` is low while the first beat of a CTU row finds both row-store halves still held by rows that
+are not yet loaded. It is also low for one cycle per missing beat while a short line is padded, and from an
+early ``tuser[0]`` until the rest of the cut picture is padded, the ``tuser[0]`` beat being taken after that. A
+short line therefore never takes longer than the full line would. During an abort ``s_axis_tready`` is high and
+every beat is dropped.
+
 Errors
 ------
 

@@ -213,6 +213,8 @@ widths that are not multiples of 64, 48-line and 56-line last rows, a back-to-ba
 before the CbCr line that ends each row, blanking, a slow consumer that fills the store, a 12,000-cycle consumer
 stall mid-row with a back-to-back source, a short luma line and a short CbCr line, a long line, a start of frame
 in mid-picture and at a row boundary, an abort mid-picture followed by a clean picture, and a reset mid-picture.
+The testbench checks that ``s_axis_tready`` is high in the first cycle after every reset, and in run
+``reset_quick_s18`` the next picture's first beat is taken in the second cycle after the reset.
 ``dv/tests/stream/long_runs`` lists two 3840-wide pictures, of three rows at 10 bits and two rows at 8 bits, that
 ``make test`` does not read because each takes about a minute. Run them with the test's binary from a folder of
 their own, for example::

@@ -708,7 +708,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        range limits, abort, reset and a one-cycle reset, an I picture
      - passed
    * - Stream build source
-     - ``stream``: 17 runs, 2 more in ``long_runs``; ``make formal`` (``stream``)
+     - ``stream``: 18 runs, 2 more in ``long_runs``; ``make formal`` (``stream``)
      - Every slot block and neighbor group against the model, 8 and 10 bits, cut CTUs, 48-line and 56-line last
        rows, stream faults, abort and reset, and the review cases at unit level: a source that stalls for 500
        cycles before the CbCr line that ends each row, and a back-to-back source with a 12,000-cycle consumer

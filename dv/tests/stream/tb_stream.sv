@@ -542,6 +542,19 @@ module tb_stream;
   longint unsigned ready_low_cycles;
   bit reset_before;
 
+  longint unsigned reset_end;
+  bit beat_after_reset;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_end = cycle + 1;
+      beat_after_reset = 1'b0;
+    end else if (s_axis_tvalid && s_axis_tready && !beat_after_reset && reset_end != 0) begin
+      beat_after_reset = 1'b1;
+      $display("first beat after reset taken %0d cycles after reset ended", cycle - reset_end);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (err_line) line_errors++;
