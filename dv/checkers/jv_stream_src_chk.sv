@@ -79,7 +79,10 @@ module jv_stream_src_chk (
   else $error("jv_stream_src: above-line write into held pair %0d", pair_slot);
   a_pair_read :
   assert property (@(posedge clk) disable iff (!rst_n) load_ring_re |-> pair_valid && read_pair == pair_cons_slot)
-  else $error("jv_stream_src: LOAD reads pair %0d, the oldest held pair is %0d", read_pair, pair_cons_slot);
+  else
+    $error(
+        "jv_stream_src: LOAD reads pair %0d, the oldest held pair is %0d", read_pair, pair_cons_slot
+    );
 
   // The write FIFO never reaches the level that would hold the stream
   a_fifo_level :
@@ -102,11 +105,17 @@ module jv_stream_src_chk (
   // Descriptor and output handshakes
   a_ctu_hold :
   assert property (@(posedge clk) disable iff (!rst_n) ctu_valid && !ctu_ready && !aborting
-      |=> aborting || (ctu_valid && $stable(ctu_desc)))
+      |=> aborting || (ctu_valid && $stable(
+      ctu_desc
+  )))
   else $error("jv_stream_src: CTU descriptor dropped or changed before ready");
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready && !aborting
-      |=> aborting || (out_valid && $stable(out_desc) && $stable(out_slot)))
+      |=> aborting || (out_valid && $stable(
+      out_desc
+  ) && $stable(
+      out_slot
+  )))
   else $error("jv_stream_src: loaded CTU withdrawn before ready");
   a_budget :
   assert property (@(posedge clk) disable iff (!rst_n) stat_valid |-> stat_cycles <= `JV_STAGE_BOUND)

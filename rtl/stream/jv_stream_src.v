@@ -291,12 +291,12 @@ module jv_stream_src #(
       .rdata(ring_rdata)
   );
 
-  wire [2:0] wr_slot;
-  wire [7:0] wr_main_we;
-  wire [63:0] wr_main_addr;
+  wire [  2:0] wr_slot;
+  wire [  7:0] wr_main_we;
+  wire [ 63:0] wr_main_addr;
   wire [639:0] wr_main_data;
-  wire [3:0] wr_nb_we;
-  wire [15:0] wr_nb_addr;
+  wire [  3:0] wr_nb_we;
+  wire [ 15:0] wr_nb_addr;
   wire [319:0] wr_nb_data;
 
   jv_stream_src_load #(

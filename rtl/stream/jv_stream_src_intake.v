@@ -240,7 +240,9 @@ module jv_stream_src_intake #(
   wire chroma_push = beat_use && chroma && (chroma_step == 2'd3 || line_end);
   wire [6:0] store_line = chroma ? {2'b10, pair_reg} : {1'b0, luma_line};
   wire [7:0] half_line = {1'b0, store_line} + (fill_half_reg ? 8'd96 : 8'd0);
-  wire [ROW_ADDR_W-1:0] push_addr = row_address(half_line, chroma ? chroma_word[7:2] : word_index[8:3]);
+  wire [ROW_ADDR_W-1:0] push_addr = row_address(
+      half_line, chroma ? chroma_word[7:2] : word_index[8:3]
+  );
   wire [2:0] push_bank = chroma ? {1'b0, chroma_word[1:0]} + pair_reg[2:0] : word_index[2:0] + luma_line[2:0];
   wire [159:0] push_data = chroma ? {cr_merged, cb_merged} : {80'd0, s3, s2, s1, s0, luma_low_reg};
   wire [ENTRY_W-1:0] push_entry = {row_end, fill_half_reg, chroma, push_bank, push_addr, push_data};

@@ -53,7 +53,7 @@ module jv_stream_src_load #(
     output wire [1:0] read_pair,
     output wire       busy,
     output wire       waiting,
-    output wire done
+    output wire       done
 );
 
   localparam integer SW = `JV_SAMPLE_W;
@@ -215,8 +215,8 @@ module jv_stream_src_load #(
   always @(*) begin
     line_last = chroma_step ? chroma_last_line : luma_last_line;
     for (i = 0; i < 4; i = i + 1) begin
-      next_line     = first_line + i[5:0];
-      lane_line[i]  = next_line > line_last ? line_last : next_line;
+      next_line = first_line + i[5:0];
+      lane_line[i] = next_line > line_last ? line_last : next_line;
       store_line[i] = {2'b00, lane_line[i]} + (chroma_step ? 8'd64 : 8'd0) + (half_reg ? 8'd96 : 8'd0);
     end
     for (l = 0; l < 8; l = l + 1) begin
@@ -365,21 +365,21 @@ module jv_stream_src_load #(
   end
 
   // Route the eight words to their slot banks
-  reg [7:0] main_we_next;
-  reg [63:0] main_addr_next;
+  reg [  7:0] main_we_next;
+  reg [ 63:0] main_addr_next;
   reg [639:0] main_data_next;
-  reg [5:0] slot_line;
-  reg [2:0] bank_a;
-  reg [2:0] bank_b;
+  reg [  5:0] slot_line;
+  reg [  2:0] bank_a;
+  reg [  2:0] bank_b;
 
   always @(*) begin
     main_we_next   = 8'd0;
     main_addr_next = 64'd0;
     main_data_next = 640'd0;
     for (i = 0; i < 4; i = i + 1) begin
-      slot_line = {band2_reg, 2'b00} + i[5:0];
-      bank_a    = {1'b0, word2_reg} + slot_line[2:0];
-      bank_b    = {1'b1, word2_reg} + slot_line[2:0];
+      slot_line                     = {band2_reg, 2'b00} + i[5:0];
+      bank_a                        = {1'b0, word2_reg} + slot_line[2:0];
+      bank_b                        = {1'b1, word2_reg} + slot_line[2:0];
       main_we_next[bank_a]          = main_data;
       main_we_next[bank_b]          = main_data;
       main_data_next[GW*bank_a+:GW] = word_a[i];
@@ -449,11 +449,11 @@ module jv_stream_src_load #(
 
   // Keep the own first column and the last column, the left neighbors of this CTU and the next
   reg [SW-1:0] left_luma_reg[0:63];
-  reg [SW-1:0] left_cb_reg[0:31];
-  reg [SW-1:0] left_cr_reg[0:31];
+  reg [SW-1:0] left_cb_reg  [0:31];
+  reg [SW-1:0] left_cr_reg  [0:31];
   reg [SW-1:0] next_luma_reg[0:63];
-  reg [SW-1:0] next_cb_reg[0:31];
-  reg [SW-1:0] next_cr_reg[0:31];
+  reg [SW-1:0] next_cb_reg  [0:31];
+  reg [SW-1:0] next_cr_reg  [0:31];
 
   always @(posedge clk) begin
     if (state_reg == STATE_WAIT && row_ready && col_reg != 6'd0) begin
@@ -575,12 +575,12 @@ module jv_stream_src_load #(
     end
   end
 
-  reg [3:0] nb_we_next;
-  reg [15:0] nb_addr_next;
+  reg [  3:0] nb_we_next;
+  reg [ 15:0] nb_addr_next;
   reg [319:0] nb_data_next;
-  reg [2:0] group;
-  reg [1:0] group_bank;
-  reg [1:0] tail_step;
+  reg [  2:0] group;
+  reg [  1:0] group_bank;
+  reg [  1:0] tail_step;
 
   always @(*) begin
     nb_we_next   = 4'd0;
@@ -598,15 +598,15 @@ module jv_stream_src_load #(
       end
     end else if (above_data && above_index2_reg != 3'd0) begin
       for (i = 0; i < 2; i = i + 1) begin
-        group      = {entry_number, i[0]};
-        group_bank = group[1:0];
+        group                           = {entry_number, i[0]};
+        group_bank                      = group[1:0];
         nb_we_next[group_bank]          = 1'b1;
         nb_addr_next[4*group_bank+:4]   = 4'd7 + {3'b000, group[2]};
         nb_data_next[GW*group_bank+:SW] = (i == 0) ? cb_in : clamped[8*i-1];
         for (t = 1; t < 8; t = t + 1) begin
           nb_data_next[GW*group_bank+SW*t+:SW] = clamped[8*i+t-1];
         end
-        group_bank = group[1:0] + 2'd2;
+        group_bank                      = group[1:0] + 2'd2;
         nb_we_next[group_bank]          = 1'b1;
         nb_addr_next[4*group_bank+:4]   = 4'd11 + {3'b000, group[2]};
         nb_data_next[GW*group_bank+:SW] = (i == 0) ? cr_in : clamped[16+8*i-1];
@@ -656,16 +656,16 @@ module jv_stream_src_load #(
   end
 
   // Register the slot writes: block words in even cycles, decimated rows between them
-  reg [7:0] main_we_reg;
-  reg [63:0] main_addr_reg;
+  reg [  7:0] main_we_reg;
+  reg [ 63:0] main_addr_reg;
   reg [639:0] main_data_reg;
-  reg [3:0] nb_we_reg;
-  reg [15:0] nb_addr_reg;
+  reg [  3:0] nb_we_reg;
+  reg [ 15:0] nb_addr_reg;
   reg [319:0] nb_data_reg;
-  reg [7:0] decimated_we;
-  reg [63:0] decimated_addr;
+  reg [  7:0] decimated_we;
+  reg [ 63:0] decimated_addr;
   reg [639:0] decimated_data;
-  reg [2:0] decimated_bank;
+  reg [  2:0] decimated_bank;
 
   always @(*) begin
     decimated_we   = 8'd0;
@@ -698,20 +698,20 @@ module jv_stream_src_load #(
 
   wire finish = state_reg == STATE_TAIL && tail_reg == TAIL_LAST && !aborting;
 
-  assign wr_slot      = slot_reg;
-  assign wr_main_we   = main_we_reg;
+  assign wr_slot = slot_reg;
+  assign wr_main_we = main_we_reg;
   assign wr_main_addr = main_addr_reg;
   assign wr_main_data = main_data_reg;
-  assign wr_nb_we     = nb_we_reg;
-  assign wr_nb_addr   = nb_addr_reg;
-  assign wr_nb_data   = nb_data_reg;
+  assign wr_nb_we = nb_we_reg;
+  assign wr_nb_addr = nb_addr_reg;
+  assign wr_nb_data = nb_data_reg;
 
-  assign row_release  = finish && row_last_reg;
+  assign row_release = finish && row_last_reg;
   assign pair_release = finish && row_last_reg && from_ring;
-  assign read_half    = half_reg;
-  assign read_pair    = pair_reg;
-  assign busy         = state_reg == STATE_MAIN || state_reg == STATE_ABOVE || state_reg == STATE_TAIL;
-  assign waiting      = state_reg == STATE_WAIT;
-  assign done         = finish;
+  assign read_half = half_reg;
+  assign read_pair = pair_reg;
+  assign busy = state_reg == STATE_MAIN || state_reg == STATE_ABOVE || state_reg == STATE_TAIL;
+  assign waiting = state_reg == STATE_WAIT;
+  assign done = finish;
 
 endmodule
