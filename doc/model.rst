@@ -46,6 +46,10 @@ Modules
        time counter, the closing decision, decision words, ``R_ctu`` and the pass counts
      - Encoding specification, section Mode decision. Microarchitecture specification, section Decision
        records
+   * - ``mvpred``
+     - Merge list and AMVP list of a PART_2Nx2N PU from a neighbor lookup, with z-scan availability, for the
+       estimated neighbors of mode decision and the final decisions of RECON
+     - H.265 clauses 6.4.1, 6.4.2 and 8.5.3.2.2 to 8.5.3.2.7
    * - ``rec``
      - jv_rec: exact reconstruction of each TU from reconstructed neighbors, the MPM coding, QpY per CU with the
        modular ``cu_qp_delta``, the syntax records and the side data
