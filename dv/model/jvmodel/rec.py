@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from . import intra, quant, transform
+from . import cost, intra, motion, mvpred, quant, transform
 
 CTU_SIZE = 64
 CTB_LOG2 = 6
@@ -254,13 +254,17 @@ def z_position(index, levels=3):
 class PictureState:
     """Reconstruction and the decoded data that later CTUs and the side data read, on the 4x4 grid."""
 
-    def __init__(self, width, height, bitdepth, constrained_intra=False):
+    def __init__(self, width, height, bitdepth, constrained_intra=False, reference=None):
         if width % 8 or height % 8:
             raise ValueError(f"picture {width}x{height} is not a multiple of 8")
         self.width = width
         self.height = height
         self.bitdepth = bitdepth
         self.constrained_intra = bool(constrained_intra)
+        self.reference = reference
+        if reference is not None and (reference.width, reference.height, reference.bit_depth) != \
+                (width, height, bitdepth):
+            raise ValueError("the reference picture differs in size or bit depth")
 
         # Mark every sample as not yet decoded
         self.recon = [np.full((height, width), -1, dtype=np.int64),
@@ -280,6 +284,15 @@ class PictureState:
         if self.kind[y >> 2, x >> 2] != KIND_INTRA:
             return None
         return int(self.mode[y >> 2, x >> 2])
+
+    def motion_at(self, x, y):
+        """Neighbor content for motion vector prediction: mvpred.INTRA or the vector of an inter PU."""
+        kind = self.kind[y >> 2, x >> 2]
+        if kind == KIND_NONE:
+            raise AssertionError(f"motion at ({x}, {y}) is used before its CU is decoded")
+        if kind == KIND_INTRA:
+            return mvpred.INTRA
+        return (int(self.mv[y >> 2, x >> 2, 0]), int(self.mv[y >> 2, x >> 2, 1]))
 
     def new_tb(self):
         self.next_tb += 1
@@ -312,6 +325,8 @@ class LeafCu:
             raise ValueError(f"NxN CU of size {self.size} at ({x}, {y})")
         if self.intra and any(mode >= intra.NUM_MODES for mode in self.modes):
             raise ValueError(f"decision word {word:#x} has an intra mode above 34")
+        if not self.intra and not motion.allowed(x, self.size, *self.mv):
+            raise ValueError(f"vector {self.mv} of the CU at ({x}, {y}) is outside the search range")
 
     def pu_mode(self, x, y):
         """IntraPredModeY of the PU that holds luma position (x, y)."""
@@ -479,17 +494,22 @@ def reconstruct_block(ctx, cidx, x, y, size, prediction, intra_cu, mode):
     return block
 
 
-def code_leaf_blocks(ctx, cu, node):
-    """Predict and reconstruct the blocks of one transform unit, luma then Cb then Cr."""
+def code_leaf_blocks(ctx, cu, node, prediction=None):
+    """Predict and reconstruct the blocks of one transform unit, luma then Cb then Cr.
+
+    prediction holds the motion-compensated (luma, Cb, Cr) of the whole CU for an inter CU.
+    """
     state = ctx.state
-    if not cu.intra:
-        raise NotImplementedError("inter prediction is not modeled yet")
 
     # Luma block
-    mode = cu.pu_mode(node.x, node.y)
     size = 1 << node.log2
-    prediction = intra_prediction(state, 0, node.x, node.y, size, mode)
-    node.blocks[0] = reconstruct_block(ctx, 0, node.x, node.y, size, prediction, True, mode)
+    if cu.intra:
+        mode = cu.pu_mode(node.x, node.y)
+        luma = intra_prediction(state, 0, node.x, node.y, size, mode)
+    else:
+        mode = None
+        luma = crop(prediction[0], node.x - cu.x, node.y - cu.y, size)
+    node.blocks[0] = reconstruct_block(ctx, 0, node.x, node.y, size, luma, cu.intra, mode)
     tb = state.new_tb()
     state.mark(state.tb, node.x, node.y, size, tb)
     state.mark(state.nonzero, node.x, node.y, size, node.blocks[0]["nonzero"])
@@ -501,10 +521,17 @@ def code_leaf_blocks(ctx, cu, node):
         chroma = (node.base[0] // 2, node.base[1] // 2, 4)
     else:
         return
-    chroma_mode = cu.modes[0]
+    chroma_mode = cu.modes[0] if cu.intra else None
     for cidx in (1, 2):
-        prediction = intra_prediction(state, cidx, *chroma, chroma_mode)
-        node.blocks[cidx] = reconstruct_block(ctx, cidx, *chroma, prediction, True, chroma_mode)
+        if cu.intra:
+            block = intra_prediction(state, cidx, *chroma, chroma_mode)
+        else:
+            block = crop(prediction[cidx], chroma[0] - cu.x // 2, chroma[1] - cu.y // 2, chroma[2])
+        node.blocks[cidx] = reconstruct_block(ctx, cidx, *chroma, block, cu.intra, chroma_mode)
+
+
+def crop(plane, x, y, size):
+    return plane[y:y + size, x:x + size]
 
 
 def settle_chroma_flags(node):
@@ -549,8 +576,8 @@ def transform_tree_records(ctx, cu, root):
             luma_coded = cu.intra or node.depth != 0 or value[1] or value[2]
             fields["cbf_luma"] = node.cbf[0]
             fields["cbf_luma_coded"] = int(luma_coded)
-            if not luma_coded and node.cbf[0]:
-                raise AssertionError("cbf_luma is inferred 1")
+            if not luma_coded and not node.cbf[0]:
+                raise AssertionError("cbf_luma is inferred 1 for a luma block without levels")
             fields["chroma_parent"] = int(node.log2 == MIN_TB_LOG2 and node.blk_idx == 3)
 
             # Mark cu_qp_delta in the first unit of the CTU with a cbf
@@ -604,24 +631,31 @@ def intra_mode_coding(ctx, cu):
     return coding
 
 
+def cu_qp(ctx, cu, has_residual):
+    """QpY of a CU: the first CU with a coded residual switches the CTU to QP_n."""
+    if has_residual:
+        ctx.residual_seen = True
+    qp_y = ctx.qp if ctx.residual_seen else ctx.qp_pred
+    ctx.state.mark(ctx.state.qp, cu.x, cu.y, cu.size, qp_y)
+    return qp_y
+
+
+def coded_residual(root):
+    return any(node.cbf[cidx] for node in root.walk() for cidx in (0, 1, 2))
+
+
 def code_cu(ctx, cu):
     """Reconstruct one leaf CU and emit its CU and transform-tree records."""
-    state = ctx.state
     if not cu.intra:
-        raise NotImplementedError("inter CUs are not modeled yet")
+        return code_inter_cu(ctx, cu)
 
     coding = intra_mode_coding(ctx, cu)
     root = transform_tree(cu)
     for leaf in root.leaves():
         code_leaf_blocks(ctx, cu, leaf)
     settle_chroma_flags(root)
-
-    # Decide QpY: the first CU with a coded residual switches the CTU to QP_n
-    has_residual = any(node.cbf[cidx] for node in root.walk() for cidx in (0, 1, 2))
-    if has_residual:
-        ctx.residual_seen = True
-    qp_y = ctx.qp if ctx.residual_seen else ctx.qp_pred
-    state.mark(state.qp, cu.x, cu.y, cu.size, qp_y)
+    has_residual = coded_residual(root)
+    qp_y = cu_qp(ctx, cu, has_residual)
 
     fields = {"x": cu.x >> 3, "y": cu.y >> 3, "log2": cu.log2, "pred_mode": 1, "part_mode": int(cu.nxn),
               "chroma_mode": CHROMA_MODE_DM, "qp": qp_y}
@@ -634,6 +668,80 @@ def code_cu(ctx, cu):
     transform_tree_records(ctx, cu, root)
     return {"x": cu.x, "y": cu.y, "size": cu.size, "pred": cu.pred, "modes": list(cu.modes), "qp": qp_y,
             "tu_split": cu.tu_split, "residual": has_residual, "mpm": [entry[3] for entry in coding]}
+
+
+def motion_prediction(state, cu):
+    """Luma, Cb and Cr prediction of a PART_2Nx2N inter CU from the reference (clause 8.5.3.3)."""
+    mvx, mvy = cu.mv
+    luma = motion.luma_pred(state.reference, cu.x, cu.y, cu.size, cu.size, mvx, mvy, state.bitdepth)
+    half = cu.size // 2
+    cb, cr = motion.chroma_pred(state.reference, cu.x // 2, cu.y // 2, half, half, mvx, mvy, state.bitdepth)
+    return luma, cb, cr
+
+
+def predictor_choice(amvp, mv):
+    """mvp_l0_flag of the predictor with the lower R_mv(v - mvp), ties to 0, and MvdL0."""
+    bits = [cost.r_mv(mv[0] - mvp[0], mv[1] - mvp[1]) for mvp in amvp]
+    flag = 1 if bits[1] < bits[0] else 0
+    return flag, (mv[0] - amvp[flag][0], mv[1] - amvp[flag][1])
+
+
+def code_inter_cu(ctx, cu):
+    """Reconstruct one inter CU, choose how it is coded and emit its CU and transform-tree records."""
+    state = ctx.state
+    if state.reference is None:
+        raise ValueError(f"inter CU at ({cu.x}, {cu.y}) in a picture without a reference")
+
+    # Derive the exact lists from the decoded neighbors
+    picture = mvpred.Picture(state.width, state.height, state.motion_at)
+    merge = mvpred.merge_vectors(picture, cu.x, cu.y, cu.size, cu.size)
+    amvp = mvpred.amvp_vectors(picture, cu.x, cu.y, cu.size, cu.size)
+    merge_idx = merge.index(cu.mv) if cu.mv in merge else None
+
+    # Predict and code the residual, except for a skip decision
+    prediction = motion_prediction(state, cu)
+    root = None
+    has_residual = False
+    if cu.pred != PRED_SKIP:
+        root = transform_tree(cu)
+        for leaf in root.leaves():
+            code_leaf_blocks(ctx, cu, leaf, prediction)
+        settle_chroma_flags(root)
+        has_residual = coded_residual(root)
+
+    # Treat a CU without residual as one transform block that holds the prediction
+    if not has_residual:
+        half = cu.size // 2
+        for cidx, (x, y, size) in enumerate(((cu.x, cu.y, cu.size), (cu.x // 2, cu.y // 2, half),
+                                             (cu.x // 2, cu.y // 2, half))):
+            state.recon[cidx][y:y + size, x:x + size] = prediction[cidx]
+        state.mark(state.tb, cu.x, cu.y, cu.size, state.new_tb())
+        state.mark(state.nonzero, cu.x, cu.y, cu.size, 0)
+    state.mark(state.kind, cu.x, cu.y, cu.size, KIND_INTER)
+    state.mark(state.mode, cu.x, cu.y, cu.size, 0)
+    state.mark(state.mv, cu.x, cu.y, cu.size, cu.mv)
+    qp_y = cu_qp(ctx, cu, has_residual)
+
+    # Choose skip, merge or AMVP
+    fields = {"x": cu.x >> 3, "y": cu.y >> 3, "log2": cu.log2, "qp": qp_y}
+    mvp_flag, mvd = 0, (0, 0)
+    if merge_idx is not None and cu.pred in (PRED_SKIP, PRED_MERGE) and not has_residual:
+        coded = PRED_SKIP
+        fields.update(skip=1, merge_flag=1, merge_idx=merge_idx)
+    elif merge_idx is not None and cu.pred == PRED_MERGE:
+        coded = PRED_MERGE
+        fields.update(merge_flag=1, merge_idx=merge_idx, rqt_root_cbf=1)
+    else:
+        coded = PRED_AMVP
+        mvp_flag, mvd = predictor_choice(amvp, cu.mv)
+        fields.update(mvp_flag=mvp_flag, mvd_x=mvd[0], mvd_y=mvd[1], rqt_root_cbf=int(has_residual))
+    ctx.emit(CU, pack(CU_LAYOUT, **fields))
+    if has_residual:
+        transform_tree_records(ctx, cu, root)
+    return {"x": cu.x, "y": cu.y, "size": cu.size, "pred": cu.pred, "modes": list(cu.modes), "qp": qp_y,
+            "tu_split": cu.tu_split, "residual": has_residual, "mpm": [], "coded": coded, "mv": cu.mv,
+            "merge_list": merge, "amvp_list": amvp, "merge_idx": merge_idx if coded != PRED_AMVP else None,
+            "mvp_flag": mvp_flag, "mvd": mvd, "prediction": prediction}
 
 
 def code_quadtree(ctx, cus, x, y, log2, coded_cus):
@@ -705,13 +813,15 @@ def rec_ctu(state, src, ctu_x, ctu_y, words, qp, qp_pred, pic_index, refresh=Fal
     """RECON of one CTU.
 
     state is the PictureState of the picture, which holds the reconstruction of the earlier CTUs and
-    receives this one. src is the source (luma, Cb, Cr) as arrays [y][x]. words are the 64 decision words of
-    the CTU in z-order. qp is QP_n, qp_pred the QpY of the previous CU in decoding order (the slice QP for the
-    first CTU). refresh flags a CTU of the refresh column.
+    receives this one, and for a P picture the reference. src is the source (luma, Cb, Cr) as arrays [y][x].
+    words are the 64 decision words of the CTU in z-order. qp is QP_n, qp_pred the QpY of the previous CU in
+    decoding order (the slice QP for the first CTU). refresh flags a CTU of the refresh column.
 
     Returns a dict with records (the CTU packet as (tuser, tdata, tlast) tuples), side (128 bytes), done
     (the done record without the error flag), qp_last (qPY_PRED of the next CTU), cus (leaf CU summaries in
-    decoding order) and tus (every reconstructed block with its prediction, levels and reconstruction).
+    decoding order) and tus (every reconstructed block with its prediction, levels and reconstruction). The
+    summary of an inter CU adds coded (the prediction code it is coded with), mv, merge_list, amvp_list,
+    merge_idx, mvp_flag, mvd and prediction (its luma, Cb and Cr prediction).
     """
     columns = (state.width + CTU_SIZE - 1) // CTU_SIZE
     rows = (state.height + CTU_SIZE - 1) // CTU_SIZE

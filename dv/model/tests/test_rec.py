@@ -769,11 +769,11 @@ class TestAvailability(unittest.TestCase):
         self.assertFalse(chroma(31, 16))
         self.assertTrue(chroma(32, 15))
 
-    def test_inter_cu_is_not_modeled(self):
+    def test_inter_cu_needs_a_reference(self):
         state = rec.PictureState(64, 64, 8)
         planes = picture("flat", 64, 64, 8, 0)
         word = pack_decision(64, rec.PRED_MERGE)
-        with self.assertRaises(NotImplementedError):
+        with self.assertRaises(ValueError):
             rec.rec_ctu(state, planes, 0, 0, [word] * 64, 30, 30, 0)
 
     def test_inconsistent_words_are_refused(self):
