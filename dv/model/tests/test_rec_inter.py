@@ -627,6 +627,11 @@ class TestHandCases(unittest.TestCase):
         result, cus, state = self.code(planes, leaves, qp=34, qp_pred=30)
         self.assertEqual([cu["qp"] for cu in cus], [30, 34, 34, 34])
         self.assertEqual((cus[0]["skip"], cus[1]["rqt_root_cbf"]), (1, 1))
+
+        # Zero vectors repeat in the lists, and the smallest index is coded: CU 0 has three zero candidates, CU 2
+        # has [(0, 0), (4, 0), (0, 0)] from B1, B0 and a zero candidate
+        self.assertEqual(result["cus"][2]["merge_list"], [(0, 0), (4, 0), (0, 0)])
+        self.assertEqual([(cu["skip"], cu["merge_idx"]) for cu in cus], [(1, 0), (0, 0), (1, 0), (1, 0)])
         tts = [rec.unpack(rec.TT_LAYOUT, data) for kind, data, last in result["records"] if kind == rec.TT]
         self.assertEqual([(tt["qp_delta_coded"], tt["qp_delta"]) for tt in tts if tt["qp_delta_coded"]], [(1, 4)])
 
@@ -898,12 +903,12 @@ class TestPictures(unittest.TestCase):
         self.assertEqual([start["since_intra"] for start in starts], [0, 1, 2])
         self.assertEqual([start["pic_index"] for start in starts], [0, 1, 2])
 
-        # The refresh column is intra-only and flagged; columns left of it are clean
+        # The refresh column is intra-only and flagged in P pictures only; columns left of it are clean
+        flags = [[rec.unpack(rec.CTU_START_LAYOUT, data)["refresh"] for kind, data, last in result["records"]
+                  if kind == rec.CTU_START] for result in results]
+        self.assertEqual(flags, [[0] * 6, [0, 1, 0] * 2, [0, 0, 1] * 2])
         second = results[1]
         self.assertEqual([ctu["kind"] for ctu in second["ctus"]], ["clean", "intra", "open"] * 2)
-        flags = [rec.unpack(rec.CTU_START_LAYOUT, data)["refresh"] for kind, data, last in second["records"]
-                 if kind == rec.CTU_START]
-        self.assertEqual(flags, [0, 1, 0] * 2)
         self.assertEqual([ctu["kind"] for ctu in results[2]["ctus"]], ["clean", "clean", "intra"] * 2)
 
         # Each P picture decodes from the previous reconstruction
