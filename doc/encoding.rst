@@ -651,6 +651,10 @@ Ranking
    * - NxN
      - ``SATD_NxN``
 
+A merge candidate is ranked with the ``R_hdr`` of merge with residual, ``4 + TU(i)``, and the AMVP candidate
+with ``6 + R_mv(mvd)``. The luma prediction of a merge candidate is the prediction ``pred_p`` of the section on
+fractional refinement, taken with the merge vector over the CU.
+
 The candidates are sorted by ``(J_satd, index)`` in ascending order. The first is the rank 1 candidate of the
 CU and the second the rank 2 candidate. Every CU has at least three candidates, so both exist.
 
@@ -664,6 +668,7 @@ Each existing merge candidate ``i`` is also a skip option, with an exact cost fr
    J_skip(i) = sat40(SSE_Y + SSE_Cb + SSE_Cr + rnd(lambda_sse, 1 + TU(i)))
 
 The SSEs are taken over the CU between the source and the luma and chroma predictions with the merge vector.
+Skip costs use no time of engine A, so they do not advance the time counter of the passes.
 
 Evaluations
 ~~~~~~~~~~~
@@ -671,8 +676,10 @@ Evaluations
 An evaluation codes one candidate with one TU configuration on engine A and its quantizer. Every TU of the
 configuration is predicted, its residual (source minus prediction) is transformed and quantized at the CTU's
 QP ``QP_n`` with the offset of the candidate's prediction mode, and the quantizer returns ``R_coef`` and
-``D_tr`` as the transform and quantization path document defines them. Inter candidates use the motion
-compensated prediction. Intra candidates use source-neighbor prediction at the TU size, for luma with the
+``D_tr`` as the transform and quantization path document defines them. Inter candidates predict the luma
+and both chroma components of the whole CU by motion compensation with the candidate's vector (the merge
+vector, or ``mv_p`` for AMVP), as jv_fme predicts them, and each TU takes its part of that prediction. Every TU
+of an inter candidate uses the DCT, including luma 4x4. Intra candidates use source-neighbor prediction at the TU size, for luma with the
 mode of the PU that holds the TU and for chroma with the mode of PU 0 (the chroma mode is DM). Luma 4x4 TUs of
 intra candidates use the DST.
 

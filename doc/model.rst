@@ -100,9 +100,18 @@ decisions into it.
        ``nxn_satd`` (8x8 PUs), and ``word``, the ``JV_CAND_W``-bit candidate word
    * - ``md.md_ctu``
      - Source planes, picture size, CTU column and row, bit depth, ``QP_n``, MD_BUDGET, the 85 candidates
-       (dicts or words), ``is_p`` for the header bits of a P picture, the ``NeighborMap``
+       (dicts or words), ``is_p`` for the header bits of a P picture, the ``NeighborMap``, and ``inter``, the
+       motion data of a CTU of a P picture (``None`` in an I picture)
      - ``words`` (64 decision words in z-order), ``cus`` (leaf CUs), ``r_ctu``, ``passes``, ``md_passes``
        (MD_PASSES layout), ``t_end`` (final time counter), ``b_eff``, ``n8`` and ``j_ctu``
+   * - ``md.inter_ctu``
+     - The ``motion.Reference``, one CTU of ``motion.picture_motion`` and the refresh ``(R0, Rw)`` or ``None``
+     - The ``inter`` argument of ``md_ctu``: ``kind``, ``ref``, ``fmv_words`` and ``clean_x`` (``Xc`` of a clean
+       CTU)
+   * - ``mvpred.merge_list``, ``mvpred.amvp_list``
+     - A ``mvpred.Picture`` (size and a lookup that returns ``None``, ``mvpred.INTRA`` or the vector at a luma
+       position), the PU position and size
+     - Three merge candidates or two AMVP predictors, each a ``(source, mv)`` pair
    * - ``intra.reference_samples``, ``filter_reference``, ``predict``
      - One block of one plane, with callbacks for the samples and their availability
      - ``(left, top, corner)`` references, or the prediction ``pred[y][x]``
@@ -114,9 +123,24 @@ decisions into it.
      - A text file with one word a line in hexadecimal, most significant digit first, for a testbench's
        ``$readmemh``
 
-``md_ctu`` models intra-only CTUs (every CTU of an I picture and the refresh column of a P picture). Its
-candidate list, evaluation and closing steps take candidates by index, so merge, AMVP and skip options join the
-same lists. Until they exist, an ``inter`` argument other than ``None`` raises ``NotImplementedError``.
+In a P picture you run ``motion.picture_motion`` first and pass each CTU's entry through ``md.inter_ctu``. An
+open or clean CTU then gets its merge, AMVP and skip options, and an intra-only CTU of the refresh column is
+decided from its intra candidates with the header bits of a P picture. The ``NeighborMap`` keeps the vector of
+every inter CU, because later CTUs estimate their merge and AMVP neighbors from it.
+
+.. code-block:: python
+
+   ref = motion.Reference(ref_y, ref_cb, ref_cr, bitdepth)
+   ctus = motion.picture_motion((src_y, src_cb, src_cr), ref, qps, bitdepth, refresh=refresh)
+   for entry in ctus:
+       cand = ipre.ipre_ctu(src_y, width, height, entry["column"], entry["row"], bitdepth)
+       result = md.md_ctu(src_y, src_cb, src_cr, width, height, entry["column"], entry["row"], bitdepth,
+                          qps[entry["address"]], budget, cand, neighbors=neighbors,
+                          inter=md.inter_ctu(ref, entry, refresh))
+
+A leaf CU record of an inter CU holds ``pred`` (skip, merge or AMVP), ``mv``, ``merge_idx`` (the index in the
+estimated merge list, 0 for AMVP) and ``tu_split``, and an AMVP record also ``mvp_idx``, ``mvp`` and ``mvd`` of
+the estimated AMVP list. RECON derives its own exact lists with ``mvpred`` from the final decisions.
 
 Motion search
 -------------
@@ -218,3 +242,14 @@ cut CTUs, overlapping windows and flat pictures, where the tie rules decide), th
 the padded picture, and the fetched bytes with a count of legal bursts at several strides. Two-picture pan and
 scroll clips from ``clips`` run through ``picture_motion``. The read-ratio test prints the ratio for 3840x2160
 and 1920x1080 at both bit depths.
+
+The motion vector prediction tests work cases by hand from the rules of the merge and AMVP clauses: the pruned
+pairs of the merge list and the pairs that are not compared, B2 only when fewer than four candidates are
+available, zero candidates, z-scan availability inside a CTU and in the CTU above and to the right, A0 before
+A1, B moved to A, duplicate predictors removed and the list padded with zero vectors. The inter tests of mode
+decision check hand-worked merge and AMVP candidates from made-up jv_fme words and recorded decisions of the left
+CTU, a merge vector dropped by the clean-area limit, a static picture (one 64x64 skip CU per CTU, with the J and
+``R_ctu`` worked by hand) and a shifted picture (skip with the shift after the first CTU). They check every
+inter candidate of a picture with a refresh column against the clean-area limits written out again in the
+test, and decide noise at QP 0 after a noise reference twice, with identical decisions and ``t_end + T_close``
+within ``B_eff``.

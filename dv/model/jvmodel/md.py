@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from . import cost, intra, quant, transform
+from . import cost, intra, motion, mvpred, quant, transform
 from .ipre import CTU_SIZE, deinterleave, inside, pu_index, unpack_candidate, write_hex
 from .tables import (LAMBDA_SATD, LAMBDA_SSE, MD_BUDGET_MAX, MD_BUDGET_MIN, MD_CLOSE_CYCLES, MD_LEAD_CYCLES,
                      MD_PASS_CYCLES, effective_budget)
@@ -63,6 +63,15 @@ class NeighborMap:
             raise ValueError(f"no decision recorded at ({x}, {y})")
         return int(self.mode[y >> 2, x >> 2]) if kind == KIND_INTRA else None
 
+    def motion(self, x, y):
+        """Neighbor content for mvpred: INTRA or the vector of an inter PU."""
+        kind = self.kind[y >> 2, x >> 2]
+        if kind == KIND_NONE:
+            raise ValueError(f"no decision recorded at ({x}, {y})")
+        if kind == KIND_INTRA:
+            return mvpred.INTRA
+        return (int(self.mv[y >> 2, x >> 2, 0]), int(self.mv[y >> 2, x >> 2, 1]))
+
     def record(self, cu):
         x, y, size = cu["x"], cu["y"], cu["size"]
         rows = slice(y >> 2, (y + size) >> 2)
@@ -115,7 +124,8 @@ class Node:
 class Context:
     """Per-CTU inputs shared by the evaluation steps."""
 
-    def __init__(self, src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, cand, is_p, neighbors):
+    def __init__(self, src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, cand, is_p, neighbors,
+                 inter=None):
         self.src = (np.asarray(src_y, dtype=np.int64), np.asarray(src_cb, dtype=np.int64),
                     np.asarray(src_cr, dtype=np.int64))
         self.width = width
@@ -130,6 +140,35 @@ class Context:
         self.is_p = is_p
         self.neighbors = neighbors
 
+        # Keep the motion data of an open or clean CTU
+        self.ref = None
+        self.fmv = None
+        self.clean_x = None
+        self.predictions = {}
+        if inter is not None and inter["kind"] != "intra":
+            self.ref = inter["ref"]
+            self.fmv = [motion.fmv_fields(word) for word in inter["fmv_words"]]
+            self.clean_x = inter.get("clean_x") if inter["kind"] == "clean" else None
+            if inter["kind"] == "clean" and self.clean_x is None:
+                raise ValueError("a clean CTU needs clean_x")
+
+    @property
+    def has_motion(self):
+        return self.fmv is not None
+
+    def prediction(self, x, y, size, mv):
+        """Luma, Cb and Cr motion-compensated predictions of a CU, kept for every later use."""
+        key = (x, y, size, mv)
+        if key not in self.predictions:
+            luma = motion.luma_pred(self.ref, x, y, size, size, mv[0], mv[1], self.bitdepth)
+            cb, cr = motion.chroma_pred(self.ref, x // 2, y // 2, size // 2, size // 2, mv[0], mv[1],
+                                        self.bitdepth)
+            self.predictions[key] = (luma, cb, cr)
+        return self.predictions[key]
+
+    def fme_result(self, size, x, y):
+        """(valid, mvx, mvy, satd) of jv_fme for the PU of a size at a luma position."""
+        return self.fmv[pu_index(size, x - self.x0, y - self.y0)]
     def rank1_mode(self, size, x, y):
         return self.cand[pu_index(size, x - self.x0, y - self.y0)]["modes"][0]
 
@@ -236,10 +275,77 @@ def intra_candidates(ctx, node):
     return out
 
 
-def build_candidates(ctx, node, inter):
+# Motion estimation of the neighbors
+def motion_picture(ctx, node):
+    """mvpred view of the estimated neighbors of a CU."""
+    size = node.size
+
+    def lookup(x, y):
+        if not ctx.in_ctu(x, y):
+            return ctx.neighbors.motion(x, y)
+        valid, mvx, mvy, _ = ctx.fme_result(size, node_origin(x, ctx.x0, size), node_origin(y, ctx.y0, size))
+        return (mvx, mvy) if valid else None
+
+    return mvpred.Picture(ctx.width, ctx.height, lookup)
+
+
+def vector_allowed(ctx, node, mv):
+    return bool(motion.allowed(node.x, node.size, mv[0], mv[1], ctx.clean_x))
+
+
+def inter_candidates(ctx, node):
+    picture = motion_picture(ctx, node)
+    src = ctx.src[0][node.y:node.y + node.size, node.x:node.x + node.size]
+    out = []
+
+    # Add the merge candidates with distinct allowed vectors
+    merge = mvpred.merge_vectors(picture, node.x, node.y, node.size, node.size)
+    for index, mv in zip(MERGE_INDICES, merge):
+        if not vector_allowed(ctx, node, mv) or any(candidate["mv"] == mv for candidate in out):
+            continue
+        luma = ctx.prediction(node.x, node.y, node.size, mv)[0]
+        out.append({"index": index, "kind": "merge", "mv": mv, "merge_idx": index,
+                    "satd": int(cost.satd(src - luma)), "r_hdr": cost.r_hdr_merge(index)})
+
+    # Add AMVP with the FME vector and the cheaper predictor
+    valid, mvx, mvy, satd = ctx.fme_result(node.size, node.x, node.y)
+    if valid:
+        mv = (mvx, mvy)
+        if not vector_allowed(ctx, node, mv):
+            raise ValueError(f"FME vector {mv} of the {node.size}x{node.size} PU at ({node.x}, {node.y}) "
+                             "is not allowed")
+        predictors = mvpred.amvp_vectors(picture, node.x, node.y, node.size, node.size)
+        bits = [cost.r_mv(mv[0] - mvp[0], mv[1] - mvp[1]) for mvp in predictors]
+        mvp_idx = 0 if bits[0] <= bits[1] else 1
+        mvp = predictors[mvp_idx]
+        mvd = (mv[0] - mvp[0], mv[1] - mvp[1])
+        out.append({"index": AMVP_INDEX, "kind": "amvp", "mv": mv, "merge_idx": 0, "satd": satd,
+                    "r_hdr": cost.r_hdr_amvp(mvd), "mvp_idx": mvp_idx, "mvp": mvp, "mvd": mvd})
+    return out
+
+
+def skip_options(ctx, node):
+    """Exact skip cost of every merge candidate."""
+    options = []
+    for candidate in node.candidates:
+        if candidate["kind"] != "merge":
+            continue
+        luma, cb, cr = ctx.prediction(node.x, node.y, node.size, candidate["mv"])
+        cx, cy, half = node.x // 2, node.y // 2, node.size // 2
+        distortion = (cost.sse(ctx.src[0][node.y:node.y + node.size, node.x:node.x + node.size], luma)
+                      + cost.sse(ctx.src[1][cy:cy + half, cx:cx + half], cb)
+                      + cost.sse(ctx.src[2][cy:cy + half, cx:cx + half], cr))
+        rate = cost.r_hdr_skip(candidate["index"])
+        options.append({"index": candidate["index"], "variant": SKIP, "candidate": candidate,
+                        "j": cost.sat40(distortion + cost.rnd(ctx.lambda_sse, rate)), "rate": rate,
+                        "d_y": 0, "r_y": 0, "d_c": 0, "r_c": 0, "r_hdr": rate, "r_tt": 0})
+    return options
+
+
+def build_candidates(ctx, node):
     candidates = []
-    if inter is not None:
-        raise NotImplementedError("merge and AMVP candidates are not modeled yet")
+    if ctx.has_motion:
+        candidates += inter_candidates(ctx, node)
     candidates += intra_candidates(ctx, node)
     for candidate in candidates:
         candidate["j_satd"] = int(candidate["satd"]) + cost.rnd(ctx.lambda_satd, candidate["r_hdr"])
@@ -261,6 +367,17 @@ def chroma_tus(node, candidate):
     """(x, y, size, mode) of every chroma TU of one component, in chroma samples."""
     size = max(min(node.size, 32) // 2, 4)
     return tiles(node.x // 2, node.y // 2, node.size // 2, size, candidate["modes"][0])
+
+
+def inter_luma_tus(node, variant):
+    largest = min(node.size, 32)
+    size = largest if variant == LARGEST else largest // 2
+    return tiles(node.x, node.y, node.size, size, None)
+
+
+def inter_chroma_tus(node):
+    size = max(min(node.size, 32) // 2, 4)
+    return tiles(node.x // 2, node.y // 2, node.size // 2, size, None)
 
 
 def tiles(x, y, area, size, mode):
@@ -291,16 +408,30 @@ def code_tu(ctx, cidx, x, y, size, mode):
     return quant.quantize_tu(coeff, ctx.qp, cidx != 0, ctx.bitdepth, True)
 
 
+def code_inter_tu(ctx, cidx, node, prediction, x, y, size):
+    """Code one TU of an inter candidate from the CU's prediction, position in the plane's own samples."""
+    scale = 0 if cidx == 0 else 1
+    left = x - (node.x >> scale)
+    top = y - (node.y >> scale)
+    residual = ctx.src[cidx][y:y + size, x:x + size] - prediction[cidx][top:top + size, left:left + size]
+    coeff = transform.forward(residual, ctx.bitdepth, False)
+    return quant.quantize_tu(coeff, ctx.qp, cidx != 0, ctx.bitdepth, False)
+
+
 def evaluate(ctx, node, candidate, variant, chroma=None):
     """Code one candidate with one TU configuration, returning its J and rate terms."""
-    if candidate["kind"] not in ("intra", "nxn"):
-        raise NotImplementedError("inter evaluations are not modeled yet")
+    inter = candidate["kind"] in ("merge", "amvp")
+    prediction = ctx.prediction(node.x, node.y, node.size, candidate["mv"]) if inter else None
 
     # Code the luma TUs
     d_y = 0
     r_y = 0
-    for x, y, size, mode in luma_tus(node, candidate, variant):
-        result = code_tu(ctx, 0, x, y, size, mode)
+    luma = inter_luma_tus(node, variant) if inter else luma_tus(node, candidate, variant)
+    for x, y, size, mode in luma:
+        if inter:
+            result = code_inter_tu(ctx, 0, node, prediction, x, y, size)
+        else:
+            result = code_tu(ctx, 0, x, y, size, mode)
         d_y = cost.sat40(d_y + result["dist"])
         r_y += result["rate"]
 
@@ -309,8 +440,11 @@ def evaluate(ctx, node, candidate, variant, chroma=None):
         d_c = 0
         r_c = 0
         for cidx in (1, 2):
-            for x, y, size, mode in chroma_tus(node, candidate):
-                result = code_tu(ctx, cidx, x, y, size, mode)
+            for x, y, size, mode in (inter_chroma_tus(node) if inter else chroma_tus(node, candidate)):
+                if inter:
+                    result = code_inter_tu(ctx, cidx, node, prediction, x, y, size)
+                else:
+                    result = code_tu(ctx, cidx, x, y, size, mode)
                 d_c = cost.sat40(d_c + result["dist"])
                 r_c += result["rate"]
     else:
@@ -360,17 +494,30 @@ def coded_split_flags(node):
 def leaf_record(node):
     option = node.best
     candidate = option["candidate"]
+    modes = [0, 0, 0, 0]
+    mv = (0, 0)
+    merge_idx = 0
     if candidate["kind"] == "nxn":
         pred = PRED_INTRA_NXN
         modes = list(candidate["modes"])
-    else:
+    elif candidate["kind"] == "intra":
         pred = PRED_INTRA
         modes = [candidate["modes"][0], 0, 0, 0]
-    return {
+    elif candidate["kind"] == "amvp":
+        pred = PRED_AMVP
+        mv = candidate["mv"]
+    else:
+        pred = PRED_SKIP if option["variant"] == SKIP else PRED_MERGE
+        mv = candidate["mv"]
+        merge_idx = candidate["merge_idx"]
+    record = {
         "x": node.x, "y": node.y, "size": node.size, "pred": pred, "modes": modes,
-        "tu_split": 1 if option["variant"] == SPLIT else 0, "merge_idx": 0, "mv": (0, 0),
+        "tu_split": 1 if option["variant"] == SPLIT else 0, "merge_idx": merge_idx, "mv": mv,
         "index": option["index"], "variant": option["variant"], "j": option["j"], "rate": option["rate"],
     }
+    if candidate["kind"] == "amvp":
+        record.update(mvp_idx=candidate["mvp_idx"], mvp=candidate["mvp"], mvd=candidate["mvd"])
+    return record
 
 
 def decision_word(record):
@@ -388,16 +535,20 @@ def decision_word(record):
 
 def md_ctu(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, budget, cand, is_p=False,
            neighbors=None, inter=None):
-    """Mode decision of one intra-only CTU.
+    """Mode decision of one CTU.
 
     src_y is the source luma picture [y][x] (height x width), src_cb and src_cr the source chroma planes
     (height / 2 x width / 2). ctu_x and ctu_y are the CTU column and row. qp is the CTU's QP_n, budget the
     MD_BUDGET value (1728 to 2900). cand holds the 85 intra-candidate entries of the CTU, as the dicts of
-    ipre_ctu or as packed words. is_p selects the header bits of a P picture (an intra-only CTU of the
-    refresh column). neighbors is the NeighborMap of the picture, which must hold the decisions of every
-    earlier CTU that a neighbor location reaches; a new one is made when it is None, which suits the
-    picture's first CTU. The CTU's decisions are recorded into it. inter is reserved for the motion data of
-    open and clean CTUs and must be None.
+    ipre_ctu or as packed words. is_p selects the header bits of a P picture. neighbors is the NeighborMap
+    of the picture, which must hold the decisions of every earlier CTU that a neighbor location reaches; a
+    new one is made when it is None, which suits the picture's first CTU. The CTU's decisions are recorded
+    into it.
+
+    inter is None for a CTU of an I picture, or the motion data of a CTU of a P picture from inter_ctu: a
+    dict with kind ("open", "clean" or "intra"), ref (the motion.Reference), fmv_words (the 85 words of
+    jv_fme) and clean_x (Xc of a clean CTU). A P picture always takes the P-picture header bits, and an
+    intra-only CTU of the refresh column has intra candidates only.
 
     Returns a dict with words (64 decision words of the 8x8 blocks in z-order, 0 outside the picture), cus
     (leaf CU records in z-order), r_ctu, passes (evaluations completed in passes 1, 2 and 3), md_passes (the
@@ -408,13 +559,17 @@ def md_ctu(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, bud
     if neighbors is None:
         neighbors = NeighborMap(width, height)
     cand = normalize_candidates(cand)
-    ctx = Context(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, cand, is_p, neighbors)
+    if inter is not None:
+        is_p = True
+    ctx = Context(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, cand, is_p, neighbors,
+                  inter)
 
     # Build the quadtree and the candidate lists
     root = Node(ctx.x0, ctx.y0, CTU_SIZE, width, height)
     cus = [node for node in root.post_order() if node.inside]
     for node in cus:
-        node.candidates = build_candidates(ctx, node, inter)
+        node.candidates = build_candidates(ctx, node)
+        node.options += skip_options(ctx, node)
 
     w = min(CTU_SIZE, width - ctx.x0)
     h = min(CTU_SIZE, height - ctx.y0)
@@ -488,6 +643,13 @@ def md_ctu(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, bud
         "j_ctu": root.j_star,
         "nodes": cus,
     }
+
+
+def inter_ctu(ref, entry, refresh=None):
+    """Motion data of md_ctu from the reference and one CTU entry of motion.picture_motion."""
+    kind = entry["kind"]
+    clean_x = CTU_SIZE * refresh[0] if kind == "clean" else None
+    return {"kind": kind, "ref": ref, "fmv_words": entry["fmv_words"], "clean_x": clean_x}
 
 
 def z_order(node):
