@@ -169,6 +169,7 @@ class Context:
     def fme_result(self, size, x, y):
         """(valid, mvx, mvy, satd) of jv_fme for the PU of a size at a luma position."""
         return self.fmv[pu_index(size, x - self.x0, y - self.y0)]
+
     def rank1_mode(self, size, x, y):
         return self.cand[pu_index(size, x - self.x0, y - self.y0)]["modes"][0]
 

@@ -140,6 +140,31 @@ class PictureTest(unittest.TestCase):
         self.assertGreater(checked, 0)
         print(f"  {checked} inter candidates checked")
 
+    def test_cut_ctus(self):
+        print("md inter: a 136x72 P picture with a refresh column and cut CTUs")
+        rng = np.random.default_rng(26)
+        ref_planes = noise_planes(rng, 136, 72, 10)
+        src = shifted(ref_planes, -10, 6)
+        results = run_p_picture(src, ref_planes, 136, 72, 10, 37, refresh=(1, 1))
+        self.assertEqual([result["kind"] for result in results], ["clean", "intra", "open"] * 2)
+        for address, result in enumerate(results):
+            x0, y0 = 64 * (address % 3), 64 * (address // 3)
+            clean_x = 64 if result["kind"] == "clean" else None
+            covered = set()
+            for cu in result["cus"]:
+                self.assertLessEqual(cu["x"] + cu["size"], 136)
+                self.assertLessEqual(cu["y"] + cu["size"], 72)
+                self.assertTrue(clean_limits_hold(cu["x"], cu["size"], *cu["mv"], clean_x))
+                for dy in range(0, cu["size"], 8):
+                    for dx in range(0, cu["size"], 8):
+                        covered.add(z_index((cu["x"] - x0 + dx) // 8, (cu["y"] - y0 + dy) // 8))
+
+            # Cover every 8x8 block inside the picture once, and leave the others zero
+            self.assertEqual(len(covered), result["n8"])
+            self.assertEqual(sum((cu["size"] // 8) ** 2 for cu in result["cus"]), result["n8"])
+            for block in set(range(64)) - covered:
+                self.assertEqual(result["words"][block], 0)
+
     def test_reproducible_worst_case(self):
         print("md inter: noise at QP 0 after a noise reference, decided twice")
         rng = np.random.default_rng(24)
