@@ -676,12 +676,12 @@ Evaluations
 An evaluation codes one candidate with one TU configuration on engine A and its quantizer. Every TU of the
 configuration is predicted, its residual (source minus prediction) is transformed and quantized at the CTU's
 QP ``QP_n`` with the offset of the candidate's prediction mode, and the quantizer returns ``R_coef`` and
-``D_tr`` as the transform and quantization path document defines them. Inter candidates predict the luma
-and both chroma components of the whole CU by motion compensation with the candidate's vector (the merge
-vector, or ``mv_p`` for AMVP), as jv_fme predicts them, and each TU takes its part of that prediction. Every TU
-of an inter candidate uses the DCT, including luma 4x4. Intra candidates use source-neighbor prediction at the TU size, for luma with the
-mode of the PU that holds the TU and for chroma with the mode of PU 0 (the chroma mode is DM). Luma 4x4 TUs of
-intra candidates use the DST.
+``D_tr`` as the transform and quantization path document defines them. Inter candidates predict the luma and
+both chroma components of the whole CU by motion compensation with the candidate's vector (the merge vector, or
+``mv_p`` for AMVP), as jv_fme predicts them, and each TU takes its part of that prediction. Intra candidates use
+source-neighbor prediction at the TU size, for luma with the mode of the PU that holds the TU and for chroma
+with the mode of PU 0 (the chroma mode is DM). Luma 4x4 TUs of intra candidates use the DST, and every other TU
+uses the DCT.
 
 .. list-table::
    :header-rows: 1
