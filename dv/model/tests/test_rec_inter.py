@@ -927,6 +927,31 @@ class TestPictures(unittest.TestCase):
         self.assertEqual((stages["search"], stages["refine"]), (max(1728, 1694), 64 + 578 * 4))
         self.assertEqual(second["ctus"][1]["stages"]["refine"], 0)
 
+    def test_model_pipeline_p_pictures(self):
+        # Mode decision of every stage, a refresh column moving across a picture with a cut CTU row
+        width, height, bitdepth = 128, 72, 10
+        reference = reference_planes(width, height, bitdepth, 90)
+        frames = [moved_source(reference, 4 * k, 2 * k, 12, bitdepth, 91 + k) for k in range(3)]
+        sequence = encoder.Sequence()
+        results = []
+        for number, frame in enumerate(frames):
+            refresh = (number % 2, 1) if number else None
+            results.append(sequence.encode(frame, width, height, bitdepth, 27, inter=True, refresh=refresh))
+        codings = []
+        for previous, result in zip(results, results[1:]):
+            decoder = PictureDecoder(width, height, bitdepth, 27, previous["recon"])
+            decoder.decode(result["records"])
+            self.assertEqual(decoder.constrained, result["refresh"] is not None)
+            for cidx in range(3):
+                np.testing.assert_array_equal(decoder.recon[cidx], result["recon"][cidx])
+            for address, side in enumerate(result["side"]):
+                self.assertEqual(decoder.side_data(address), side)
+            decided = [word for ctu in result["ctus"] for word in ctu["decision"]]
+            self.assertTrue(any(rec.unpack(rec.DEC_LAYOUT, word)["pred"] == rec.PRED_SKIP for word in decided))
+            codings += [cu.get("coding", "intra") for cu in decoder.cus]
+        self.assertIn("skip", codings)
+        self.assertIn("intra", codings)
+
     def test_motion_per_ctu_matches_picture_motion(self):
         width, height, bitdepth = 192, 72, 10
         reference = reference_planes(width, height, bitdepth, 70)
