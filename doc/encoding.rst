@@ -811,11 +811,15 @@ Intra CUs are predicted TU by TU by the decoding process for intra blocks of H.2
 sample prediction of clause 8.4.4.2, from reconstructed samples before deblocking. With
 ``constrained_intra_pred_flag`` 1, the substitution process of clause 8.4.4.2.2 treats the samples of inter CUs
 as unavailable. Inter CUs are predicted by clause 8.5.3.3 (decoding process for inter sample prediction) with the
-decided vector. The residual is transformed, quantized, dequantized and inverse transformed as the transform
-and quantization path document defines, which is the scaling and transformation process of clause 8.6.2. The
-reconstruction is ``Clip3(0, (1 << BitDepth) - 1, pred + r)``, the picture construction process of clause 8.6.
+decided vector, luma and chroma over the whole CU, and each TU takes its part of that prediction. The residual
+is transformed, quantized, dequantized and inverse transformed as the transform and quantization path document
+defines, which is the scaling and transformation process of clause 8.6.2. The reconstruction is
+``Clip3(0, (1 << BitDepth) - 1, pred + r)``, the picture construction process of clause 8.6.
 
-Quantization uses the CTU's chosen QP ``QP_n`` and the CU's prediction mode. Skip CUs have no residual.
+Quantization uses the CTU's chosen QP ``QP_n`` and the CU's prediction mode. This holds also for a CU that ends
+up with ``QpY = qPY_PRED`` (see QP of each CU), because such a CU has no nonzero level. Merge and AMVP decisions
+are coded with the decided TU configuration, from 32x32 down to 4x4, and every TU of an inter CU uses the DCT,
+4x4 luma included. A skip decision has no residual, whatever its TU field holds.
 
 The luma intra mode is coded against the exact MPM list of clause 8.4.2: ``prev_intra_luma_pred_flag`` and
 ``mpm_idx`` when the mode is in the list, otherwise ``rem_intra_luma_pred_mode``. The chroma mode is always
@@ -982,6 +986,9 @@ residual coding (clause 7.3.8.11) of each coded block. The values are:
      - 0
      - 0
 
+The CU record carries the values of this table also where the standard infers a flag instead of coding it, so
+a merge CU has ``rqt_root_cbf`` 1 and an intra CU of an I picture has ``pred_mode_flag`` 1.
+
 The scans are those of clause 6.5: up-right diagonal (clause 6.5.3) for ``scanIdx`` 0, horizontal (clause
 6.5.4) for 1 and vertical (clause 6.5.5) for 2, for the positions inside a 4x4 group and for the groups inside
 the block. Mode-dependent scans occur only in intra luma 4x4 and 8x8 blocks and intra chroma 4x4 blocks, so
@@ -1086,6 +1093,10 @@ Constrained intra prediction is on in every P picture with refresh on. The intra
 and every other intra CU, then read only intra neighbors, whose reconstruction depends only on the bitstream of
 the current picture. jv_ipre and the source-neighbor predictions of mode decision ignore it, and RECON applies
 it exactly.
+
+A P command that is carried out as an I picture has no refresh column and no constrained intra prediction, so
+the refresh flag of every CTU_START record is 0. Its PIC_START record still carries the commanded refresh
+fields.
 
 Stream build
 ------------

@@ -51,10 +51,12 @@ Modules
        estimated neighbors of mode decision and the final decisions of RECON
      - H.265 clauses 6.4.1, 6.4.2 and 8.5.3.2.2 to 8.5.3.2.7
    * - ``rec``
-     - jv_rec: exact reconstruction of each TU from reconstructed neighbors, the MPM coding, QpY per CU with the
-       modular ``cu_qp_delta``, the syntax records and the side data
+     - jv_rec: exact reconstruction of each TU from reconstructed neighbors, motion-compensated prediction of
+       inter CUs, the MPM coding, the exact merge and AMVP coding with the skip and ``rqt_root_cbf`` rules, QpY
+       per CU with the modular ``cu_qp_delta``, constrained intra prediction, the syntax records and the side
+       data
      - Encoding specification, section Reconstruction and syntax. Interface specification, sections
-       Syntax-element records and Side data
+       Syntax-element records and Side data. H.265 clauses 8.5.3.2, 8.6 and 8.7.2.4
    * - ``motion``
      - jv_refc, jv_ime and jv_fme: the padded reference, the window slots and port reads, the fetched bytes,
        the coarse search, the full-pel refinement, luma and chroma interpolation, the fractional refinement
@@ -62,8 +64,9 @@ Modules
      - Encoding specification, section Motion search. Microarchitecture specification, sections Reference
        window and Motion search results. H.265 clauses 8.5.3.3.3.2, 8.5.3.3.3.3 and 8.5.3.3.4.2
    * - ``encoder``
-     - The picture driver: the record stream, reconstruction planes, side data and done records of a picture,
-       and a command line that writes them as the testbench's expected files
+     - The picture driver: the record stream, reconstruction planes, side data and done records of an I or P
+       picture, the reference, picture index and forced-intra rule of a sequence of frame commands, and a
+       command line that writes them as the testbench's expected files
      - Interface specification
    * - ``clips``
      - Test clips made with ffmpeg at test time: synthetic patterns, noise, scrolling and panning, 8 and 10 bits
@@ -141,6 +144,26 @@ every inter CU, because later CTUs estimate their merge and AMVP neighbors from 
 A leaf CU record of an inter CU holds ``pred`` (skip, merge or AMVP), ``mv``, ``merge_idx`` (the index in the
 estimated merge list, 0 for AMVP) and ``tu_split``, and an AMVP record also ``mvp_idx``, ``mvp`` and ``mvd`` of
 the estimated AMVP list. RECON derives its own exact lists with ``mvpred`` from the final decisions.
+
+To encode whole pictures you use ``encoder.Sequence``, which keeps the reference, the picture size and the
+picture index as ``jv_ctl`` does. Each call takes one frame command, runs the motion search CTU by CTU with the
+CTU's own ``QP_n`` (so rate control works in P pictures), decides and reconstructs. A P command runs as an I
+picture with the forced-intra flag when there is no valid reference, after ``abort()`` or when the size or
+bit depth changes.
+
+.. code-block:: python
+
+   from jvmodel import encoder
+
+   sequence = encoder.Sequence()
+   for frame in frames:
+       result = sequence.encode(frame, width, height, bitdepth, qp, inter=True, refresh=(first, count))
+       encoder.write_expected(result, folder, f"pic{result['pic_index']}_")
+
+``rec.PictureState`` takes the reference as a ``motion.Reference`` and the constrained-intra flag. The CU
+summaries of ``rec.rec_ctu`` add, for an inter CU, how it is coded (``coded``), the exact ``merge_list`` and
+``amvp_list``, ``merge_idx``, ``mvp_flag``, ``mvd`` and the CU's luma and chroma ``prediction``. For a P
+picture ``write_expected`` also writes ``imv.hex`` and ``fmv.hex`` with the motion words of every CTU.
 
 Motion search
 -------------
@@ -253,3 +276,15 @@ CTU, a merge vector dropped by the clean-area limit, a static picture (one 64x64
 inter candidate of a picture with a refresh column against the clean-area limits written out again in the
 test, and decide noise at QP 0 after a noise reference twice, with identical decisions and ``t_end + T_close``
 within ``B_eff``.
+
+The inter reconstruction tests decode the record stream of P pictures with a decoder of their own, written from
+the syntax, the merge and AMVP clauses and the deblocking clause, which predicts inter PUs with the
+interpolation equations written out one sample at a time. It must reproduce the model's reconstruction, side
+data and vector of every CU, for random decisions at 8 and 10 bits, cut CTUs, QP -12 to 51 and constrained
+intra prediction, and for pictures of the whole model pipeline with a moving refresh column. Hand-worked cases
+check the merge lists with pruning and B2, a merge and a skip vector outside the merge list coded as AMVP, a
+merge CU without levels coded as skip, the choice of the AMVP predictor with ties, the smallest merge index
+among repeated zero vectors, the QpY of skip CUs before and after the first residual, and the boundary strengths
+of intra, nonzero and vector edges. Every inter TU is checked against ``clip(pred + inverse(dequant(levels)))``
+with the levels quantized again from the source. The forced-intra rule is checked after an abort and a size
+change, and the motion search of the encoder, which runs CTU by CTU, against ``picture_motion``.
