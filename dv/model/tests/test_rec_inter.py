@@ -829,6 +829,25 @@ class TestRandomPictures(unittest.TestCase):
         decoder, results = self.check(128, 128, 8, [20], 52, constrained=True, noise=20)
         self.assertTrue(any(cu["intra"] for cu in decoder.cus))
 
+    def test_vectors_into_the_padding_at_every_corner(self):
+        # The largest vectors of the search range, full and fractional, point past each corner of the picture
+        reference = reference_planes(64, 64, 10, 11)
+        planes = moved_source(reference, 0, 0, 40, 10, 12)
+        vectors = [(-512, -192), (512, -192), (-511, 191), (509, 190)]
+        leaves = [(32 * (k & 1), 32 * (k >> 1), 32, inter_word(32, pred, mv, tu_split=k & 1))
+                  for k, (mv, pred) in enumerate(zip(vectors, (rec.PRED_AMVP, rec.PRED_MERGE, rec.PRED_SKIP,
+                                                               rec.PRED_AMVP)))]
+        records, results, state = code_p_picture(planes, reference, 64, 64, 10, lambda address: 0, 0,
+                                                 lambda column, row: leaves)
+        check_decoding(self, records, results, state, planes, reference, 64, 64, 10, 0)
+
+        # One quarter sample more is outside the search range, which RECON refuses
+        for mv in ((513, 0), (0, -193)):
+            words = words_of([(0, 0, 64, inter_word(64, rec.PRED_AMVP, mv))], 0, 0)
+            state = rec.PictureState(64, 64, 10, reference=motion.Reference(*reference, 10))
+            with self.assertRaises(ValueError):
+                rec.rec_ctu(state, planes, 0, 0, words, 0, 0, 1)
+
     def test_constrained_intra_reads_only_intra_neighbors(self):
         # An intra CU between inter CUs predicts from substituted samples only when the flag is set
         reference = reference_planes(64, 64, 8, 9)
