@@ -46,11 +46,17 @@ Modules
        time counter, the closing decision, decision words, ``R_ctu`` and the pass counts
      - Encoding specification, section Mode decision. Microarchitecture specification, section Decision
        records
+   * - ``mvpred``
+     - Merge list and AMVP list of a PART_2Nx2N PU from a neighbor lookup, with z-scan availability, for the
+       estimated neighbors of mode decision and the final decisions of RECON
+     - H.265 clauses 6.4.1, 6.4.2 and 8.5.3.2.2 to 8.5.3.2.7
    * - ``rec``
-     - jv_rec: exact reconstruction of each TU from reconstructed neighbors, the MPM coding, QpY per CU with the
-       modular ``cu_qp_delta``, the syntax records and the side data
+     - jv_rec: exact reconstruction of each TU from reconstructed neighbors, motion-compensated prediction of
+       inter CUs, the MPM coding, the exact merge and AMVP coding with the skip and ``rqt_root_cbf`` rules, QpY
+       per CU with the modular ``cu_qp_delta``, constrained intra prediction, the syntax records and the side
+       data
      - Encoding specification, section Reconstruction and syntax. Interface specification, sections
-       Syntax-element records and Side data
+       Syntax-element records and Side data. H.265 clauses 8.5.3.2, 8.6 and 8.7.2.4
    * - ``motion``
      - jv_refc, jv_ime and jv_fme: the padded reference, the window slots and port reads, the fetched bytes,
        the coarse search, the full-pel refinement, luma and chroma interpolation, the fractional refinement
@@ -58,8 +64,9 @@ Modules
      - Encoding specification, section Motion search. Microarchitecture specification, sections Reference
        window and Motion search results. H.265 clauses 8.5.3.3.3.2, 8.5.3.3.3.3 and 8.5.3.3.4.2
    * - ``encoder``
-     - The picture driver: the record stream, reconstruction planes, side data and done records of a picture,
-       and a command line that writes them as the testbench's expected files
+     - The picture driver: the record stream, reconstruction planes, side data and done records of an I or P
+       picture, the reference, picture index and forced-intra rule of a sequence of frame commands, and a
+       command line that writes them as the testbench's expected files
      - Interface specification
    * - ``clips``
      - Test clips made with ffmpeg at test time: synthetic patterns, noise, scrolling and panning, 8 and 10 bits
@@ -96,9 +103,18 @@ decisions into it.
        ``nxn_satd`` (8x8 PUs), and ``word``, the ``JV_CAND_W``-bit candidate word
    * - ``md.md_ctu``
      - Source planes, picture size, CTU column and row, bit depth, ``QP_n``, MD_BUDGET, the 85 candidates
-       (dicts or words), ``is_p`` for the header bits of a P picture, the ``NeighborMap``
+       (dicts or words), ``is_p`` for the header bits of a P picture, the ``NeighborMap``, and ``inter``, the
+       motion data of a CTU of a P picture (``None`` in an I picture)
      - ``words`` (64 decision words in z-order), ``cus`` (leaf CUs), ``r_ctu``, ``passes``, ``md_passes``
        (MD_PASSES layout), ``t_end`` (final time counter), ``b_eff``, ``n8`` and ``j_ctu``
+   * - ``md.inter_ctu``
+     - The ``motion.Reference``, one CTU of ``motion.picture_motion`` and the refresh ``(R0, Rw)`` or ``None``
+     - The ``inter`` argument of ``md_ctu``: ``kind``, ``ref``, ``fmv_words`` and ``clean_x`` (``Xc`` of a clean
+       CTU)
+   * - ``mvpred.merge_list``, ``mvpred.amvp_list``
+     - A ``mvpred.Picture`` (size and a lookup that returns ``None``, ``mvpred.INTRA`` or the vector at a luma
+       position), the PU position and size
+     - Three merge candidates or two AMVP predictors, each a ``(source, mv)`` pair
    * - ``intra.reference_samples``, ``filter_reference``, ``predict``
      - One block of one plane, with callbacks for the samples and their availability
      - ``(left, top, corner)`` references, or the prediction ``pred[y][x]``
@@ -110,9 +126,44 @@ decisions into it.
      - A text file with one word a line in hexadecimal, most significant digit first, for a testbench's
        ``$readmemh``
 
-``md_ctu`` models intra-only CTUs (every CTU of an I picture and the refresh column of a P picture). Its
-candidate list, evaluation and closing steps take candidates by index, so merge, AMVP and skip options join the
-same lists. Until they exist, an ``inter`` argument other than ``None`` raises ``NotImplementedError``.
+In a P picture you run ``motion.picture_motion`` first and pass each CTU's entry through ``md.inter_ctu``. An
+open or clean CTU then gets its merge, AMVP and skip options, and an intra-only CTU of the refresh column is
+decided from its intra candidates with the header bits of a P picture. The ``NeighborMap`` keeps the vector of
+every inter CU, because later CTUs estimate their merge and AMVP neighbors from it.
+
+.. code-block:: python
+
+   ref = motion.Reference(ref_y, ref_cb, ref_cr, bitdepth)
+   ctus = motion.picture_motion((src_y, src_cb, src_cr), ref, qps, bitdepth, refresh=refresh)
+   for entry in ctus:
+       cand = ipre.ipre_ctu(src_y, width, height, entry["column"], entry["row"], bitdepth)
+       result = md.md_ctu(src_y, src_cb, src_cr, width, height, entry["column"], entry["row"], bitdepth,
+                          qps[entry["address"]], budget, cand, neighbors=neighbors,
+                          inter=md.inter_ctu(ref, entry, refresh))
+
+A leaf CU record of an inter CU holds ``pred`` (skip, merge or AMVP), ``mv``, ``merge_idx`` (the index in the
+estimated merge list, 0 for AMVP) and ``tu_split``, and an AMVP record also ``mvp_idx``, ``mvp`` and ``mvd`` of
+the estimated AMVP list. RECON derives its own exact lists with ``mvpred`` from the final decisions.
+
+To encode whole pictures you use ``encoder.Sequence``, which keeps the reference, the picture size and the
+picture index as ``jv_ctl`` does. Each call takes one frame command, runs the motion search CTU by CTU with the
+CTU's own ``QP_n`` (so rate control works in P pictures), decides and reconstructs. A P command runs as an I
+picture with the forced-intra flag when there is no valid reference, after ``abort()`` or when the size or
+bit depth changes.
+
+.. code-block:: python
+
+   from jvmodel import encoder
+
+   sequence = encoder.Sequence()
+   for frame in frames:
+       result = sequence.encode(frame, width, height, bitdepth, qp, inter=True, refresh=(first, count))
+       encoder.write_expected(result, folder, f"pic{result['pic_index']}_")
+
+``rec.PictureState`` takes the reference as a ``motion.Reference`` and the constrained-intra flag. The CU
+summaries of ``rec.rec_ctu`` add, for an inter CU, how it is coded (``coded``), the exact ``merge_list`` and
+``amvp_list``, ``merge_idx``, ``mvp_flag``, ``mvd`` and the CU's luma and chroma ``prediction``. For a P
+picture ``write_expected`` also writes ``imv.hex`` and ``fmv.hex`` with the motion words of every CTU.
 
 Motion search
 -------------
@@ -214,3 +265,26 @@ cut CTUs, overlapping windows and flat pictures, where the tie rules decide), th
 the padded picture, and the fetched bytes with a count of legal bursts at several strides. Two-picture pan and
 scroll clips from ``clips`` run through ``picture_motion``. The read-ratio test prints the ratio for 3840x2160
 and 1920x1080 at both bit depths.
+
+The motion vector prediction tests work cases by hand from the rules of the merge and AMVP clauses: the pruned
+pairs of the merge list and the pairs that are not compared, B2 only when fewer than four candidates are
+available, zero candidates, z-scan availability inside a CTU and in the CTU above and to the right, A0 before
+A1, B moved to A, duplicate predictors removed and the list padded with zero vectors. The inter tests of mode
+decision check hand-worked merge and AMVP candidates from made-up jv_fme words and recorded decisions of the left
+CTU, a merge vector dropped by the clean-area limit, a static picture (one 64x64 skip CU per CTU, with the J and
+``R_ctu`` worked by hand) and a shifted picture (skip with the shift after the first CTU). They check every
+inter candidate of a picture with a refresh column against the clean-area limits written out again in the
+test, and decide noise at QP 0 after a noise reference twice, with identical decisions and ``t_end + T_close``
+within ``B_eff``.
+
+The inter reconstruction tests decode the record stream of P pictures with a decoder of their own, written from
+the syntax, the merge and AMVP clauses and the deblocking clause, which predicts inter PUs with the
+interpolation equations written out one sample at a time. It must reproduce the model's reconstruction, side
+data and vector of every CU, for random decisions at 8 and 10 bits, cut CTUs, QP -12 to 51 and constrained
+intra prediction, and for pictures of the whole model pipeline with a moving refresh column. Hand-worked cases
+check the merge lists with pruning and B2, a merge and a skip vector outside the merge list coded as AMVP, a
+merge CU without levels coded as skip, the choice of the AMVP predictor with ties, the smallest merge index
+among repeated zero vectors, the QpY of skip CUs before and after the first residual, and the boundary strengths
+of intra, nonzero and vector edges. Every inter TU is checked against ``clip(pred + inverse(dequant(levels)))``
+with the levels quantized again from the source. The forced-intra rule is checked after an abort and a size
+change, and the motion search of the encoder, which runs CTU by CTU, against ``picture_motion``.
