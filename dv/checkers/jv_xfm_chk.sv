@@ -1,6 +1,7 @@
 // Transform engine checker
 module jv_xfm_chk #(
-    parameter USER_W = 8
+    parameter USER_W = 8,
+    parameter DIRECT_8X8 = 0
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -24,7 +25,14 @@ module jv_xfm_chk #(
     input logic              column_last,
     input logic [       1:0] column_size,
     input logic              push,
-    input logic [       5:0] queue_count_reg
+    input logic [       5:0] queue_count_reg,
+    input logic              core_in_valid,
+    input logic              take_direct,
+    input logic              take_read,
+    input logic              read_valid_reg,
+    input logic              accept,
+    input logic              direct_start,
+    input logic [       6:0] ring_blocks_reg
 );
 
   localparam RING_ROWS = 64;
@@ -40,7 +48,6 @@ module jv_xfm_chk #(
   endfunction
 
   // Track input blocks
-  wire accept = s_valid && s_ready;
   logic [4:0] in_beat;
   logic [1:0] in_size;
   logic in_inverse, in_dst, in_ten_bit;
@@ -128,11 +135,47 @@ module jv_xfm_chk #(
   a_output_last :
   assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> (m_last == (out_beat == last_beat(m_size))));
 
+  // Forward results feed a quantizer that takes a beat every second cycle. Only the direct path sends
+  // inverse results in consecutive cycles
   a_output_spaced :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |=> !m_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) DIRECT_8X8 == 0 |-> (m_valid |=> !m_valid));
+
+  a_forward_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_valid && !m_inverse) |=> !(m_valid && !m_inverse));
 
   a_ready_alternates :
-  assert property (@(posedge clk) disable iff (!rst_n) s_ready |=> !s_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) DIRECT_8X8 == 0 |-> (s_ready |=> !s_ready));
+
+  // Column beats of direct blocks still to enter the datapath
+  logic [3:0] direct_columns;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      direct_columns <= 4'd0;
+    end else begin
+      direct_columns <= direct_columns + ((direct_start && accept) ? 4'd2 : 4'd0) - (take_direct ? 4'd1 : 4'd0);
+    end
+  end
+
+  a_direct_columns :
+  assert property (@(posedge clk) disable iff (!rst_n) take_direct |-> direct_columns != 4'd0);
+
+  a_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) accept == (s_valid && s_ready));
+
+  // One source a cycle into the datapath
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({take_direct, read_valid_reg, accept}) && (core_in_valid == (take_direct || read_valid_reg || accept)));
+
+  a_direct_only_8 :
+  assert property (@(posedge clk) disable iff (!rst_n) direct_start && accept |-> (s_size == 2'd1 && !s_dst));
+
+  a_direct_behind_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) direct_start && accept |-> ring_blocks_reg == 7'd0);
+
+  a_ring_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_blocks_reg <= 7'd64);
 
   a_quiet_in_reset :
   assert property (@(posedge clk) (in_reset && !rst_n) |-> (!s_ready && !m_valid));
@@ -152,13 +195,20 @@ module jv_xfm_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) accept && s_size == 2'd3 && s_last);
   c_queue_deep :
   cover property (@(posedge clk) disable iff (!rst_n) push && queue_count_reg >= 6'd24);
+  c_direct_8 :
+  cover property (@(posedge clk) disable iff (!rst_n) direct_start && accept);
+  c_ring_behind_direct :
+  cover property (@(posedge clk) disable iff (!rst_n) accept && in_beat == 5'd0 && !direct_start && direct_columns != 4'd0);
+  c_direct_behind_direct :
+  cover property (@(posedge clk) disable iff (!rst_n) accept && direct_start && direct_columns != 4'd0);
   c_ring_full :
   cover property (@(posedge clk) disable iff (!rst_n) write_row && live_rows >= 8'd56);
 
 endmodule
 
 bind jv_xfm jv_xfm_chk #(
-    .USER_W(USER_W)
+    .USER_W    (USER_W),
+    .DIRECT_8X8(DIRECT_8X8)
 ) u_jv_xfm_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -182,5 +232,12 @@ bind jv_xfm jv_xfm_chk #(
     .column_last    (column_last),
     .column_size    (column_size),
     .push           (push),
-    .queue_count_reg(queue_count_reg)
+    .queue_count_reg(queue_count_reg),
+    .core_in_valid  (core_in_valid),
+    .take_direct    (take_direct),
+    .take_read      (take_read),
+    .read_valid_reg (read_valid_reg),
+    .accept         (accept),
+    .direct_start   (direct_start),
+    .ring_blocks_reg(ring_blocks_reg)
 );

@@ -178,7 +178,8 @@ module jv_rec_feed (
   end
 
   jv_xfm #(
-      .USER_W(USER_W)
+      .USER_W    (USER_W),
+      .DIRECT_8X8(1)
   ) u_engine (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -2,7 +2,8 @@
 `include "jv_defs.vh"
 
 module jv_xfm #(
-    parameter USER_W = 8
+    parameter USER_W = 8,
+    parameter DIRECT_8X8 = 0
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -30,7 +31,8 @@ module jv_xfm #(
   localparam ROW_W = 6;
   localparam QUEUE_DEPTH = 32;
   localparam QUEUE_W = 5;
-  localparam TAG_W = 3 + USER_W + BEAT_W + ROW_W;
+  localparam TAG_W = 4 + USER_W + BEAT_W + ROW_W;
+  localparam BLOCKS_W = 7;
 
   // Queue entry of a block whose rows are written
   localparam ENTRY_USER = 0;
@@ -48,6 +50,7 @@ module jv_xfm #(
   localparam TAG_TEN_BIT = TAG_USER + USER_W;
   localparam TAG_LAST = TAG_TEN_BIT + 1;
   localparam TAG_COLUMN = TAG_LAST + 1;
+  localparam TAG_DIRECT = TAG_COLUMN + 1;
 
   function [BEAT_W-1:0] last_beat(input [SIZE_W-1:0] size);
     begin
@@ -78,29 +81,30 @@ module jv_xfm #(
 
   // Alternate input cycles, which also read the memory, with memory write cycles
   reg phase_reg;
+  reg [BEAT_W-1:0] in_beat_reg;
+  wire in_first = (in_beat_reg == {BEAT_W{1'b0}});
+  wire accept;
 
+  // Restart the phase at a block that starts on an empty engine, which may be in either cycle
   always @(posedge clk) begin
     if (!rst_n) begin
+      phase_reg <= 1'b0;
+    end else if (accept && in_first) begin
       phase_reg <= 1'b0;
     end else begin
       phase_reg <= !phase_reg;
     end
   end
 
-  assign s_ready = phase_reg;
-
-  wire accept = s_valid && phase_reg;
-
-  // Give every accepted beat the next ring row
-  reg [BEAT_W-1:0] in_beat_reg;
+  // Give every accepted beat of the ring path the next ring row
   reg [ROW_W-1:0] in_row_reg;
   reg [SIZE_W-1:0] in_size_reg;
   reg in_inverse_reg;
   reg in_dst_reg;
   reg in_ten_bit_reg;
   reg [USER_W-1:0] in_user_reg;
+  reg in_direct_reg;
 
-  wire in_first = (in_beat_reg == {BEAT_W{1'b0}});
   wire [SIZE_W-1:0] in_size = in_first ? s_size : in_size_reg;
   wire in_inverse = in_first ? s_inverse : in_inverse_reg;
   wire in_dst = in_first ? s_dst : in_dst_reg;
@@ -111,13 +115,51 @@ module jv_xfm #(
   // Take block ends from the beat count of the size, so a wrong s_last cannot shift the ring
   wire unused_ok = &{1'b0, s_last};
 
+  // Count the ring-path blocks until their last column beat enters the datapath
+  reg [BLOCKS_W-1:0] ring_blocks_reg;
+  reg [1:0] hold_reg;
+  reg read_valid_reg;
+  reg read_last_reg;
+  wire direct_first;
+  wire direct_second;
+
+  wire ring_empty = (ring_blocks_reg == {BLOCKS_W{1'b0}});
+  wire direct_column = direct_first || direct_second;
+
+  // An 8x8 block that starts while no ring-path block is in flight takes the direct path
+  wire direct_start = (DIRECT_8X8 != 0) && in_first && ring_empty && (s_size == `JV_XFM_SIZE_8);
+  wire in_direct = in_first ? direct_start : in_direct_reg;
+
+  // Keep the input closed in reset, where the ring path counts as empty
+  reg out_of_reset_reg;
+
+  always @(posedge clk) begin
+    out_of_reset_reg <= rst_n;
+  end
+
+  // Take a beat in a row cycle, and with the direct path also in any cycle that starts a block on an empty
+  // ring or continues a direct block, unless a direct column beat needs the datapath
+  generate
+    if (DIRECT_8X8 != 0) begin : g_direct_ready
+      assign s_ready = !direct_column && !(|hold_reg) && (phase_reg || (out_of_reset_reg
+                       && ((in_first && ring_empty) || (!in_first && in_direct_reg))));
+    end else begin : g_ring_ready
+      assign s_ready = phase_reg;
+      wire unused_hold = &{1'b0, hold_reg, out_of_reset_reg};
+    end
+  endgenerate
+
+  assign accept = s_valid && s_ready;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       in_beat_reg <= {BEAT_W{1'b0}};
       in_row_reg  <= {ROW_W{1'b0}};
     end else if (accept) begin
       in_beat_reg <= in_last ? {BEAT_W{1'b0}} : in_beat_reg + 1'b1;
-      in_row_reg  <= in_row_reg + 1'b1;
+      if (!in_direct) begin
+        in_row_reg <= in_row_reg + 1'b1;
+      end
     end
   end
 
@@ -128,6 +170,24 @@ module jv_xfm #(
       in_dst_reg <= s_dst;
       in_ten_bit_reg <= s_ten_bit;
       in_user_reg <= s_user;
+      in_direct_reg <= direct_start;
+    end
+  end
+
+  // Close the input for two cycles after a forward direct block. The next block then ends at least four
+  // cycles after it, so its first column beat cannot meet the direct block's second one and its forward
+  // results cannot follow the direct block's last one in the next cycle
+  wire ring_start = accept && in_first && !direct_start;
+  wire ring_end = read_valid_reg && read_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_blocks_reg <= {BLOCKS_W{1'b0}};
+      hold_reg <= 2'b00;
+    end else begin
+      ring_blocks_reg <= ring_blocks_reg + {{(BLOCKS_W - 1) {1'b0}}, ring_start}
+                         - {{(BLOCKS_W - 1) {1'b0}}, ring_end};
+      hold_reg <= {hold_reg[0], accept && in_last && in_direct && !in_inverse};
     end
   end
 
@@ -189,8 +249,6 @@ module jv_xfm #(
   end
 
   // Delay the column attributes to meet the memory data
-  reg read_valid_reg;
-  reg read_last_reg;
   reg [SIZE_W-1:0] read_size_reg;
   reg read_inverse_reg;
   reg read_dst_reg;
@@ -225,6 +283,7 @@ module jv_xfm #(
 
   wire [TAG_W-1:0] row_tag;
   wire [TAG_W-1:0] column_tag;
+  wire [TAG_W-1:0] direct_tag;
 
   assign row_tag[TAG_ROW+:ROW_W] = in_row_reg;
   assign row_tag[TAG_BEAT+:BEAT_W] = in_beat_reg;
@@ -232,6 +291,7 @@ module jv_xfm #(
   assign row_tag[TAG_TEN_BIT] = in_ten_bit;
   assign row_tag[TAG_LAST] = in_last;
   assign row_tag[TAG_COLUMN] = 1'b0;
+  assign row_tag[TAG_DIRECT] = in_direct;
 
   assign column_tag[TAG_ROW+:ROW_W] = {ROW_W{1'b0}};
   assign column_tag[TAG_BEAT+:BEAT_W] = {BEAT_W{1'b0}};
@@ -239,16 +299,88 @@ module jv_xfm #(
   assign column_tag[TAG_TEN_BIT] = read_ten_bit_reg;
   assign column_tag[TAG_LAST] = read_last_reg;
   assign column_tag[TAG_COLUMN] = 1'b1;
+  assign column_tag[TAG_DIRECT] = 1'b0;
   wire [3:0] in_shift = row_shift(in_size, in_inverse, in_ten_bit);
   wire [3:0] read_shift = column_shift(read_size_reg, read_inverse_reg, read_ten_bit_reg);
 
-  wire core_in_valid = phase_reg ? accept : read_valid_reg;
-  wire [`JV_XFM_BEAT_W-1:0] core_in_data = phase_reg ? s_data : read_data;
-  wire [SIZE_W-1:0] core_in_size = phase_reg ? in_size : read_size_reg;
-  wire core_in_inverse = phase_reg ? in_inverse : read_inverse_reg;
-  wire core_in_dst = phase_reg ? in_dst : read_dst_reg;
-  wire [3:0] core_in_shift = phase_reg ? in_shift : read_shift;
-  wire [TAG_W-1:0] core_in_tag = phase_reg ? row_tag : column_tag;
+  // Transpose a direct block in registers: its first row beat waits, and the second completes both columns
+  reg [`JV_XFM_BEAT_W-1:0] direct_row_reg;
+  reg [`JV_XFM_BEAT_W-1:0] direct_column_reg;
+  reg direct_inverse_reg;
+  reg direct_ten_bit_reg;
+  reg [USER_W-1:0] direct_user_reg;
+  reg [1:0] direct_due_reg;
+  reg [`JV_XFM_BEAT_W-1:0] direct_first_data;
+  reg [`JV_XFM_BEAT_W-1:0] direct_second_data;
+  integer vector;
+  integer point;
+
+  always @(*) begin
+    for (vector = 0; vector < 8; vector = vector + 1) begin
+      for (point = 0; point < 4; point = point + 1) begin
+        if (vector < 4) begin
+          direct_first_data[16*(8*point+vector)+:16] = direct_row_reg[16*(8*vector+point)+:16];
+          direct_second_data[16*(8*point+vector)+:16] = direct_row_reg[16*(8*vector+point+4)+:16];
+        end else begin
+          direct_first_data[16*(8*point+vector)+:16] = core_data[16*(8*(vector-4)+point)+:16];
+          direct_second_data[16*(8*point+vector)+:16] = core_data[16*(8*(vector-4)+point+4)+:16];
+        end
+      end
+    end
+  end
+
+  // Send the first column beat as the last row beat leaves, and the second one or two cycles later
+  wire direct_row = (DIRECT_8X8 != 0) && core_valid && !core_tag[TAG_COLUMN] && core_tag[TAG_DIRECT];
+
+  assign direct_first = direct_row && core_tag[TAG_LAST];
+  assign direct_second = direct_due_reg[0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      direct_due_reg <= 2'b00;
+    end else if (direct_first) begin
+      direct_due_reg <= core_inverse ? 2'b01 : 2'b10;
+    end else begin
+      direct_due_reg <= {1'b0, direct_due_reg[1]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (direct_row && !core_tag[TAG_LAST]) begin
+      direct_row_reg <= core_data;
+    end
+    if (direct_first) begin
+      direct_column_reg <= direct_second_data;
+      direct_inverse_reg <= core_inverse;
+      direct_ten_bit_reg <= core_tag[TAG_TEN_BIT];
+      direct_user_reg <= core_tag[TAG_USER+:USER_W];
+    end
+  end
+
+  wire direct_inverse = direct_first ? core_inverse : direct_inverse_reg;
+  wire direct_ten_bit = direct_first ? core_tag[TAG_TEN_BIT] : direct_ten_bit_reg;
+
+  assign direct_tag[TAG_ROW+:ROW_W] = {ROW_W{1'b0}};
+  assign direct_tag[TAG_BEAT+:BEAT_W] = {BEAT_W{1'b0}};
+  assign direct_tag[TAG_USER+:USER_W] = direct_first ? core_tag[TAG_USER+:USER_W] : direct_user_reg;
+  assign direct_tag[TAG_TEN_BIT] = direct_ten_bit;
+  assign direct_tag[TAG_LAST] = direct_second;
+  assign direct_tag[TAG_COLUMN] = 1'b1;
+  assign direct_tag[TAG_DIRECT] = 1'b0;
+
+  // Select the datapath input: a direct column beat, a column beat from the memory, or the input beat
+  wire take_direct = (DIRECT_8X8 != 0) && direct_column;
+  wire take_read = (DIRECT_8X8 != 0) ? read_valid_reg : !phase_reg;
+
+  wire core_in_valid = take_direct || (take_read ? read_valid_reg : accept);
+  wire [`JV_XFM_BEAT_W-1:0] core_in_data = take_direct ? (direct_first ? direct_first_data : direct_column_reg)
+                                         : take_read ? read_data : s_data;
+  wire [SIZE_W-1:0] core_in_size = take_direct ? `JV_XFM_SIZE_8 : take_read ? read_size_reg : in_size;
+  wire core_in_inverse = take_direct ? direct_inverse : take_read ? read_inverse_reg : in_inverse;
+  wire core_in_dst = !take_direct && (take_read ? read_dst_reg : in_dst);
+  wire [3:0] core_in_shift = take_direct ? column_shift(`JV_XFM_SIZE_8, direct_inverse, direct_ten_bit)
+                           : take_read ? read_shift : in_shift;
+  wire [TAG_W-1:0] core_in_tag = take_direct ? direct_tag : take_read ? column_tag : row_tag;
 
   jv_xfm_core #(
       .TAG_W(TAG_W)
@@ -272,7 +404,7 @@ module jv_xfm #(
 
   // Write first-pass results, and queue a block with its last row
   wire core_column = core_tag[TAG_COLUMN];
-  wire write_row = core_valid && !core_column;
+  wire write_row = core_valid && !core_column && !core_tag[TAG_DIRECT];
   wire [BEAT_W-1:0] write_beat = core_tag[TAG_BEAT+:BEAT_W];
   wire [ROW_W-1:0] write_ring_row = core_tag[TAG_ROW+:ROW_W];
   wire push = write_row && core_tag[TAG_LAST];

@@ -32,13 +32,34 @@ module tb_xfm;
   logic              m_last;
   logic [USER_W-1:0] m_user;
 
+  // Both builds of the engine: the ring path alone, and with the direct 8x8 path of engine B
+  logic              direct;
+  logic              ring_ready;
+  logic              direct_ready;
+  logic              ring_m_valid;
+  logic              direct_m_valid;
+  logic [BEAT_W-1:0] ring_m_data;
+  logic [BEAT_W-1:0] direct_m_data;
+  logic [1:0]        ring_m_size;
+  logic [1:0]        direct_m_size;
+  logic              ring_m_inverse;
+  logic              direct_m_inverse;
+  logic              ring_m_dst;
+  logic              direct_m_dst;
+  logic              ring_m_ten_bit;
+  logic              direct_m_ten_bit;
+  logic              ring_m_last;
+  logic              direct_m_last;
+  logic [USER_W-1:0] ring_m_user;
+  logic [USER_W-1:0] direct_m_user;
+
   jv_xfm #(
     .USER_W(USER_W)
   ) dut (
     .clk      (clk),
     .rst_n    (rst_n),
-    .s_valid  (s_valid),
-    .s_ready  (s_ready),
+    .s_valid  (s_valid && !direct),
+    .s_ready  (ring_ready),
     .s_data   (s_data),
     .s_size   (s_size),
     .s_inverse(s_inverse),
@@ -46,15 +67,50 @@ module tb_xfm;
     .s_ten_bit(s_ten_bit),
     .s_last   (s_last),
     .s_user   (s_user),
-    .m_valid  (m_valid),
-    .m_data   (m_data),
-    .m_size   (m_size),
-    .m_inverse(m_inverse),
-    .m_dst    (m_dst),
-    .m_ten_bit(m_ten_bit),
-    .m_last   (m_last),
-    .m_user   (m_user)
+    .m_valid  (ring_m_valid),
+    .m_data   (ring_m_data),
+    .m_size   (ring_m_size),
+    .m_inverse(ring_m_inverse),
+    .m_dst    (ring_m_dst),
+    .m_ten_bit(ring_m_ten_bit),
+    .m_last   (ring_m_last),
+    .m_user   (ring_m_user)
   );
+
+  jv_xfm #(
+    .USER_W    (USER_W),
+    .DIRECT_8X8(1)
+  ) dut_direct (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .s_valid  (s_valid && direct),
+    .s_ready  (direct_ready),
+    .s_data   (s_data),
+    .s_size   (s_size),
+    .s_inverse(s_inverse),
+    .s_dst    (s_dst),
+    .s_ten_bit(s_ten_bit),
+    .s_last   (s_last),
+    .s_user   (s_user),
+    .m_valid  (direct_m_valid),
+    .m_data   (direct_m_data),
+    .m_size   (direct_m_size),
+    .m_inverse(direct_m_inverse),
+    .m_dst    (direct_m_dst),
+    .m_ten_bit(direct_m_ten_bit),
+    .m_last   (direct_m_last),
+    .m_user   (direct_m_user)
+  );
+
+  assign s_ready   = direct ? direct_ready : ring_ready;
+  assign m_valid   = direct ? direct_m_valid : ring_m_valid;
+  assign m_data    = direct ? direct_m_data : ring_m_data;
+  assign m_size    = direct ? direct_m_size : ring_m_size;
+  assign m_inverse = direct ? direct_m_inverse : ring_m_inverse;
+  assign m_dst     = direct ? direct_m_dst : ring_m_dst;
+  assign m_ten_bit = direct ? direct_m_ten_bit : ring_m_ten_bit;
+  assign m_last    = direct ? direct_m_last : ring_m_last;
+  assign m_user    = direct ? direct_m_user : ring_m_user;
 
   // Vectors
   logic [CTRL_W-1:0] stim_ctrl[$];
@@ -68,7 +124,9 @@ module tb_xfm;
   // Options
   int seed;
   int gap;
+  int pause;
   int reset_at;
+  int min_direct;
 
   // Progress
   longint cycle;
@@ -82,6 +140,7 @@ module tb_xfm;
   longint finish_at;
   bit     out_first;
   bit     m_valid_before;
+  bit     forward_before;
   int     resets_done;
   int     dropped_blocks;
 
@@ -93,9 +152,16 @@ module tb_xfm;
   longint last_output;
   int     outputs;
   longint last_in_cycle[$];
+  longint first_in_cycle[$];
   longint block_last_out;
+  longint ring_last_out;
+  longint block_first_out;
+  bit     block_direct;
+  int     direct_blocks;
+  int     pause_left;
   longint expected_first;
   localparam int BASE_LATENCY = 16;
+  localparam int DIRECT_LATENCY = 14;
   int     last_in_size[$];
   int     latency_min[4];
   int     latency_max[4];
@@ -150,7 +216,11 @@ module tb_xfm;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("gap=%d", gap)) gap = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("pause=%d", pause)) pause = 0;
+    if (!$value$plusargs("min_direct=%d", min_direct)) min_direct = 0;
+    if (!$value$plusargs("direct=%d", direct)) direct = 1'b0;
     block_last_out = -1;
+    ring_last_out = -1;
     void'($urandom(seed));
     load("xfm_stim.hex", stim_ctrl, stim_data);
     load("xfm_expect.hex", expect_ctrl, expect_data);
@@ -169,7 +239,8 @@ module tb_xfm;
       latency_max[code] = -1;
       latency_count[code] = 0;
     end
-    $display("tb_xfm: %0d beats in %0d blocks, seed %0d, gap %0d%%, reset at %0d", beats, block, seed, gap, reset_at);
+    $display("tb_xfm: %0d beats in %0d blocks, seed %0d, gap %0d%%, pause up to %0d, reset at %0d, %s", beats, block,
+             seed, gap, pause, reset_at, direct ? "engine with the direct 8x8 path" : "ring path only");
     running = 1;
   end
 
@@ -192,6 +263,9 @@ module tb_xfm;
     m_valid_before = 0;
     resets_done = 0;
     dropped_blocks = 0;
+    direct_blocks = 0;
+    block_direct = 0;
+    pause_left = 0;
     accepts = 0;
     outputs = 0;
     ready_in_first_reset_cycle = 0;
@@ -243,24 +317,40 @@ module tb_xfm;
                    $signed(m_data[16*lane+:16]));
     end
 
-    // Latency from the block's last input beat to its first output beat
+    // Latency from the block's last input beat to its first output beat. With the direct path, an 8x8 block
+    // that starts when every earlier block of the ring path has sent its last column beat into the datapath,
+    // seven cycles before it leaves, skips the memory: it leaves 14 cycles after its last input beat, and its second beat
+    // follows 2 cycles later forward and 1 cycle later inverse
     if (out_first) begin
       if (last_in_cycle.size() == 0) begin
         error($sformatf("block %0d leaves before its last input beat", block_of[out_index]));
       end else begin
+        longint first_in;
         latency = int'(cycle - last_in_cycle[0]);
-        expected_first = last_in_cycle.pop_front() + BASE_LATENCY;
-        if (block_last_out >= 0 && block_last_out + 2 > expected_first) expected_first = block_last_out + 2;
-        if (cycle != expected_first)
-          error($sformatf("block %0d first output beat at cycle %0d, expected %0d", block_of[out_index], cycle,
-                          expected_first));
+        first_in = first_in_cycle.pop_front();
         code = last_in_size.pop_front();
+        block_direct = direct && code == 1 && (ring_last_out < 0 || ring_last_out <= first_in + 6);
+        if (block_direct) begin
+          expected_first = last_in_cycle.pop_front() + DIRECT_LATENCY;
+          direct_blocks++;
+        end else begin
+          expected_first = last_in_cycle.pop_front() + BASE_LATENCY;
+          if (block_last_out >= 0 && block_last_out + 2 > expected_first) expected_first = block_last_out + 2;
+        end
+        if (cycle != expected_first)
+          error($sformatf("block %0d first output beat at cycle %0d, expected %0d%s", block_of[out_index], cycle,
+                          expected_first, block_direct ? " on the direct path" : ""));
         latency_count[code]++;
         if (latency < latency_min[code]) latency_min[code] = latency;
         if (latency > latency_max[code]) latency_max[code] = latency;
       end
+      block_first_out = cycle;
+    end else if (block_direct && cycle != block_first_out + (ctrl[2] ? 1 : 2)) begin
+      error($sformatf("block %0d second output beat at cycle %0d, expected %0d on the direct path",
+                      block_of[out_index], cycle, block_first_out + (ctrl[2] ? 1 : 2)));
     end
     if (ctrl[5]) block_last_out = cycle;
+    if (ctrl[5] && !block_direct) ring_last_out = cycle;
     out_first = ctrl[5];
     if (outputs == 0) first_output = cycle;
     last_output = cycle;
@@ -284,7 +374,10 @@ module tb_xfm;
       out_index = block_first[block];
     end
     last_in_cycle.delete();
+    first_in_cycle.delete();
     block_last_out = -1;
+    ring_last_out = -1;
+    block_direct = 0;
     last_in_size.delete();
     out_first = 1;
     resets_done++;
@@ -315,7 +408,9 @@ module tb_xfm;
         last_accept = cycle;
         accepts++;
         last_progress = cycle;
+        if (in_index == block_first[block_of[in_index]]) first_in_cycle.push_back(cycle);
         if (stim_ctrl[in_index][5]) begin
+          if (pause > 0) pause_left = $urandom_range(pause);
           last_in_cycle.push_back(cycle);
           last_in_size.push_back(int'(stim_ctrl[in_index][1:0]));
         end
@@ -324,15 +419,17 @@ module tb_xfm;
         error("s_ready unknown while s_valid is high");
       end
 
-      // Output beats, never two in a row
+      // Output beats, never two in a row, except inverse beats with the direct path
       if (active && m_valid === 1'b1) begin
-        if (m_valid_before) error("m_valid high in two consecutive cycles");
+        if (m_valid_before && !(direct && (m_inverse || !forward_before)))
+          error("m_valid high in two consecutive cycles");
         check_output();
         last_progress = cycle;
       end else if (active && m_valid !== 1'b0) begin
         error("m_valid unknown");
       end
       m_valid_before = active && m_valid === 1'b1;
+      forward_before = m_valid_before && !m_inverse;
 
       // Reset control
       rst_n <= !next_reset;
@@ -342,7 +439,10 @@ module tb_xfm;
       if (next_reset) begin
         drive_junk(1'b1);
       end else if (!(s_valid && active && s_ready !== 1'b1)) begin
-        if (in_index < beats && (gap == 0 || $urandom_range(99) >= gap)) drive_beat(in_index);
+        if (pause_left > 0) begin
+          pause_left--;
+          drive_junk(1'b0);
+        end else if (in_index < beats && (gap == 0 || $urandom_range(99) >= gap)) drive_beat(in_index);
         else drive_junk(1'b0);
       end
 
@@ -381,13 +481,19 @@ module tb_xfm;
 
     end
 
-    // Throughput while s_valid is held high
-    if (gap == 0 && reset_at == 0 && accepts > 1) begin
+    if (direct) begin
+      $display("tb_xfm: %0d blocks took the direct 8x8 path", direct_blocks);
+      if (direct_blocks < min_direct)
+        error($sformatf("only %0d blocks took the direct 8x8 path, at least %0d expected", direct_blocks, min_direct));
+    end
+
+    // Throughput while s_valid is held high. A direct block may take up to three input cycles of the ring path
+    if (gap == 0 && pause == 0 && reset_at == 0 && accepts > 1) begin
       per_beat = real'(last_accept - first_accept) / real'(accepts - 1);
       out_per_beat = outputs > 1 ? real'(last_output - first_output) / real'(outputs - 1) : 0.0;
       $display("tb_xfm: throughput %.3f cycles per input beat (%.1f 1D points per cycle), output %.3f cycles per beat",
                per_beat, 64.0 / per_beat, out_per_beat);
-      if (last_accept - first_accept > 2 * longint'(accepts - 1))
+      if (last_accept - first_accept > 2 * longint'(accepts - 1) + 6 * longint'(direct_blocks))
         error($sformatf("throughput %.3f cycles per input beat, the specification requires 2", per_beat));
     end
 
