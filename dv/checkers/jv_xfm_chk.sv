@@ -166,7 +166,8 @@ module jv_xfm_chk #(
   // One source a cycle into the datapath
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({take_direct, read_valid_reg, accept}) && (core_in_valid == (take_direct || read_valid_reg || accept)));
+    $onehot0({take_direct, read_valid_reg, accept})
+    && (core_in_valid == (take_direct || read_valid_reg || accept)));
 
   a_direct_only_8 :
   assert property (@(posedge clk) disable iff (!rst_n) direct_start && accept |-> (s_size == 2'd1 && !s_dst));
@@ -198,7 +199,8 @@ module jv_xfm_chk #(
   c_direct_8 :
   cover property (@(posedge clk) disable iff (!rst_n) direct_start && accept);
   c_ring_behind_direct :
-  cover property (@(posedge clk) disable iff (!rst_n) accept && in_beat == 5'd0 && !direct_start && direct_columns != 4'd0);
+  cover property (@(posedge clk) disable iff (!rst_n)
+    accept && in_beat == 5'd0 && !direct_start && direct_columns != 4'd0);
   c_direct_behind_direct :
   cover property (@(posedge clk) disable iff (!rst_n) accept && direct_start && direct_columns != 4'd0);
   c_ring_full :

@@ -31,8 +31,10 @@ module jv_xfm #(
   localparam ROW_W = 6;
   localparam QUEUE_DEPTH = 32;
   localparam QUEUE_W = 5;
-  localparam TAG_W = 4 + USER_W + BEAT_W + ROW_W;
+  localparam KIND_W = 2;
+  localparam TAG_W = 2 + KIND_W + USER_W + BEAT_W + ROW_W;
   localparam BLOCKS_W = 7;
+  localparam LANE_W = `JV_COEF_W;
 
   // Queue entry of a block whose rows are written
   localparam ENTRY_USER = 0;
@@ -49,8 +51,12 @@ module jv_xfm #(
   localparam TAG_USER = TAG_BEAT + BEAT_W;
   localparam TAG_TEN_BIT = TAG_USER + USER_W;
   localparam TAG_LAST = TAG_TEN_BIT + 1;
-  localparam TAG_COLUMN = TAG_LAST + 1;
-  localparam TAG_DIRECT = TAG_COLUMN + 1;
+  localparam TAG_KIND = TAG_LAST + 1;
+
+  // Kinds of datapath beat
+  localparam [KIND_W-1:0] KIND_RING_ROW = 2'd0;
+  localparam [KIND_W-1:0] KIND_DIRECT_ROW = 2'd1;
+  localparam [KIND_W-1:0] KIND_COLUMN = 2'd2;
 
   function [BEAT_W-1:0] last_beat(input [SIZE_W-1:0] size);
     begin
@@ -85,7 +91,7 @@ module jv_xfm #(
   wire in_first = (in_beat_reg == {BEAT_W{1'b0}});
   wire accept;
 
-  // Restart the phase at a block that starts on an empty engine, which may be in either cycle
+  // Restart the phase at every first beat, which on the direct path may come in either cycle
   always @(posedge clk) begin
     if (!rst_n) begin
       phase_reg <= 1'b0;
@@ -115,7 +121,7 @@ module jv_xfm #(
   // Take block ends from the beat count of the size, so a wrong s_last cannot shift the ring
   wire unused_ok = &{1'b0, s_last};
 
-  // Count the ring-path blocks until their last column beat enters the datapath
+  // A ring-path block is in flight until its last column beat enters the datapath
   reg [BLOCKS_W-1:0] ring_blocks_reg;
   reg [1:0] hold_reg;
   reg read_valid_reg;
@@ -174,19 +180,26 @@ module jv_xfm #(
     end
   end
 
-  // Close the input for two cycles after a forward direct block. The next block then ends at least four
-  // cycles after it, so its first column beat cannot meet the direct block's second one and its forward
-  // results cannot follow the direct block's last one in the next cycle
+  // Track ring-path blocks in flight
   wire ring_start = accept && in_first && !direct_start;
   wire ring_end = read_valid_reg && read_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ring_blocks_reg <= {BLOCKS_W{1'b0}};
-      hold_reg <= 2'b00;
     end else begin
       ring_blocks_reg <= ring_blocks_reg + {{(BLOCKS_W - 1) {1'b0}}, ring_start}
                          - {{(BLOCKS_W - 1) {1'b0}}, ring_end};
+    end
+  end
+
+  // Close the input for two cycles after a forward direct block. The next block then ends at least four
+  // cycles later, so its first column beat cannot meet the direct block's second one, and no forward result
+  // follows the direct block's last one in the next cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg <= 2'b00;
+    end else begin
       hold_reg <= {hold_reg[0], accept && in_last && in_direct && !in_inverse};
     end
   end
@@ -290,16 +303,14 @@ module jv_xfm #(
   assign row_tag[TAG_USER+:USER_W] = in_user;
   assign row_tag[TAG_TEN_BIT] = in_ten_bit;
   assign row_tag[TAG_LAST] = in_last;
-  assign row_tag[TAG_COLUMN] = 1'b0;
-  assign row_tag[TAG_DIRECT] = in_direct;
+  assign row_tag[TAG_KIND+:KIND_W] = in_direct ? KIND_DIRECT_ROW : KIND_RING_ROW;
 
   assign column_tag[TAG_ROW+:ROW_W] = {ROW_W{1'b0}};
   assign column_tag[TAG_BEAT+:BEAT_W] = {BEAT_W{1'b0}};
   assign column_tag[TAG_USER+:USER_W] = read_user_reg;
   assign column_tag[TAG_TEN_BIT] = read_ten_bit_reg;
   assign column_tag[TAG_LAST] = read_last_reg;
-  assign column_tag[TAG_COLUMN] = 1'b1;
-  assign column_tag[TAG_DIRECT] = 1'b0;
+  assign column_tag[TAG_KIND+:KIND_W] = KIND_COLUMN;
   wire [3:0] in_shift = row_shift(in_size, in_inverse, in_ten_bit);
   wire [3:0] read_shift = column_shift(read_size_reg, read_inverse_reg, read_ten_bit_reg);
 
@@ -319,18 +330,22 @@ module jv_xfm #(
     for (vector = 0; vector < 8; vector = vector + 1) begin
       for (point = 0; point < 4; point = point + 1) begin
         if (vector < 4) begin
-          direct_first_data[16*(8*point+vector)+:16] = direct_row_reg[16*(8*vector+point)+:16];
-          direct_second_data[16*(8*point+vector)+:16] = direct_row_reg[16*(8*vector+point+4)+:16];
+          direct_first_data[LANE_W*(8*point+vector)+:LANE_W] =
+              direct_row_reg[LANE_W*(8*vector+point)+:LANE_W];
+          direct_second_data[LANE_W*(8*point+vector)+:LANE_W] =
+              direct_row_reg[LANE_W*(8*vector+point+4)+:LANE_W];
         end else begin
-          direct_first_data[16*(8*point+vector)+:16] = core_data[16*(8*(vector-4)+point)+:16];
-          direct_second_data[16*(8*point+vector)+:16] = core_data[16*(8*(vector-4)+point+4)+:16];
+          direct_first_data[LANE_W*(8*point+vector)+:LANE_W] =
+              core_data[LANE_W*(8*(vector-4)+point)+:LANE_W];
+          direct_second_data[LANE_W*(8*point+vector)+:LANE_W] =
+              core_data[LANE_W*(8*(vector-4)+point+4)+:LANE_W];
         end
       end
     end
   end
 
   // Send the first column beat as the last row beat leaves, and the second one or two cycles later
-  wire direct_row = (DIRECT_8X8 != 0) && core_valid && !core_tag[TAG_COLUMN] && core_tag[TAG_DIRECT];
+  wire direct_row = (DIRECT_8X8 != 0) && core_valid && (core_tag[TAG_KIND+:KIND_W] == KIND_DIRECT_ROW);
 
   assign direct_first = direct_row && core_tag[TAG_LAST];
   assign direct_second = direct_due_reg[0];
@@ -365,8 +380,7 @@ module jv_xfm #(
   assign direct_tag[TAG_USER+:USER_W] = direct_first ? core_tag[TAG_USER+:USER_W] : direct_user_reg;
   assign direct_tag[TAG_TEN_BIT] = direct_ten_bit;
   assign direct_tag[TAG_LAST] = direct_second;
-  assign direct_tag[TAG_COLUMN] = 1'b1;
-  assign direct_tag[TAG_DIRECT] = 1'b0;
+  assign direct_tag[TAG_KIND+:KIND_W] = KIND_COLUMN;
 
   // Select the datapath input: a direct column beat, a column beat from the memory, or the input beat
   wire take_direct = (DIRECT_8X8 != 0) && direct_column;
@@ -403,8 +417,8 @@ module jv_xfm #(
   );
 
   // Write first-pass results, and queue a block with its last row
-  wire core_column = core_tag[TAG_COLUMN];
-  wire write_row = core_valid && !core_column && !core_tag[TAG_DIRECT];
+  wire core_column = (core_tag[TAG_KIND+:KIND_W] == KIND_COLUMN);
+  wire write_row = core_valid && (core_tag[TAG_KIND+:KIND_W] == KIND_RING_ROW);
   wire [BEAT_W-1:0] write_beat = core_tag[TAG_BEAT+:BEAT_W];
   wire [ROW_W-1:0] write_ring_row = core_tag[TAG_ROW+:ROW_W];
   wire push = write_row && core_tag[TAG_LAST];

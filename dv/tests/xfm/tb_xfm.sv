@@ -239,8 +239,8 @@ module tb_xfm;
       latency_max[code] = -1;
       latency_count[code] = 0;
     end
-    $display("tb_xfm: %0d beats in %0d blocks, seed %0d, gap %0d%%, pause up to %0d, reset at %0d, %s", beats, block,
-             seed, gap, pause, reset_at, direct ? "engine with the direct 8x8 path" : "ring path only");
+    $display("tb_xfm: %0d beats in %0d blocks, seed %0d, gap %0d%%, pause up to %0d, reset at %0d, %s", beats,
+             block, seed, gap, pause, reset_at, direct ? "engine with the direct 8x8 path" : "ring path only");
     running = 1;
   end
 
@@ -319,8 +319,8 @@ module tb_xfm;
 
     // Latency from the block's last input beat to its first output beat. With the direct path, an 8x8 block
     // that starts when every earlier block of the ring path has sent its last column beat into the datapath,
-    // seven cycles before it leaves, skips the memory: it leaves 14 cycles after its last input beat, and its second beat
-    // follows 2 cycles later forward and 1 cycle later inverse
+    // seven cycles before it leaves, skips the memory. It leaves 14 cycles after its last input beat, and its
+    // second beat follows 2 cycles later forward and 1 cycle later inverse
     if (out_first) begin
       if (last_in_cycle.size() == 0) begin
         error($sformatf("block %0d leaves before its last input beat", block_of[out_index]));
@@ -338,8 +338,8 @@ module tb_xfm;
           if (block_last_out >= 0 && block_last_out + 2 > expected_first) expected_first = block_last_out + 2;
         end
         if (cycle != expected_first)
-          error($sformatf("block %0d first output beat at cycle %0d, expected %0d%s", block_of[out_index], cycle,
-                          expected_first, block_direct ? " on the direct path" : ""));
+          error($sformatf("block %0d first output beat at cycle %0d, expected %0d%s", block_of[out_index],
+                          cycle, expected_first, block_direct ? " on the direct path" : ""));
         latency_count[code]++;
         if (latency < latency_min[code]) latency_min[code] = latency;
         if (latency > latency_max[code]) latency_max[code] = latency;
@@ -484,7 +484,8 @@ module tb_xfm;
     if (direct) begin
       $display("tb_xfm: %0d blocks took the direct 8x8 path", direct_blocks);
       if (direct_blocks < min_direct)
-        error($sformatf("only %0d blocks took the direct 8x8 path, at least %0d expected", direct_blocks, min_direct));
+        error($sformatf("only %0d blocks took the direct 8x8 path, at least %0d expected", direct_blocks,
+                        min_direct));
     end
 
     // Throughput while s_valid is held high. A direct block may take up to three input cycles of the ring path
