@@ -119,13 +119,19 @@ module jv_xfm_chk #(
   a_last_matches_size :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> (s_last == (in_beat == last_beat(block_size))));
 
+  // The engine takes a block's attributes from its first beat, and its callers keep them constant. Testbench
+  // runs that drive other attributes on later beats turn this check off with +xfm_free_attributes
+  bit free_attributes;
+
+  initial free_attributes = $test$plusargs("xfm_free_attributes");
+
   a_input_block_constant :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || free_attributes)
     (accept && in_beat != 5'd0) |-> (s_size == in_size && s_inverse == in_inverse && s_dst == in_dst &&
                                      s_ten_bit == in_ten_bit && s_user == in_user));
 
   a_dst_only_4 :
-  assert property (@(posedge clk) disable iff (!rst_n) (accept && s_dst) |-> (s_size == 2'd0));
+  assert property (@(posedge clk) disable iff (!rst_n) (accept && in_beat == 5'd0 && s_dst) |-> (s_size == 2'd0));
 
   a_output_block_constant :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -127,6 +127,7 @@ module tb_xfm;
   int pause;
   int reset_at;
   int min_direct;
+  int junk_attributes;
 
   // Progress
   longint cycle;
@@ -218,6 +219,7 @@ module tb_xfm;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("pause=%d", pause)) pause = 0;
     if (!$value$plusargs("min_direct=%d", min_direct)) min_direct = 0;
+    if (!$value$plusargs("junk_attributes=%d", junk_attributes)) junk_attributes = 0;
     if (!$value$plusargs("direct=%d", direct)) direct = 1'b0;
     block_last_out = -1;
     ring_last_out = -1;
@@ -283,6 +285,8 @@ module tb_xfm;
     s_user <= USER_W'($urandom);
   endtask
 
+  // Drive a beat; with +junk_attributes, every beat but a block's first carries random attributes, which the
+  // engine must ignore
   task automatic drive_beat(input int index);
     s_valid <= 1'b1;
     s_data <= stim_data[index];
@@ -292,6 +296,13 @@ module tb_xfm;
     s_ten_bit <= stim_ctrl[index][4];
     s_last <= stim_ctrl[index][5];
     s_user <= stim_ctrl[index][13:6];
+    if (junk_attributes && index != block_first[block_of[index]]) begin
+      s_size <= 2'($urandom);
+      s_inverse <= 1'($urandom);
+      s_dst <= 1'($urandom);
+      s_ten_bit <= 1'($urandom);
+      s_user <= USER_W'($urandom);
+    end
   endtask
 
   // Check one output beat against the next expected beat
