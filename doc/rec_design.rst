@@ -105,9 +105,10 @@ The prediction pipeline has three stages:
 #. Stage B, only for DC blocks of 16x16 and up: the DC value. Stage C computes the DC value of 4x4 and 8x8
    blocks itself, so their chains skip stage B.
 #. Stage C: one beat a cycle of up to 32 samples, in the row order of the forward input. A 4x4 block is
-   registered for ``jv_x4``. A beat of engine B goes straight into the engine, whose input phase takes a beat
-   every second cycle, because one register less here shortens the period of the 8x8 chain from 48 to 46
-   cycles.
+   registered for ``jv_x4``, so ``jv_x4`` gets its prediction, source and attributes straight from registers
+   (``out_pred_reg``, ``out_source_reg``, ``out_comp_reg`` and ``out_intra_reg``) and its first stage has the
+   whole period. A beat of engine B goes straight into the engine without a register, which saves one cycle
+   of the 8x8 chain.
 
 Every lane computes ``(wa * a + wb * b + wc * c + wd * d + round) >> shift`` and clips it. ``a`` and ``b``
 are two taps from the reference set (left 0 to 63, corner, top 0 to 63), ``c`` and ``d`` are block constants
@@ -175,6 +176,33 @@ beats of two blocks, so a dequantized beat that arrives while a forward block ho
 and the input is free, the beat enters the engine in the cycle it leaves the quantizer. Predictions wait in a
 second 64-beat RAM queue in engine order and are added to the inverse results. With one TU per component in
 flight, neither queue holds more than 48 beats.
+
+Engine B is built with its direct 8x8 path, which the transform design note describes. An 8x8 block that starts
+while no block of another size is in the engine's transpose memory is transposed in registers. Its two beats
+enter back to back and its inverse results leave back to back, so an intra 8x8 TU is reconstructed 40 cycles
+after its issue:
+
+.. list-table:: Intra 8x8 TU on the direct path
+   :header-rows: 1
+
+   * - Cycles after the issue
+     - Step
+   * - 0
+     - Stage A
+   * - 1, 2
+     - Stage C, forward beats into engine B
+   * - 16, 18
+     - Coefficients into the quantizer
+   * - 22, 24
+     - Dequantized beats into engine B
+   * - 38, 39
+     - Residual added to the prediction
+   * - 40
+     - Reconstruction registered and written into the neighbor buffers, and the next TU of the chain issued
+
+A chroma 8x8 TU in flight on engine B can delay a luma 8x8 TU by a few cycles, because the engine has one
+datapath. A chroma TU of 16x16 or larger uses the transpose memory, and a luma 8x8 TU that starts while it is
+there goes through the memory as well, which takes at least 46 cycles.
 
 4x4 path
 ~~~~~~~~
@@ -293,29 +321,36 @@ and ``jv_rec_syntax`` are bound as well.
      - ``worst4x4_8``, ``worst4x4_10``
      - 10 cycles
      - 10 cycles
-   * - Luma 8x8 TU, issue to reconstruction
+   * - Luma 8x8 TU, issue to reconstruction, every TU an intra 8x8
      - ``worst8x8_10``, ``chain8x8_8``
-     - 46 cycles in a chain
-     - 40 cycles, not met
+     - 40 cycles
+     - 40 cycles
+   * - Luma 8x8 TU, issue to reconstruction, decisions of the mode-decision model
+     - ``md_8``
+     - 40 to 42 cycles
+     - not checked
    * - Busy cycles, every TU an intra 4x4, noise at QP 0
      - ``worst4x4_8``, ``worst4x4_10``
      - 2,585
      - 2,624 (2,560 and 64 of fill and drain)
-   * - Busy cycles, every TU an intra 8x8, noise at QP 0, 10 bits
-     - ``worst8x8_10``
-     - 2,972
-     - 3,000 for the stage, and 2,624 by the schedule table, not met
+   * - Busy cycles, every TU an intra 8x8, noise at QP 0
+     - ``worst8x8_10``, ``chain8x8_8``
+     - 2,589
+     - 2,624
    * - Busy cycles, decisions of the mode-decision model, 8 bits, QP 27
      - ``md_8``
-     - 2,776
-     - 3,000
+     - 2,441
+     - 2,624
 
-The 8x8 figure follows from engine B: two 2D passes of 16 cycles each, six cycles of the quantizer and the
-two-cycle beat spacing of each direction already give 42 cycles, before the prediction and the
-reconstruction. A CTU whose TUs are all 8x8 therefore stays below the stage bound of 3,000 cycles by only 28
-cycles and exceeds the RECON figure of the schedule table. The run ``chain8x8_8`` checks both targets and is a
-known failure. The 4x4 figure of 2,585 cycles includes 11 cycles from the start event to the first TU and 12
-cycles from the last TU to the commit.
+The runs ``worst4x4_8``, ``worst4x4_10``, ``worst8x8_10`` and ``chain8x8_8`` fail on a CTU above the schedule
+of the encoding specification (``40 * n8 + 64`` busy cycles) and on a TU above the latency limit, and ``md_8``
+and ``md_10`` on a CTU above the schedule. The 4x4 figure of 2,585 cycles includes 11 cycles from the start
+event to the first TU and 12 cycles from the last TU to the commit, and the 8x8 figure of 2,589 cycles 12 and
+15.
+
+In the runs with random decisions, a luma 8x8 TU that starts while a chroma TU of 16x16 or larger is in engine
+B's transpose memory waits for that TU's column pass and takes up to 75 cycles (``qp_step_10``, ``wide_10``).
+These runs check the reconstruction and the records, not the schedule.
 
 Limits
 ------

@@ -143,6 +143,9 @@ jv_xfm
    * - ``USER_W``
      - 8
      - Width of the user tag that travels with each block
+   * - ``DIRECT_8X8``
+     - 0
+     - 1 adds the direct 8x8 path described below. Engine B sets it, engine A does not
 
 .. list-table:: Ports
    :header-rows: 1
@@ -162,7 +165,8 @@ jv_xfm
    * - ``s_ready``
      - out
      - 1
-     - Input beat accepted when both are high. Depends only on the engine's state
+     - Input beat accepted when both are high. Depends only on the engine's state, never on ``s_valid`` or
+       the beat
    * - ``s_data``
      - in
      - 512
@@ -204,8 +208,9 @@ jv_xfm
      - as above
      - The block's attributes, with every beat
 
-``s_size``, ``s_inverse``, ``s_dst``, ``s_ten_bit`` and ``s_user`` are constant over the beats of a block.
-Blocks leave in the order they entered.
+The engine takes ``s_size``, ``s_inverse``, ``s_dst``, ``s_ten_bit`` and ``s_user`` from the first beat of a
+block and ignores them on its other beats, where RECON and mode decision keep them constant. Blocks leave in
+the order they entered.
 
 Schedule
 ~~~~~~~~
@@ -213,15 +218,32 @@ Schedule
 The 1D datapath alternates two kinds of cycle. In a row cycle it takes one input beat and writes the first-pass
 result into a transpose memory. In a column cycle it reads one beat of a block whose first pass is complete
 from the other transpose memory and sends the second-pass result to ``m_data``. The alternation is fixed, so
-``m_valid`` is never high in two consecutive cycles. The engine therefore runs 32 1D points per cycle and
-finishes one 2D block every ``N * N / 16`` cycles in steady state, at every size and on any mix of sizes,
-directions and transform types, with no bubble when the size changes.
+without the direct 8x8 path ``m_valid`` is never high in two consecutive cycles. The engine therefore runs 32
+1D points per cycle and finishes one 2D block every ``N * N / 16`` cycles in steady state, at every size and on
+any mix of sizes, directions and transform types, with no bubble when the size changes.
 
 The engine meets this rate when ``s_valid`` stays high: it then takes an input beat in every row cycle.
 Blocks leave in order, and the column passes of consecutive blocks run back to back. A block's first output
 beat therefore comes 16 cycles after its last input beat, or, when the column pass of the block ahead of it is
 still running, in the second cycle after that block's last output beat, whichever is later. A small block that
 follows a large one waits for the large block's column pass.
+
+Direct 8x8 path
+~~~~~~~~~~~~~~~
+
+With ``DIRECT_8X8`` set, an 8x8 block whose first beat is accepted while no other block uses the transpose
+memory is direct: it is transposed in registers instead. A block uses the transpose memory from its first input
+beat until its last column beat enters the datapath, which is 7 cycles before that beat leaves. A direct block
+may send its second beat in the cycle after its first, its first output beat leaves 14 cycles after its last
+input beat, and its second output beat 2 cycles after the first for a forward block or 1 cycle after it for an
+inverse block. Blocks still leave in order, and other blocks keep the timing above.
+
+``s_ready`` is then also high outside row cycles, while the memory is free or between the two beats of a direct
+block, and it is low in the cycles in which a direct block's column beats enter the datapath and in the two
+cycles after the last beat of a forward direct block. Forward results never leave in consecutive cycles, but an
+inverse result may follow any result in the next cycle. A direct block may take up to three row cycles from the
+other blocks, so the rate above holds on any stream that keeps the transpose memory in use. A stream of 8x8
+blocks alone stays on the direct path and runs at about 29 1D points per cycle.
 
 jv_quant
 --------

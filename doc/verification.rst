@@ -618,8 +618,8 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - Transforms against NumPy products and the SciPy bounds, quantizer, intra prediction, preselection, mode decision and RECON with an independent record decoder
      - passed
    * - Transform engine
-     - ``xfm``: 21 runs
-     - Every output beat against the model, both directions, all sizes, DST, 8 and 10 bits, extreme inputs, block order and the latency rule, 32 1D points per cycle on all-4x4 streams and random mixes, reset in traffic
+     - ``xfm``: 32 runs
+     - Every output beat against the model, both directions, all sizes, DST, 8 and 10 bits, extreme inputs, block order and the latency rule, 32 1D points per cycle on all-4x4 streams and random mixes, reset in traffic, random attributes on all beats but a block's first. The same with the direct 8x8 path of engine B, with the timing of every direct block
      - passed
    * - Transpose memory
      - ``tpm``: 8 runs; ``make formal`` (``tpm``)
@@ -662,11 +662,11 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - Decision words, ``R_ctu``, pass counts and engine-A beats against the model, budgets 1,728 to 2,900, partial CTUs, abort and reset, busy cycles
      - passed
    * - RECON
-     - ``rec``: 25 runs, 1 of them known failing
+     - ``rec``: 25 runs
      - Reconstruction, records, side data, levels, CU events and busy cycles of the whole stage against the model,
        every CU size, NxN, TU split, QP -12 to 51, partial CTUs, sink stalls, abort, reset, constrained intra, the
        4x4 and 8x8 chain latencies
-     - passed, 1 known failing (README)
+     - passed
    * - RECON syntax and side data
      - ``rec_syntax``: 18 runs
      - Every record and side-data byte against the model, modular QP deltas, NxN, TU splits, sink stalls, worst-case record rate
@@ -680,14 +680,14 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - Records in order with picture start and end, 10,000-cycle stall, aborts
      - passed
    * - Top-level intra
-     - ``top_intra``: 22 runs, 8 of them known failing
+     - ``top_intra``: 22 runs, 1 of them known failing
      - ``jv_frame`` intra pictures against the model: records, reconstruction, side data, done records, MD_PASSES
        and the completion registers, at 8 and 10 bits, slice QPs -12 to 51, a 56-line last row, a width of 200,
        budget 1,728, noise with every packet within one stage time, AXI stress, a 10,000-cycle sink stall, AXI
        errors, abort and reset under traffic. The three invariants are checked inside the run: each TU's
        neighbor availability against the units a decoder holds in z-order, each TU's reconstruction against
        the model as RECON writes it, and every stage's busy count against 3,000 and the schedule table
-     - passed, 8 known failing (README)
+     - passed, 1 known failing (README)
    * - Reference window
      - ``refc``: 14 runs
      - Every window read of the four ports and of DECIDE's second lane against the model, requested bytes against

@@ -2,11 +2,13 @@ Design of jv_xfm and jv_tpm
 ===========================
 
 ``jv_xfm`` is one 1D transform datapath (``jv_xfm_core``), one transpose memory (``jv_tpm``) and a small
-controller that alternates the first pass of one block with the second pass of another. The datapath is the
-factored DCT of the reference article "Video codec chip design principles, part 07: the reconstruction loop",
-section "VLSI implementation: transform", and the memory is the diagonally mapped single-port SRAM of its
-section "VLSI implementation: transpose memory", extended to 16x16, 8x8 and the 4x4 pair. The engine computes
-the arithmetic and the beat format of the transform and quantization path specification exactly.
+controller that alternates the first pass of one block with the second pass of another. Engine B adds a direct
+path that transposes an 8x8 block in registers, which shortens the chain of intra 8x8 TUs in RECON. The
+datapath is the factored DCT of the reference article "Video codec chip design principles, part 07: the
+reconstruction loop", section "VLSI implementation: transform", and the memory is the diagonally mapped
+single-port SRAM of its section "VLSI implementation: transpose memory", extended to 16x16, 8x8 and the 4x4
+pair. The engine computes the arithmetic and the beat format of the transform and quantization path
+specification exactly.
 
 Datapath
 --------
@@ -243,6 +245,60 @@ queue are large enough for any mix:
 * When a block is queued, at most 32 column beats remain to be read, its own included, and every queued block
   has at least one, so 32 entries suffice. A 32x32 block followed by 4x4 pairs at full rate fills the queue.
 
+Direct 8x8 path
+~~~~~~~~~~~~~~~
+
+With the parameter ``DIRECT_8X8`` set, as in engine B, an 8x8 block whose first beat arrives while no block of
+the ring path is in flight skips the transpose memory. A ring-path block is in flight from its first input beat
+until its last column beat enters the datapath. Such an 8x8 block is called direct, and it runs as follows:
+
+#. Its two row beats may enter in any two cycles, back to back when the caller has them. The phase register
+   restarts at its first beat.
+#. Its first row result waits in a 512-bit register. In the cycle in which the second row result leaves the
+   datapath, both transposed beats are formed by wiring, the first enters the datapath at once and the second
+   is held in a second register.
+#. The second column beat follows two cycles later for a forward block, because the quantizer takes a beat
+   every second cycle, and one cycle later for an inverse block.
+
+A direct block uses no ring row and no queue entry. Its column beats take datapath cycles that would otherwise
+take an input beat, so ``s_ready`` is low in those cycles. It is also low in the two cycles after the last beat
+of a forward direct block. The next block then ends at least four cycles after it, so its first column beat
+cannot meet the direct block's second one and its forward results never follow the direct block's last one in
+the next cycle. After an inverse direct block no such gap is needed, and its results may leave back to back
+with those of the next block.
+
+Several direct blocks can be in flight, each with its column beats at fixed times, and the two registers are
+always free again before the next direct block needs them. Blocks still leave in order: a direct block starts
+only when every earlier ring-path block has sent its last column beat into the datapath, and every later block
+sends its column beats after the direct block's. A beat read from the memory never meets a direct column beat,
+because the first column beat of a ring block behind a direct block enters the datapath at least 10 cycles
+after the direct block's last input beat, after both of its column beats.
+
+``s_ready`` is still a function of the engine's state alone. Outside a direct column beat and the two closed
+cycles, it is high in a row cycle, in any cycle that starts a block while no ring-path block is in flight, and
+in any cycle between the two beats of a direct block. The engine tells a direct block from its first beat's
+size, so the caller needs no extra signal. A block of another size may also start in the other cycle while no
+ring-path block is in flight. The phase register then restarts, so its rows are written and read in the usual
+cycles.
+
+.. list-table:: An intra 8x8 TU of RECON on the direct path, from its issue in cycle 0
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - 1, 2
+     - Forward row beats enter
+   * - 9, 11
+     - Forward column beats enter
+   * - 16, 18
+     - Coefficient beats leave for the quantizer
+   * - 22, 24
+     - Dequantized beats return and enter as inverse row beats
+   * - 31, 32
+     - Inverse column beats enter
+   * - 38, 39
+     - Residual beats leave, and the reconstruction is registered in cycles 39 and 40
+
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -273,8 +329,13 @@ beat of the block ahead of it if that is later. Its other beats follow every sec
      - 140
      - 16
 
+A direct block's first output beat leaves 14 cycles after its last input beat, and its second beat 2 cycles
+later forward or 1 cycle later inverse. A direct block costs the ring path at most three row cycles, so
+engine B keeps the full rate on a stream of 4x4 pairs and on any stream whose ring path never runs empty, but
+not on a stream of 8x8 blocks alone.
+
 ``make test T=xfm`` measures the rate with ``s_valid`` held high and checks every first output beat against
-the rule above.
+these rules.
 
 .. list-table:: Measured throughput (``make test T=xfm``)
    :header-rows: 1
@@ -295,6 +356,22 @@ the rule above.
      - 1,000 blocks of random size, direction and type
      - 2.000
      - 32
+   * - ``direct_thru_all4``, with the direct path
+     - 2,000 4x4 pairs
+     - 2.000
+     - 32
+   * - ``direct_thru_mix``, with the direct path
+     - 1,000 blocks of random size, direction and type
+     - 2.000
+     - 32
+   * - ``direct_size8_back_to_back``, with the direct path
+     - 400 8x8 blocks, every one direct
+     - 2.213
+     - 28.9
+
+A stream of 8x8 blocks alone never fills the ring path, so with the direct path every block stays direct, and
+the two closed cycles after each forward block cost the rate above. RECON never sends such a stream, because
+each of its components has one TU in flight.
 
 Verification
 ------------
@@ -310,7 +387,16 @@ is tagged with its beat and lane. The proof checks every lane of the read beat t
 beat. It therefore covers every element of every size at every base, which shows that the mapping is a
 permutation and that no two elements of one access share a bank. Run it as ``make formal``.
 
+``dv/tests/xfm`` holds both builds of the engine and drives one of them per run with the vectors of the
+reference model. The runs named ``direct_*`` use the build with the direct path, most of them with pauses of
+random length between blocks, so that many 8x8 blocks find the ring path empty. From the output times it has
+seen, the testbench decides on its own which blocks must take the direct path, checks their two output cycles,
+and fails a run in which fewer blocks than its ``+min_direct`` took it. The runs named ``attr_junk_*`` drive
+random attributes on every beat but a block's first, which the engine must ignore.
+
 ``jv_tpm_chk`` repeats the transpose check in simulation against a shadow copy of the ring and asserts that a
 read and a write never share a cycle. ``jv_xfm_chk`` asserts that ``s_last`` matches the size, that the block
-attributes stay constant, that ``m_valid`` never lasts two cycles, that the queue and the ring never overflow,
-and that the outputs stay low in reset.
+attributes stay constant, that ``m_valid`` never lasts two cycles (forward results only, with the direct path),
+that the queue and the ring never overflow, and that the outputs stay low in reset. With the direct path it
+also asserts that one source at most feeds the datapath in a cycle, that only 8x8 blocks take the direct path
+and only behind an empty ring path, and that no direct column beat is sent without a direct block.

@@ -109,13 +109,13 @@ slow corner for setup and fast corner for hold).
 | SEARCH busy cycles, full CTU (`ipre`) | 3,000 (schedule 1,728) | 1,759 |
 | DECIDE busy cycles, worst CTU at budget 2,900 (`md`) | 3,000 | 2,877 |
 | RECON busy cycles, noise at QP 0 with every TU 4x4 (`rec`) | 3,000 (schedule 2,560) | 2,585 |
-| RECON busy cycles, noise at QP 0 with every TU 8x8, 10 bits (`rec`) | 3,000 (schedule 2,560) | 2,972 |
-| Busy cycles per stage in `jv_frame`, noise at QP 0, 8 bits (`top_intra`, run `worst_noise_8b_q0`) | 3,000 each | LOAD 230, SEARCH 1,759, DECIDE 2,877, RECON 2,067 |
-| Busy cycles per stage in `jv_frame`, noise at QP -12, 10 bits (`top_intra`, run `worst_noise_10b_qm12`) | 3,000 each | LOAD 430, SEARCH 1,759, DECIDE 2,876, RECON 2,597 |
-| Largest RECON busy count in `jv_frame` over every run (`top_intra`, run `pan_10b_q51_two`) | 3,000 (schedule 2,560) | 2,923 (known issue) |
-| Syntax beats of a noise CTU in `jv_frame` with a ready sink (`top_intra`, runs `worst_noise_*`) | one stage time | 1,163 beats in 2,084 cycles at QP 0, 8 bits; 1,615 beats in 2,610 cycles at QP -12, 10 bits |
+| RECON busy cycles, noise at QP 0 with every TU 8x8, 10 bits (`rec`) | 3,000 (schedule 2,560) | 2,589 |
+| Busy cycles per stage in `jv_frame`, noise at QP 0, 8 bits (`top_intra`, run `worst_noise_8b_q0`) | 3,000 each | LOAD 230, SEARCH 1,759, DECIDE 2,877, RECON 1,981 |
+| Busy cycles per stage in `jv_frame`, noise at QP -12, 10 bits (`top_intra`, run `worst_noise_10b_qm12`) | 3,000 each | LOAD 430, SEARCH 1,759, DECIDE 2,876, RECON 2,587 |
+| Largest RECON busy count in `jv_frame` over every run (`top_intra`, run `pan_8b_q0_two`) | 3,000 (schedule 2,560) | 2,593 |
+| Syntax beats of a noise CTU in `jv_frame` with a ready sink (`top_intra`, runs `worst_noise_*`) | one stage time | 1,163 beats in 2,013 cycles at QP 0, 8 bits; 1,615 beats in 2,600 cycles at QP -12, 10 bits |
 | Intra 4x4 TU, issue to reconstruction (`rec`) | 10 cycles | 10 cycles |
-| Intra 8x8 TU, issue to reconstruction (`rec`) | 40 cycles | 46 cycles (known issue) |
+| Intra 8x8 TU, issue to reconstruction, every TU 8x8 (`rec`, runs `chain8x8_8`, `worst8x8_10`) | 40 cycles | 40 cycles |
 | Syntax records of a noise CTU at QP 0 with every TU 4x4 (`rec_syntax`) | one stage time | 1,622 records in 1,628 cycles |
 | Read bandwidth at 500-cycle read latency (`axi`) | 0.47 beats per cycle | 1.00 beats per cycle |
 | Reconstruction writer, commit to done record at 200 to 400 cycles write latency (`recw`) | | at most 1,926 cycles |
@@ -165,7 +165,8 @@ Features not built yet:
 - Every unit now passes the flow's memory check, but `make synth` has no figures yet for `jv_recw` (stopped after
   2,402 s), `jv_ipre` (stopped after 1,205 s) and `jv_fme`, on a machine shared with other builds. `jv_xfm`
   took 2,052 s of synthesis alone. `jv_md`, `jv_rec_core`, `jv_rec` and the connected `jv_frame`, which contain
-  it, have not been run. Their timing is unknown.
+  it, have not been run. Their timing is unknown. The `jv_xfm` figures are those of engine A, because engine B's
+  direct 8x8 path (parameter `DIRECT_8X8`) is built only inside `jv_rec_core`, so that path has not been timed.
 - The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) are outside `make test`
   and are run by hand as `doc/refc_design.rst` describes.
 
@@ -185,12 +186,10 @@ Missed targets:
   (the reference model's `window_fetch_bytes`, which `refc` matches byte for byte). The sizes that the
   requirements name stay under the target.
 
-- An intra 8x8 TU takes 46 cycles from issue to reconstruction on engine B (`make test T=rec`, run
-  `chain8x8_8`, known failing), against the architecture's 40. A CTU whose TUs are all chained intra 8x8 takes
-  2,972 busy cycles in RECON, inside the 3,000-cycle bound by 28 cycles but over the 2,624 of the schedule table.
-  Engine B's two passes and the quantizer alone take 42 cycles, so this needs a low-latency 8x8 path. At the
-  top level the same latency takes RECON to 2,923 busy cycles on a CTU of mostly 8x8 TUs (`make test
-  T=top_intra`, run `pan_10b_q51_two`), which fails eight `top_intra` runs on the schedule check.
+- Engine B, built with the direct 8x8 path, runs a back-to-back stream of 8x8 blocks at 2.213 cycles per beat
+  (28.9 1D points per cycle, `make test T=xfm`, run `direct_size8_back_to_back`), because every block stays
+  direct and each forward one closes the input for two cycles. Streams of 4x4 pairs and random mixes keep 32.
+  RECON never sends such a stream, because each component has one TU in flight. Engine A has no direct path.
 - LOAD fetches every beat of a full CTU whatever the CTU's size inside the picture, so a CTU cut by the picture
   edge takes the full 430 busy cycles at 10 bits (230 at 8 bits) and reads repeated lines and beats. The encoding
   specification's frame-build schedule, `(3 * h / 2) * ceil(bytes * w / 32) + 32`, gives 44 for the 8x8 CTU of
@@ -199,12 +198,8 @@ Missed targets:
 
 Known failing runs:
 
-- `top_intra`: `gradients_8b_q0`, `scroll_8b_q22_two`, `pan_8b_q0_two`, `scroll_10b_qm12_two`,
-  `pan_10b_q51_two`, `lines120_8b_q22`, `width200_10b_q37` and `sink_stall_8b_q22` exceed RECON's schedule
-  (2,647 to 2,923 busy cycles against 2,624 for a full CTU) because of the 8x8 chain latency above, and
-  `width200_10b_q37` also exceeds LOAD's schedule on its 8x8 CTU. Their records, reconstruction, side data, done
-  records, invariants and registers all match the model.
-- `rec/chain8x8_8`: the 8x8 chain latency above.
+- `top_intra`: `width200_10b_q37` exceeds LOAD's schedule on its 8x8 CTU, the LOAD issue above. Its records,
+  reconstruction, side data, done records, invariants and registers all match the model.
 
 Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected outcome is `survived`):
 
