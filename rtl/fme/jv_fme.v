@@ -159,6 +159,8 @@ module jv_fme (
 
   // Source copy
   wire copied;
+  wire [4:0] groups_ready;
+  wire source_write;
   wire group_re;
   wire [3:0] group_addr;
   wire [2559:0] group_data;
@@ -179,6 +181,8 @@ module jv_fme (
       .rd_block_y(rd_block_y),
       .rd_data   (rd_data),
       .copied    (copied),
+      .groups_ready(groups_ready),
+      .source_write(source_write),
       .group_re  (group_re),
       .group_addr(group_addr),
       .group_data(group_data)
@@ -196,10 +200,10 @@ module jv_fme (
   wire [27:0] unit_vy;
   wire [23:0] unit_x;
   wire [23:0] unit_y;
-  wire unit_half;
+  wire [4:0] unit_base;
   wire queue_valid;
   wire queue_release;
-  wire [105:0] queue_unit;
+  wire [109:0] queue_unit;
 
   jv_fme_seq u_seq (
       .clk          (clk),
@@ -222,15 +226,14 @@ module jv_fme (
       .unit_vy      (unit_vy),
       .unit_x       (unit_x),
       .unit_y       (unit_y),
-      .unit_half    (unit_half),
+      .unit_base    (unit_base),
       .queue_valid  (queue_valid),
       .queue_release(queue_release),
       .queue_unit   (queue_unit)
   );
 
   wire buf_re;
-  wire buf_half;
-  wire [3:0] buf_addr;
+  wire [4:0] buf_addr;
   wire [5759:0] buf_data;
 
   jv_fme_fetch u_fetch (
@@ -247,7 +250,7 @@ module jv_fme (
       .unit_vy    (unit_vy),
       .unit_x     (unit_x),
       .unit_y     (unit_y),
-      .unit_half  (unit_half),
+      .unit_base  (unit_base),
       .unit_done  (fetch_done),
       .win_rd_en  (win_rd_en),
       .win_rd_col (win_rd_col),
@@ -257,7 +260,6 @@ module jv_fme (
       .win_rd_data_b(win_rd_data_b),
       .win_phase  (win_phase),
       .buf_re     (buf_re),
-      .buf_half   (buf_half),
       .buf_addr   (buf_addr),
       .buf_data   (buf_data)
   );
@@ -288,12 +290,13 @@ module jv_fme (
       .unit_x      (queue_unit[93:70]),
       .unit_pu     (queue_unit[100:94]),
       .unit_group  (queue_unit[104:101]),
-      .unit_half   (queue_unit[105]),
+      .unit_base   (queue_unit[109:105]),
       .buf_re      (buf_re),
-      .buf_half    (buf_half),
       .buf_addr    (buf_addr),
       .buf_data    (buf_data),
       .copied      (copied),
+      .groups_ready(groups_ready),
+      .source_write(source_write),
       .group_re    (group_re),
       .group_addr  (group_addr),
       .group_data  (group_data),

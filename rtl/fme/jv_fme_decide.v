@@ -9,6 +9,7 @@ module jv_fme_decide (
     input wire        in_valid,
     input wire        in_marker,
     input wire        in_quarter,
+    input wire        in_state,
     input wire [ 3:0] in_step,
     input wire        in_first,
     input wire        in_last,
@@ -21,8 +22,9 @@ module jv_fme_decide (
     input wire [51:0] in_rate,
     input wire [83:0] in_satd,
 
-    // Best half position of each lane, at the end of the half pass
+    // Best half position of each lane, at the end of the half pass, with the unit's decision state
     output wire        half_done,
+    output wire        half_state,
     output wire [23:0] half_delta,
 
     // Result words of the unit: one, or four for the 8x8 PUs
@@ -40,6 +42,7 @@ module jv_fme_decide (
   reg         s1_valid;
   reg         s1_marker;
   reg         s1_quarter;
+  reg         s1_state;
   reg  [ 3:0] s1_step;
   reg         s1_first;
   reg         s1_last;
@@ -61,6 +64,7 @@ module jv_fme_decide (
     end
     s1_marker  <= in_marker;
     s1_quarter <= in_quarter;
+    s1_state   <= in_state;
     s1_step    <= in_step;
     s1_first   <= in_first;
     s1_last    <= in_last;
@@ -83,6 +87,7 @@ module jv_fme_decide (
   reg         s2_valid;
   reg         s2_marker;
   reg         s2_quarter;
+  reg         s2_state;
   reg  [ 3:0] s2_step;
   reg         s2_eight;
   reg  [ 3:0] s2_lanes;
@@ -108,6 +113,7 @@ module jv_fme_decide (
     end
     s2_marker  <= s1_marker;
     s2_quarter <= s1_quarter;
+    s2_state   <= s1_state;
     s2_step    <= s1_step;
     s2_eight   <= s1_eight;
     s2_lanes   <= s1_lanes;
@@ -125,6 +131,7 @@ module jv_fme_decide (
   reg         s3_valid;
   reg         s3_marker;
   reg         s3_quarter;
+  reg         s3_state;
   reg  [ 3:0] s3_step;
   reg         s3_eight;
   reg  [ 3:0] s3_lanes;
@@ -143,6 +150,7 @@ module jv_fme_decide (
     end
     s3_marker  <= s2_marker;
     s3_quarter <= s2_quarter;
+    s3_state   <= s2_state;
     s3_step    <= s2_step;
     s3_eight   <= s2_eight;
     s3_lanes   <= s2_lanes;
@@ -156,29 +164,32 @@ module jv_fme_decide (
     end
   end
 
-  // Stage 4: keep the first lowest cost of each lane
-  reg [4*CW-1:0] best_cost_reg;
-  reg [4*CW-1:0] best_satd_reg;
-  reg [    23:0] best_delta_reg;
-  reg [    79:0] best_mv_reg;
+  // Stage 4: keep the first lowest cost of each lane, in one of two decision states so that the half pass
+  // of the next unit can run while a unit waits for its quarter pass
+  reg [4*CW-1:0] best_cost_reg[0:1];
+  reg [4*CW-1:0] best_satd_reg[0:1];
+  reg [    23:0] best_delta_reg[0:1];
+  reg [    79:0] best_mv_reg[0:1];
   reg [4*CW-1:0] best_cost_next;
   reg [4*CW-1:0] best_satd_next;
   reg [    23:0] best_delta_next;
   reg [    79:0] best_mv_next;
   reg            half_done_reg;
+  reg            half_state_reg;
   reg            push_valid_reg;
   reg            push_four_reg;
   reg [     6:0] push_pu_reg;
   reg [   195:0] push_words_reg;
+  wire [4*CW-1:0] best_cost = best_cost_reg[s3_state];
 
   always @(*) begin
-    best_cost_next  = best_cost_reg;
-    best_satd_next  = best_satd_reg;
-    best_delta_next = best_delta_reg;
-    best_mv_next    = best_mv_reg;
+    best_cost_next  = best_cost;
+    best_satd_next  = best_satd_reg[s3_state];
+    best_delta_next = best_delta_reg[s3_state];
+    best_mv_next    = best_mv_reg[s3_state];
     for (k = 0; k < 4; k = k + 1) begin
       if ((!s3_quarter && s3_step == 4'd0)
-          || (s3_allowed[k] && s3_cost[CW*k+:CW] < best_cost_reg[CW*k+:CW])) begin
+          || (s3_allowed[k] && s3_cost[CW*k+:CW] < best_cost[CW*k+:CW])) begin
         best_cost_next[CW*k+:CW] = s3_cost[CW*k+:CW];
         best_satd_next[CW*k+:CW] = s3_satd[CW*k+:CW];
         best_delta_next[6*k+:6]  = s3_delta[6*k+:6];
@@ -189,15 +200,16 @@ module jv_fme_decide (
 
   always @(posedge clk) begin
     if (s3_valid && !s3_marker) begin
-      best_cost_reg  <= best_cost_next;
-      best_satd_reg  <= best_satd_next;
-      best_delta_reg <= best_delta_next;
-      best_mv_reg    <= best_mv_next;
+      best_cost_reg[s3_state]  <= best_cost_next;
+      best_satd_reg[s3_state]  <= best_satd_next;
+      best_delta_reg[s3_state] <= best_delta_next;
+      best_mv_reg[s3_state]    <= best_mv_next;
     end
   end
 
   // Emit the half result, then the unit words a cycle after the last update, from the kept best
   reg       ready_reg;
+  reg       ready_state_reg;
   reg       ready_four_reg;
   reg [6:0] ready_pu_reg;
   reg [3:0] ready_lanes_reg;
@@ -211,6 +223,8 @@ module jv_fme_decide (
       ready_reg      <= s3_valid && (s3_marker || (s3_quarter && s3_step == 4'd7));
       push_valid_reg <= ready_reg;
     end
+    half_state_reg  <= s3_state;
+    ready_state_reg <= s3_state;
     ready_four_reg  <= s3_eight;
     ready_pu_reg    <= s3_pu;
     ready_lanes_reg <= s3_marker ? 4'd0 : s3_lanes;
@@ -218,7 +232,9 @@ module jv_fme_decide (
     push_pu_reg     <= ready_pu_reg;
     for (k = 0; k < 4; k = k + 1) begin
       if (ready_lanes_reg[k]) begin
-        push_words_reg[49*k+:49] <= {best_satd_reg[CW*k+:CW], best_mv_reg[20*k+11+:9], best_mv_reg[20*k+:11], 1'b1};
+        push_words_reg[49*k+:49] <= {best_satd_reg[ready_state_reg][CW*k+:CW],
+                                     best_mv_reg[ready_state_reg][20*k+11+:9],
+                                     best_mv_reg[ready_state_reg][20*k+:11], 1'b1};
       end else begin
         push_words_reg[49*k+:49] <= 49'd0;
       end
@@ -226,7 +242,8 @@ module jv_fme_decide (
   end
 
   assign half_done  = half_done_reg;
-  assign half_delta = best_delta_reg;
+  assign half_state = half_state_reg;
+  assign half_delta = best_delta_reg[half_state_reg];
   assign push_valid = push_valid_reg;
   assign push_four  = push_four_reg;
   assign push_pu    = push_pu_reg;

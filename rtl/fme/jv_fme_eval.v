@@ -24,14 +24,15 @@ module jv_fme_eval (
     input  wire [23:0] unit_x,
     input  wire [ 6:0] unit_pu,
     input  wire [ 3:0] unit_group,
-    input  wire        unit_half,
+    input  wire [ 4:0] unit_base,
 
     // Footprint buffer and source copy
     output wire          buf_re,
-    output wire          buf_half,
-    output wire [   3:0] buf_addr,
+    output wire [   4:0] buf_addr,
     input  wire [5759:0] buf_data,
     input  wire          copied,
+    input  wire [   4:0] groups_ready,
+    input  wire          source_write,
     output wire          group_re,
     output wire [   3:0] group_addr,
     input  wire [2559:0] group_data,
@@ -55,9 +56,12 @@ module jv_fme_eval (
   localparam [2:0] STATE_HALF = 3'd4;
   localparam [2:0] STATE_MARK = 3'd5;
   localparam integer DELAY = 12;
-  localparam integer CTL_W = 1 + 1 + 1 + 4 + 1 + 1 + 1 + 4 + 7 + 24 + 80;
+  localparam integer CTL_W = 1 + 1 + 1 + 1 + 4 + 1 + 1 + 1 + 4 + 7 + 24 + 80;
+  localparam integer RECORD_W = 110;
+  localparam [2:0] COOL = 3'd4;
 
   reg [2:0] state_reg;
+  reg multi_reg;
   reg [1:0] kind_reg;
   reg [3:0] lanes_reg;
   reg [35:0] vx_reg;
@@ -65,58 +69,105 @@ module jv_fme_eval (
   reg [23:0] x_reg;
   reg [6:0] pu_reg;
   reg [3:0] group_reg;
-  reg half_reg;
+  reg [4:0] base_reg;
   reg quarter_reg;
   reg [3:0] visit_reg;
   reg [3:0] step_reg;
   reg [3:0] load_reg;
-  reg [23:0] h_reg;
   reg parity_reg;
   reg released_reg;
+  reg state_toggle_reg;
+  reg decision_reg;
+  reg [1:0] run_set_reg;
+  reg [23:0] h_reg[0:1];
+  reg [1:0] half_ready_reg;
 
-  // Visits per pass and the group of the current visit
+  // Tile sets: held from the load of a single-visit unit to its last quarter position, then cooled so that
+  // the positions in flight read their source before it is replaced
+  reg [2:0] set_held_reg;
+  reg [2:0] set_cool_reg[0:2];
+  reg [RECORD_W-1:0] record_reg[0:2];
+
+  // Loaded units waiting for their half pass, oldest first
+  reg [1:0] loaded_count_reg;
+  reg [1:0] loaded_set_reg[0:2];
+
+  // Units waiting for their quarter pass, oldest first: markers, and units with their set and decision state
+  reg [1:0] pending_count_reg;
+  reg pending_marker_reg[0:1];
+  reg pending_eight_reg[0:1];
+  reg [1:0] pending_set_reg[0:1];
+  reg pending_state_reg[0:1];
+
+  // Loader of single-visit units into a free set
+  reg loader_active_reg;
+  reg [1:0] loader_set_reg;
+  reg [3:0] loader_count_reg;
+
+  // Visits per pass of the multi-visit units and the group of the current visit
   wire [3:0] last_visit = (kind_reg == KIND_32) ? 4'd3 : (kind_reg == 2'd3) ? 4'd15 : 4'd0;
-  wire [3:0] last_load = (kind_reg == KIND_8) ? 4'd7 : 4'd2;
   wire [3:0] last_step = quarter_reg ? 4'd7 : 4'd8;
-  wire single = (kind_reg == KIND_8) || (kind_reg == KIND_16);
+  wire eight = (kind_reg == KIND_8);
 
-  // Load the next visit's tiles into the other buffer while the current visit runs
+  // Load the next visit's tiles into the other set while the current visit runs
   reg [3:0] preload_reg;
   wire more_visits = (visit_reg != last_visit) || !quarter_reg;
-  wire preload_window = !single && more_visits && (state_reg == STATE_STEP || state_reg == STATE_HALF);
-  wire preload = preload_window && preload_reg <= last_load;
-  wire preload_ready = preload_reg == last_load + 4'd1;
+  wire preload_window = multi_reg && more_visits && (state_reg == STATE_STEP || state_reg == STATE_HALF);
+  wire preload = preload_window && preload_reg <= 4'd2;
+  wire preload_ready = preload_reg == 4'd3;
   wire [3:0] load_visit = (state_reg == STATE_LOAD) ? visit_reg : (visit_reg == last_visit) ? 4'd0 : visit_reg + 4'd1;
   wire load_quarter = (state_reg == STATE_LOAD) ? quarter_reg : quarter_reg || visit_reg == last_visit;
   wire [3:0] load_count = (state_reg == STATE_LOAD) ? load_reg : preload_reg;
 
-  wire [3:0] visit_group = (kind_reg == KIND_32) ? {group_reg[1:0], load_visit[1:0]} :
-      (kind_reg == 2'd3) ? load_visit : group_reg;
+  wire [3:0] visit_group = (kind_reg == KIND_32) ? {group_reg[1:0], load_visit[1:0]} : load_visit;
   wire [1:0] visit_gx = (kind_reg == 2'd3) ? {load_visit[2], load_visit[0]} : {1'b0, load_visit[0]};
   wire [1:0] visit_gy = (kind_reg == 2'd3) ? {load_visit[3], load_visit[1]} : {1'b0, load_visit[1]};
-  wire source_ready = copied;
-  wire unit_load = ((state_reg == STATE_LOAD) && source_ready) || preload;
-  wire final_load = unit_load && load_count == last_load && (single || (load_quarter && load_visit == last_visit));
+  wire multi_load = (multi_reg && state_reg == STATE_LOAD && copied) || preload;
+  wire final_load = multi_load && load_count == 4'd2 && load_quarter && load_visit == last_visit;
+  wire multi_group_re = (multi_reg && state_reg == STATE_LOAD && copied && load_reg == 4'd0)
+      || (preload_window && state_reg == STATE_STEP && step_reg == 4'd5);
 
-  // Load the next 8x8 or 16x16 unit into the other buffer while the current one waits for its half
-  // decision. Started in that wait, the load ends before the current quarter pass does.
-  reg next_loading_reg;
-  reg next_ready_reg;
-  reg [3:0] next_load_reg;
-  reg [1:0] next_kind_reg;
-  reg [3:0] next_lanes_reg;
-  reg [35:0] next_vx_reg;
-  reg [27:0] next_vy_reg;
-  reg [23:0] next_x_reg;
-  reg [6:0] next_pu_reg;
-  reg [3:0] next_group_reg;
-  reg next_half_reg;
+  // Free sets, lowest first
+  wire [2:0] set_free;
+  genvar s;
+  generate
+    for (s = 0; s < 3; s = s + 1) begin : g_set_free
+      assign set_free[s] = !set_held_reg[s] && set_cool_reg[s] == 3'd0;
+    end
+  endgenerate
+  wire [1:0] free_set = set_free[0] ? 2'd0 : set_free[1] ? 2'd1 : 2'd2;
+
+  // Head of the queue
+  wire head_open = unit_valid && !released_reg;
   wire head_single = (unit_kind == KIND_8) || (unit_kind == KIND_16);
-  wire next_start = single && (state_reg == STATE_HALF) && !next_loading_reg && !next_ready_reg && unit_valid
-      && !released_reg && head_single && (unit_lanes != 4'd0);
-  wire [3:0] next_last_load = (next_kind_reg == KIND_8) ? 4'd7 : 4'd2;
-  wire next_final = next_loading_reg && next_load_reg == next_last_load;
-  wire load_issue = unit_load || next_loading_reg;
+  wire head_marker = head_open && unit_lanes == 4'd0;
+  wire head_load = head_open && head_single && unit_lanes != 4'd0;
+  wire head_multi = head_open && !head_single && unit_lanes != 4'd0;
+
+  // Take a single-visit unit into a free set once its source group is copied
+  wire loader_take = !loader_active_reg && head_load && set_free != 3'd0 && groups_ready > {1'b0, unit_group};
+  wire [RECORD_W-1:0] loader_record = record_reg[loader_set_reg];
+  wire loader_eight = loader_record[1:0] == KIND_8;
+  wire unused_record = &{1'b0, loader_record[100:2], group_reg[3:2]};
+  wire [3:0] loader_last = loader_eight ? 4'd7 : 4'd2;
+  wire loader_stall = loader_count_reg == 4'd0 && (source_write || multi_group_re);
+  wire loader_read = loader_active_reg && !loader_stall;
+  wire loader_final = loader_read && loader_count_reg == loader_last;
+
+  // Pass choice, made when nothing issues or in the last position of a single-visit pass
+  wire decision = !multi_reg && (state_reg == STATE_IDLE || state_reg == STATE_MARK
+      || (state_reg == STATE_STEP && step_reg == last_step));
+  wire oldest_ready = pending_count_reg != 2'd0
+      && (pending_marker_reg[0] || half_ready_reg[pending_state_reg[0]]);
+  wire start_quarter = decision && oldest_ready && (pending_count_reg == 2'd2 || loaded_count_reg == 2'd0);
+  wire start_half = decision && !start_quarter && pending_count_reg != 2'd2 && loaded_count_reg != 2'd0;
+  wire drained = pending_count_reg == 2'd0 && loaded_count_reg == 2'd0 && !loader_active_reg;
+  wire take_marker = decision && !start_quarter && !start_half && pending_count_reg != 2'd2
+      && loaded_count_reg == 2'd0 && !loader_active_reg && head_marker;
+  wire take_multi = decision && !start_quarter && !start_half && drained && head_multi && set_free == 3'b111;
+  wire finish_quarter = !multi_reg && state_reg == STATE_STEP && quarter_reg && step_reg == last_step;
+  wire [RECORD_W-1:0] half_record = record_reg[loaded_set_reg[0]];
+  wire [RECORD_W-1:0] quarter_record = record_reg[pending_set_reg[0]];
 
   // Offsets of the eight neighbors in order O
   function [5:0] neighbor;
@@ -139,13 +190,14 @@ module jv_fme_eval (
   wire [5:0] quarter_offset = neighbor(step_reg[2:0]);
   wire [5:0] half_offset = neighbor(step_reg[2:0] - 3'd1);
   wire unused_offset = &{1'b0, half_offset[5], half_offset[2]};
+  wire [23:0] h_delta = h_reg[decision_reg];
   reg  [23:0] step_delta;
   integer k;
   always @(*) begin
     for (k = 0; k < 4; k = k + 1) begin
       if (quarter_reg) begin
-        step_delta[6*k+:3]   = h_reg[6*k+:3] + quarter_offset[2:0];
-        step_delta[6*k+3+:3] = h_reg[6*k+3+:3] + quarter_offset[5:3];
+        step_delta[6*k+:3]   = h_delta[6*k+:3] + quarter_offset[2:0];
+        step_delta[6*k+3+:3] = h_delta[6*k+3+:3] + quarter_offset[5:3];
       end else if (step_reg == 4'd0) begin
         step_delta[6*k+:6] = 6'd0;
       end else begin
@@ -156,7 +208,6 @@ module jv_fme_eval (
   end
 
   // The larger PUs use lane 0 in every lane
-  wire eight = (kind_reg == KIND_8);
   reg [79:0] step_mv;
   reg [23:0] lane_delta;
   reg [47:0] lane_x;
@@ -174,113 +225,204 @@ module jv_fme_eval (
   wire step_issue = (state_reg == STATE_STEP);
   wire mark_issue = (state_reg == STATE_MARK);
   wire half_done;
+  wire half_state;
   wire [23:0] half_delta;
+  wire [1:0] issue_set = multi_reg ? {1'b0, !parity_reg} : run_set_reg;
 
   // Issue sequence
+  integer n;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      state_reg    <= STATE_IDLE;
-      quarter_reg  <= 1'b0;
-      visit_reg    <= 4'd0;
-      step_reg     <= 4'd0;
-      load_reg     <= 4'd0;
-      parity_reg   <= 1'b0;
-      released_reg <= 1'b0;
-      preload_reg  <= 4'd0;
-      next_loading_reg <= 1'b0;
-      next_ready_reg   <= 1'b0;
-      next_load_reg    <= 4'd0;
+      state_reg         <= STATE_IDLE;
+      multi_reg         <= 1'b0;
+      quarter_reg       <= 1'b0;
+      visit_reg         <= 4'd0;
+      step_reg          <= 4'd0;
+      load_reg          <= 4'd0;
+      parity_reg        <= 1'b0;
+      released_reg      <= 1'b0;
+      preload_reg       <= 4'd0;
+      state_toggle_reg  <= 1'b0;
+      decision_reg      <= 1'b0;
+      half_ready_reg    <= 2'b00;
+      set_held_reg      <= 3'b000;
+      loaded_count_reg  <= 2'd0;
+      pending_count_reg <= 2'd0;
+      loader_active_reg <= 1'b0;
+      loader_count_reg  <= 4'd0;
+      for (n = 0; n < 3; n = n + 1) begin
+        set_cool_reg[n] <= 3'd0;
+      end
     end else begin
       released_reg <= 1'b0;
       if (preload) begin
         preload_reg <= preload_reg + 4'd1;
       end
-      if (final_load || next_final) begin
+      if (final_load || loader_final || take_marker) begin
         released_reg <= 1'b1;
       end
-
-      // Next unit load
-      if (next_start) begin
-        next_loading_reg <= 1'b1;
-        next_load_reg    <= 4'd0;
-      end
-      if (next_loading_reg) begin
-        next_load_reg <= next_load_reg + 4'd1;
-      end
-      if (next_final) begin
-        next_loading_reg <= 1'b0;
-        next_ready_reg   <= 1'b1;
+      for (n = 0; n < 3; n = n + 1) begin
+        if (set_cool_reg[n] != 3'd0) begin
+          set_cool_reg[n] <= set_cool_reg[n] - 3'd1;
+        end
       end
 
-      case (state_reg)
-        STATE_IDLE: begin
-          if (unit_valid && !released_reg) begin
-            quarter_reg <= 1'b0;
-            visit_reg   <= 4'd0;
-            step_reg    <= 4'd0;
-            load_reg    <= 4'd0;
-            state_reg   <= (unit_lanes == 4'd0) ? STATE_MARK : STATE_LOAD;
-          end
+      // Half decisions
+      if (half_done) begin
+        half_ready_reg[half_state] <= 1'b1;
+      end
+
+      // Loader
+      if (loader_take) begin
+        loader_active_reg        <= 1'b1;
+        loader_set_reg           <= free_set;
+        loader_count_reg         <= 4'd0;
+        set_held_reg[free_set]   <= 1'b1;
+      end
+      if (loader_read) begin
+        loader_count_reg <= loader_count_reg + 4'd1;
+      end
+      if (loader_final) begin
+        loader_active_reg <= 1'b0;
+      end
+
+      // Loaded units: push at the last read, pop at the half start
+      if (loader_final && !start_half) begin
+        loaded_set_reg[loaded_count_reg] <= loader_set_reg;
+        loaded_count_reg <= loaded_count_reg + 2'd1;
+      end else if (start_half) begin
+        loaded_set_reg[0] <= loaded_set_reg[1];
+        loaded_set_reg[1] <= loaded_set_reg[2];
+        if (loader_final) begin
+          loaded_set_reg[loaded_count_reg-2'd1] <= loader_set_reg;
+        end else begin
+          loaded_count_reg <= loaded_count_reg - 2'd1;
         end
-        STATE_LOAD: begin
-          if (load_issue) begin
-            load_reg <= load_reg + 4'd1;
-            if (load_reg == last_load) begin
-              load_reg   <= 4'd0;
-              parity_reg <= !parity_reg;
-              state_reg  <= STATE_SETTLE;
+      end
+
+      // Pending units: push at the half start or the marker, pop at the quarter start
+      if (start_half || take_marker) begin
+        pending_marker_reg[pending_count_reg[0]] <= take_marker;
+        pending_eight_reg[pending_count_reg[0]]  <= take_marker ? unit_kind == KIND_8 : 1'b0;
+        pending_set_reg[pending_count_reg[0]]    <= loaded_set_reg[0];
+        pending_state_reg[pending_count_reg[0]]  <= state_toggle_reg;
+        pending_count_reg <= pending_count_reg + 2'd1;
+      end
+      if (start_quarter) begin
+        pending_marker_reg[0] <= pending_marker_reg[1];
+        pending_eight_reg[0]  <= pending_eight_reg[1];
+        pending_set_reg[0]    <= pending_set_reg[1];
+        pending_state_reg[0]  <= pending_state_reg[1];
+        pending_count_reg     <= pending_count_reg - 2'd1;
+        if (!pending_marker_reg[0]) begin
+          half_ready_reg[pending_state_reg[0]] <= 1'b0;
+        end
+      end
+
+      // Release the set after the last quarter position
+      if (finish_quarter) begin
+        set_held_reg[run_set_reg] <= 1'b0;
+        set_cool_reg[run_set_reg] <= COOL;
+      end
+
+      // Single-visit passes and markers
+      if (start_half) begin
+        state_toggle_reg <= !state_toggle_reg;
+        decision_reg     <= state_toggle_reg;
+        run_set_reg      <= loaded_set_reg[0];
+        quarter_reg      <= 1'b0;
+        step_reg         <= 4'd0;
+        visit_reg        <= 4'd0;
+        state_reg        <= STATE_STEP;
+      end else if (start_quarter) begin
+        decision_reg <= pending_state_reg[0];
+        run_set_reg  <= pending_set_reg[0];
+        quarter_reg  <= 1'b1;
+        step_reg     <= 4'd0;
+        visit_reg    <= 4'd0;
+        state_reg    <= pending_marker_reg[0] ? STATE_MARK : STATE_STEP;
+      end else if (take_multi) begin
+        multi_reg        <= 1'b1;
+        set_held_reg[0]  <= 1'b1;
+        set_held_reg[1]  <= 1'b1;
+        state_toggle_reg <= !state_toggle_reg;
+        decision_reg     <= state_toggle_reg;
+        quarter_reg      <= 1'b0;
+        visit_reg        <= 4'd0;
+        step_reg         <= 4'd0;
+        load_reg         <= 4'd0;
+        preload_reg      <= 4'd0;
+        state_reg        <= STATE_LOAD;
+      end else if (decision) begin
+        state_reg <= STATE_IDLE;
+      end else if (state_reg == STATE_STEP && !multi_reg) begin
+        step_reg <= step_reg + 4'd1;
+      end
+
+      // Multi-visit passes
+      if (multi_reg) begin
+        case (state_reg)
+          STATE_LOAD: begin
+            if (multi_load) begin
+              load_reg <= load_reg + 4'd1;
+              if (load_reg == 4'd2) begin
+                load_reg   <= 4'd0;
+                parity_reg <= !parity_reg;
+                state_reg  <= STATE_SETTLE;
+              end
             end
           end
-        end
-        STATE_SETTLE: begin
-          state_reg <= STATE_STEP;
-        end
-        STATE_STEP: begin
-          step_reg <= step_reg + 4'd1;
-          if (step_reg == last_step) begin
-            step_reg <= 4'd0;
-            if (visit_reg != last_visit) begin
-              // The preload has ended, because a visit has more steps than loads
-              visit_reg   <= visit_reg + 4'd1;
+          STATE_SETTLE: begin
+            state_reg <= STATE_STEP;
+          end
+          STATE_STEP: begin
+            step_reg <= step_reg + 4'd1;
+            if (step_reg == last_step) begin
+              step_reg <= 4'd0;
+              if (visit_reg != last_visit) begin
+                // The preload has ended, because a visit has more steps than loads
+                visit_reg   <= visit_reg + 4'd1;
+                parity_reg  <= !parity_reg;
+                preload_reg <= 4'd0;
+              end else if (!quarter_reg) begin
+                visit_reg <= 4'd0;
+                state_reg <= STATE_HALF;
+              end else begin
+                multi_reg       <= 1'b0;
+                set_held_reg[0] <= 1'b0;
+                set_held_reg[1] <= 1'b0;
+                set_cool_reg[0] <= COOL;
+                set_cool_reg[1] <= COOL;
+                state_reg       <= STATE_IDLE;
+              end
+            end
+          end
+          default: begin
+            if (half_ready_reg[decision_reg] && preload_ready) begin
+              half_ready_reg[decision_reg] <= 1'b0;
+              quarter_reg <= 1'b1;
               parity_reg  <= !parity_reg;
               preload_reg <= 4'd0;
-            end else if (!quarter_reg) begin
-              visit_reg <= 4'd0;
-              state_reg <= STATE_HALF;
-            end else if (next_ready_reg) begin
-              // Go on with the loaded next unit from its own buffer
-              quarter_reg    <= 1'b0;
-              visit_reg      <= 4'd0;
-              parity_reg     <= !parity_reg;
-              next_ready_reg <= 1'b0;
-            end else begin
-              state_reg <= STATE_IDLE;
+              state_reg   <= STATE_STEP;
             end
           end
-        end
-        STATE_HALF: begin
-          if (half_done && (single || preload_ready)) begin
-            quarter_reg <= 1'b1;
-            state_reg   <= STATE_STEP;
-            if (!single) begin
-              parity_reg  <= !parity_reg;
-              preload_reg <= 4'd0;
-            end
-          end
-        end
-        default: begin
-          if (mark_issue) begin
-            released_reg <= 1'b1;
-            state_reg    <= STATE_IDLE;
-          end
-        end
-      endcase
+        endcase
+      end
     end
   end
 
-  // Take the next unit
+  // Unit of the pass
   always @(posedge clk) begin
-    if (state_reg == STATE_IDLE && unit_valid && !released_reg) begin
+    if (loader_take) begin
+      record_reg[free_set] <= {unit_base, unit_group, unit_pu, unit_x, unit_vy, unit_vx, unit_lanes, unit_kind};
+    end
+    if (start_half || (start_quarter && !pending_marker_reg[0])) begin
+      {base_reg, group_reg, pu_reg, x_reg, vy_reg, vx_reg, lanes_reg, kind_reg} <=
+          start_half ? half_record : quarter_record;
+    end else if (start_quarter) begin
+      kind_reg  <= pending_eight_reg[0] ? KIND_8 : KIND_16;
+      lanes_reg <= 4'd0;
+    end else if (take_multi) begin
       kind_reg  <= unit_kind;
       lanes_reg <= unit_lanes;
       vx_reg    <= unit_vx;
@@ -288,44 +430,22 @@ module jv_fme_eval (
       x_reg     <= unit_x;
       pu_reg    <= unit_pu;
       group_reg <= unit_group;
-      half_reg  <= unit_half;
-    end
-    if (state_reg == STATE_STEP && step_reg == last_step && quarter_reg && visit_reg == last_visit
-        && next_ready_reg) begin
-      kind_reg  <= next_kind_reg;
-      lanes_reg <= next_lanes_reg;
-      vx_reg    <= next_vx_reg;
-      vy_reg    <= next_vy_reg;
-      x_reg     <= next_x_reg;
-      pu_reg    <= next_pu_reg;
-      group_reg <= next_group_reg;
-      half_reg  <= next_half_reg;
-    end
-    if (next_start) begin
-      next_kind_reg  <= unit_kind;
-      next_lanes_reg <= unit_lanes;
-      next_vx_reg    <= unit_vx;
-      next_vy_reg    <= unit_vy;
-      next_x_reg     <= unit_x;
-      next_pu_reg    <= unit_pu;
-      next_group_reg <= unit_group;
-      next_half_reg  <= unit_half;
+      base_reg  <= unit_base;
     end
     if (half_done) begin
-      h_reg <= half_delta;
+      h_reg[half_state] <= half_delta;
     end
   end
 
+  // Footprint and source reads of the loader and of the multi-visit preloads, which never overlap
   assign unit_release = released_reg;
-  assign buf_re = load_issue;
-  assign buf_half = next_loading_reg ? next_half_reg : half_reg;
-  assign buf_addr = next_loading_reg ? next_load_reg :
-      (kind_reg == KIND_8) ? load_count : {1'b0, visit_gy, 1'b0} + load_count;
-  // Read the next visit's source only once the last position that uses this buffer has passed the residual
-  assign group_re = (state_reg == STATE_LOAD && source_ready && load_reg == 4'd0)
-      || (preload_window && state_reg == STATE_STEP && step_reg == 4'd5)
-      || (next_loading_reg && next_load_reg == 4'd0);
-  assign group_addr = next_loading_reg ? next_group_reg : visit_group;
+  assign buf_re = loader_read || multi_load;
+  wire [3:0] buf_offset = loader_active_reg ? loader_count_reg : {1'b0, visit_gy, 1'b0} + load_count;
+  wire [4:0] buf_base = loader_active_reg ? loader_record[109:105] : base_reg;
+  wire [5:0] buf_sum = {1'b0, buf_base} + {2'd0, buf_offset};
+  assign buf_addr = (buf_sum >= 6'd27) ? buf_sum[4:0] - 5'd27 : buf_sum[4:0];
+  assign group_re = multi_group_re || (loader_read && loader_count_reg == 4'd0);
+  assign group_addr = multi_group_re ? visit_group : loader_record[104:101];
 
   // Fill the lane tiles from the footprint rows, one cycle after each read
   reg         fill_valid;
@@ -333,21 +453,23 @@ module jv_fme_eval (
   reg  [ 1:0] fill_gx;
   reg         fill_eight;
   reg         fill_source;
-  reg         fill_parity;
-  reg  [2559:0] tile_reg[0:7];
-  reg  [2559:0] source_reg[0:1];
+  reg  [ 1:0] fill_set;
+  reg  [ 1:0] fill_source_set;
+  reg  [2559:0] tile_reg[0:11];
+  reg  [2559:0] source_reg[0:2];
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       fill_valid <= 1'b0;
     end else begin
-      fill_valid <= load_issue;
+      fill_valid <= buf_re;
     end
-    fill_load   <= next_loading_reg ? next_load_reg : load_count;
-    fill_gx     <= next_loading_reg ? 2'd0 : visit_gx;
-    fill_eight  <= next_loading_reg ? (next_kind_reg == KIND_8) : (kind_reg == KIND_8);
-    fill_source <= group_re;
-    fill_parity <= parity_reg;
+    fill_load       <= loader_active_reg ? loader_count_reg : load_count;
+    fill_gx         <= loader_active_reg ? 2'd0 : visit_gx;
+    fill_eight      <= loader_active_reg ? loader_eight : 1'b0;
+    fill_set        <= loader_active_reg ? loader_set_reg : {1'b0, parity_reg};
+    fill_source     <= group_re;
+    fill_source_set <= multi_group_re ? {1'b0, parity_reg} : loader_set_reg;
   end
 
   wire unused_load = fill_load[3];
@@ -357,15 +479,15 @@ module jv_fme_eval (
     if (fill_valid) begin
       for (bank = 0; bank < 8; bank = bank + 1) begin
         if (fill_eight) begin
-          tile_reg[{fill_parity, fill_load[2:1]}][160*(8*fill_load[0]+bank)+:160] <= buf_data[720*bank+:160];
+          tile_reg[4*fill_set+fill_load[2:1]][160*(8*fill_load[0]+bank)+:160] <= buf_data[720*bank+:160];
         end else begin
           for (lane = 0; lane < 4; lane = lane + 1) begin
             if (lane < 2 && 8 * fill_load[1:0] + bank < 16) begin
-              tile_reg[4*fill_parity+lane][160*(8*fill_load[1:0]+bank)+:160]
+              tile_reg[4*fill_set+lane][160*(8*fill_load[1:0]+bank)+:160]
                   <= buf_data[720*bank+160*fill_gx+80*lane+:160];
             end
             if (lane >= 2 && 8 * fill_load[1:0] + bank >= 8) begin
-              tile_reg[4*fill_parity+lane][160*(8*fill_load[1:0]+bank-8)+:160]
+              tile_reg[4*fill_set+lane][160*(8*fill_load[1:0]+bank-8)+:160]
                   <= buf_data[720*bank+160*fill_gx+80*(lane-2)+:160];
             end
           end
@@ -373,14 +495,14 @@ module jv_fme_eval (
       end
     end
     if (fill_source) begin
-      source_reg[fill_parity] <= group_data;
+      source_reg[fill_source_set] <= group_data;
     end
   end
 
   // Lanes: interpolation, then SATD against the source of the visit
-  reg [5:0] parity_pipe;
+  reg [11:0] set_pipe;
   always @(posedge clk) begin
-    parity_pipe <= {parity_pipe[4:0], !parity_reg};
+    set_pipe <= {set_pipe[9:0], issue_set};
   end
 
   wire [83:0] satd;
@@ -392,7 +514,7 @@ module jv_fme_eval (
       jv_fme_interp u_interp (
           .clk     (clk),
           .ten_bit (ten_bit),
-          .tile    (tile_reg[4*(!parity_reg)+g]),
+          .tile    (tile_reg[4*issue_set+g]),
           .offset_x(!delta[2]),
           .offset_y(!delta[5]),
           .frac_x  (delta[1:0]),
@@ -401,7 +523,7 @@ module jv_fme_eval (
       );
       jv_fme_satd u_satd (
           .clk   (clk),
-          .source(source_reg[parity_pipe[5]][640*g+:640]),
+          .source(source_reg[set_pipe[11:10]][640*g+:640]),
           .pred  (pred),
           .satd  (satd[21*g+:21])
       );
@@ -446,6 +568,7 @@ module jv_fme_eval (
     issue_any,
     mark_issue,
     quarter_reg,
+    decision_reg,
     step_reg,
     visit_reg == 4'd0,
     visit_reg == last_visit,
@@ -494,18 +617,20 @@ module jv_fme_eval (
       .in_valid  (arrived[CTL_W-1]),
       .in_marker (arrived[CTL_W-2]),
       .in_quarter(arrived[CTL_W-3]),
-      .in_step   (arrived[CTL_W-4-:4]),
-      .in_first  (arrived[CTL_W-8]),
-      .in_last   (arrived[CTL_W-9]),
-      .in_eight  (arrived[CTL_W-10]),
-      .in_lanes  (arrived[CTL_W-11-:4]),
-      .in_pu     (arrived[CTL_W-15-:7]),
-      .in_delta  (arrived[CTL_W-22-:24]),
+      .in_state  (arrived[CTL_W-4]),
+      .in_step   (arrived[CTL_W-5-:4]),
+      .in_first  (arrived[CTL_W-9]),
+      .in_last   (arrived[CTL_W-10]),
+      .in_eight  (arrived[CTL_W-11]),
+      .in_lanes  (arrived[CTL_W-12-:4]),
+      .in_pu     (arrived[CTL_W-16-:7]),
+      .in_delta  (arrived[CTL_W-23-:24]),
       .in_mv     (arrived[79:0]),
       .in_allowed(allowed_pipe[DELAY-1]),
       .in_rate   (rate_pipe[DELAY-1]),
       .in_satd   (satd),
       .half_done (half_done),
+      .half_state(half_state),
       .half_delta(half_delta),
       .push_valid(push_valid),
       .push_four (push_four),
@@ -514,6 +639,7 @@ module jv_fme_eval (
       .busy      (decide_busy)
   );
 
-  assign busy = pipe_busy || decide_busy || (state_reg != STATE_IDLE && state_reg != STATE_MARK);
+  assign busy = pipe_busy || decide_busy || state_reg != STATE_IDLE || loader_active_reg
+      || loaded_count_reg != 2'd0 || pending_count_reg != 2'd0;
 
 endmodule

@@ -18,7 +18,7 @@ module jv_fme_fetch (
     input  wire [27:0] unit_vy,
     input  wire [23:0] unit_x,
     input  wire [23:0] unit_y,
-    input  wire        unit_half,
+    input  wire [ 4:0] unit_base,
     output wire        unit_done,
 
     // Window port 2 and its second lane
@@ -32,8 +32,7 @@ module jv_fme_fetch (
 
     // Footprint rows for the evaluation, one row of every bank per read
     input  wire         buf_re,
-    input  wire         buf_half,
-    input  wire [  3:0] buf_addr,
+    input  wire [  4:0] buf_addr,
     output wire [5759:0] buf_data
 );
 
@@ -52,7 +51,7 @@ module jv_fme_fetch (
   reg [27:0] vy_reg;
   reg [23:0] x_reg;
   reg [23:0] y_reg;
-  reg half_reg;
+  reg [4:0] base_reg;
   reg [1:0] lane_reg;
   reg [5:0] count_reg;
   reg [4:0] end_pipe;
@@ -178,7 +177,7 @@ module jv_fme_fetch (
       vy_reg    <= unit_vy;
       x_reg     <= unit_x;
       y_reg     <= unit_y;
-      half_reg  <= unit_half;
+      base_reg  <= unit_base;
     end
   end
 
@@ -197,6 +196,8 @@ module jv_fme_fetch (
   reg [6:0] pend_offset1;
   wire [4:0] lane_base = (kind_reg == KIND_8) ? {1'b0, lane_reg, 2'd0} : 5'd0;
   wire [4:0] buffer_group = lane_base + count_reg[5:1];
+  wire [5:0] block_sum = {1'b0, base_reg} + {2'd0, buffer_group[4:1]};
+  wire [4:0] block = (block_sum >= 6'd27) ? block_sum[4:0] - 5'd27 : block_sum[4:0];
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -206,7 +207,7 @@ module jv_fme_fetch (
       pend_valid <= {pend_valid[1:0], issue && inside_b, issue && inside_a};
       end_pipe   <= {end_pipe[3:0], issue && last_read && !more_lanes};
     end
-    pend_row0    <= {half_reg, buffer_group, pick_a};
+    pend_row0    <= {block, buffer_group[0], pick_a};
     pend_offset0 <= offset;
     pend_row1    <= pend_row0;
     pend_offset1 <= pend_offset0;
@@ -243,40 +244,28 @@ module jv_fme_fetch (
   // Footprint rows of the two lanes, two apart, so they always fall in different banks
   wire [7:0] fine_row_a = fine_row_reg;
   wire [7:0] fine_row_b = {fine_row_reg[7:2], ~fine_row_reg[1], fine_row_reg[0]};
+  wire unused_row_b = &{1'b0, fine_row_b[7:3]};
 
-  // Footprint buffer in eight banks by row and two halves of nine rows. The fetch writes one half while
-  // the evaluation reads the other, so each half is a single-port RAM.
-  reg read_half_reg;
-  always @(posedge clk) begin
-    if (buf_re) begin
-      read_half_reg <= buf_half;
-    end
-  end
-
+  // Footprint buffer of 27 blocks of eight rows, row k of a block in bank k, as a ring that holds the units
+  // from their fetch to their last load. The two rows of a write are two apart, so they always fall in
+  // different banks.
   genvar bank;
-  genvar half;
   generate
     for (bank = 0; bank < 8; bank = bank + 1) begin : g_bank
-      wire [ROW_W-1:0] half_data[0:1];
-      for (half = 0; half < 2; half = half + 1) begin : g_half
-        wire write_a = fine_valid_reg[0] && fine_row_a[2:0] == bank && fine_row_a[7] == half;
-        wire write_b = fine_valid_reg[1] && fine_row_b[2:0] == bank && fine_row_b[7] == half;
-        wire write = write_a || write_b;
-        wire [3:0] write_addr = write_b ? fine_row_b[6:3] : fine_row_a[6:3];
-        wire read = buf_re && buf_half == half;
-        jv_ram_sp #(
-            .WIDTH(ROW_W),
-            .DEPTH(9)
-        ) u_rows (
-            .clk  (clk),
-            .en   (write || read),
-            .we   (write),
-            .addr (write ? write_addr : buf_addr),
-            .wdata(write_b ? fine_reg[1] : fine_reg[0]),
-            .rdata(half_data[half])
-        );
-      end
-      assign buf_data[ROW_W*bank+:ROW_W] = half_data[read_half_reg];
+      wire write_a = fine_valid_reg[0] && fine_row_a[2:0] == bank;
+      wire write_b = fine_valid_reg[1] && fine_row_b[2:0] == bank;
+      jv_ram_1r1w #(
+          .WIDTH(ROW_W),
+          .DEPTH(27)
+      ) u_rows (
+          .clk  (clk),
+          .we   (write_a || write_b),
+          .waddr(fine_row_a[7:3]),
+          .wdata(write_b ? fine_reg[1] : fine_reg[0]),
+          .re   (buf_re),
+          .raddr(buf_addr),
+          .rdata(buf_data[ROW_W*bank+:ROW_W])
+      );
     end
   endgenerate
 

@@ -31,12 +31,12 @@ module jv_fme_seq (
     output wire [27:0] unit_vy,
     output wire [23:0] unit_x,
     output wire [23:0] unit_y,
-    output wire        unit_half,
+    output wire [ 4:0] unit_base,
 
     // Fetched units to the evaluation, oldest first
     output wire         queue_valid,
     input  wire         queue_release,
-    output wire [105:0] queue_unit
+    output wire [109:0] queue_unit
 );
 
   localparam [1:0] KIND_8 = 2'd0;
@@ -46,7 +46,7 @@ module jv_fme_seq (
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_WALK = 2'd1;
 
-  // Load the words in use order: the predictor, the 8x8 PUs, then 16x16, 32x32 and 64x64
+  // Load the words in post-order, after the predictor, so that each unit's words land just before its turn
   reg        load_active_reg;
   reg  [6:0] load_issued_reg;
   reg  [6:0] load_landed_reg;
@@ -54,19 +54,23 @@ module jv_fme_seq (
   reg  [6:0] load_pu0;
   reg  [6:0] load_pu1;
   reg  [6:0] load_pu;
+  reg  [2:0] word_pu8_reg;
+  reg  [2:0] word_quad16_reg;
+  reg  [2:0] word_quad32_reg;
   reg        slot_reg;
 
+  // Word 4 of a group is its 16x16 PU, group 4 of a quadrant its 32x32 PU and quadrant 4 the 64x64 PU
   always @(*) begin
     if (load_issued_reg == 7'd0) begin
       load_pu = 7'd85;
-    end else if (load_issued_reg <= 7'd64) begin
-      load_pu = load_issued_reg + 7'd20;
-    end else if (load_issued_reg <= 7'd80) begin
-      load_pu = load_issued_reg - 7'd60;
-    end else if (load_issued_reg <= 7'd84) begin
-      load_pu = load_issued_reg - 7'd80;
-    end else begin
+    end else if (word_quad32_reg == 3'd4) begin
       load_pu = 7'd0;
+    end else if (word_quad16_reg == 3'd4) begin
+      load_pu = 7'd1 + {5'd0, word_quad32_reg[1:0]};
+    end else if (word_pu8_reg == 3'd4) begin
+      load_pu = 7'd5 + {3'd0, word_quad32_reg[1:0], word_quad16_reg[1:0]};
+    end else begin
+      load_pu = 7'd21 + {1'b0, word_quad32_reg[1:0], word_quad16_reg[1:0], word_pu8_reg[1:0]};
     end
   end
 
@@ -78,15 +82,32 @@ module jv_fme_seq (
       load_issued_reg <= 7'd0;
       load_landed_reg <= 7'd0;
       load_pend       <= 2'b00;
+      word_pu8_reg    <= 3'd0;
+      word_quad16_reg <= 3'd0;
+      word_quad32_reg <= 3'd0;
     end else begin
       load_pend <= {load_pend[0], load_issue};
       if (start) begin
         load_active_reg <= 1'b1;
         load_issued_reg <= 7'd0;
         load_landed_reg <= 7'd0;
+        word_pu8_reg    <= 3'd0;
+        word_quad16_reg <= 3'd0;
+        word_quad32_reg <= 3'd0;
       end else begin
         if (load_issue) begin
           load_issued_reg <= load_issued_reg + 7'd1;
+          if (load_issued_reg != 7'd0) begin
+            if (word_quad16_reg == 3'd4) begin
+              word_quad16_reg <= 3'd0;
+              word_quad32_reg <= word_quad32_reg + 3'd1;
+            end else if (word_pu8_reg == 3'd4) begin
+              word_pu8_reg    <= 3'd0;
+              word_quad16_reg <= word_quad16_reg + 3'd1;
+            end else begin
+              word_pu8_reg <= word_pu8_reg + 3'd1;
+            end
+          end
         end
         if (load_pend[1]) begin
           load_landed_reg <= load_landed_reg + 7'd1;
@@ -129,27 +150,30 @@ module jv_fme_seq (
   reg [1:0] kind_reg;
   reg [1:0] quad32_reg;
   reg [1:0] quad16_reg;
-  reg [1:0] inflight_reg;
-  reg       half_reg;
+  reg [2:0] inflight_reg;
+  reg [4:0] base_reg;
+  reg [4:0] used_reg;
 
   wire [3:0] group = {quad32_reg, quad16_reg};
   wire [1:0] group_x = {quad32_reg[0], quad16_reg[0]};
   wire [1:0] group_y = {quad32_reg[1], quad16_reg[1]};
   reg  [6:0] pu;
   reg  [6:0] last_sequence;
+  wire [6:0] quadrant_base = {quad32_reg, 4'd0} + {2'd0, quad32_reg, 2'd0} + {5'd0, quad32_reg};
+  wire [6:0] group_base = quadrant_base + {3'd0, quad16_reg, 2'd0} + {5'd0, quad16_reg};
   always @(*) begin
     case (kind_reg)
       KIND_8: begin
         pu = 7'd21 + {1'b0, group, 2'b00};
-        last_sequence = pu - 7'd20 + 7'd3;
+        last_sequence = group_base + 7'd4;
       end
       KIND_16: begin
         pu = 7'd5 + {3'd0, group};
-        last_sequence = pu + 7'd60;
+        last_sequence = group_base + 7'd5;
       end
       KIND_32: begin
         pu = 7'd1 + {5'd0, quad32_reg};
-        last_sequence = pu + 7'd80;
+        last_sequence = quadrant_base + 7'd21;
       end
       default: begin
         pu = 7'd0;
@@ -204,7 +228,30 @@ module jv_fme_seq (
   wire loaded = load_landed_reg > last_sequence;
   // An empty unit waits for the fetches before it, to keep the queue in post-order
   reg  [1:0] fetching_reg;
-  wire take = (state_reg == STATE_WALK) && loaded && inflight_reg != 2'd2
+  // Footprint blocks of eight rows: 8 for the four 8x8 PUs, 3, 5 and 9 for the larger PUs
+  function [4:0] blocks;
+    input [1:0] kind;
+    input [3:0] vectors;
+    begin
+      if (vectors == 4'd0) begin
+        blocks = 5'd0;
+      end else begin
+        case (kind)
+          KIND_8: blocks = 5'd8;
+          KIND_16: blocks = 5'd3;
+          KIND_32: blocks = 5'd5;
+          default: blocks = 5'd9;
+        endcase
+      end
+    end
+  endfunction
+
+  wire [4:0] need = blocks(kind_reg, lanes);
+  wire [4:0] freed = queue_release ? blocks(queue_unit[1:0], queue_unit[5:2]) : 5'd0;
+  wire [5:0] base_sum = {1'b0, base_reg} + {1'b0, need};
+  wire [4:0] base_next = (base_sum >= 6'd27) ? base_sum[4:0] - 5'd27 : base_sum[4:0];
+  wire room = {1'b0, used_reg} + {1'b0, need} <= 6'd27;
+  wire take = (state_reg == STATE_WALK) && loaded && inflight_reg != 3'd6 && room
       && (lanes == 4'd0 ? fetching_reg == 2'd0 && !fetch_done : fetch_ready);
   wire fetched = fetch_done;
   wire push = (take && lanes == 4'd0) || fetched;
@@ -236,30 +283,31 @@ module jv_fme_seq (
       kind_reg     <= KIND_8;
       quad32_reg   <= 2'd0;
       quad16_reg   <= 2'd0;
-      inflight_reg <= 2'd0;
-      half_reg     <= 1'b0;
+      inflight_reg <= 3'd0;
+      base_reg     <= 5'd0;
+      used_reg     <= 5'd0;
       fetching_reg <= 2'd0;
     end else begin
-      inflight_reg <= inflight_reg + (take ? 2'd1 : 2'd0) - (queue_release ? 2'd1 : 2'd0);
+      inflight_reg <= inflight_reg + (take ? 3'd1 : 3'd0) - (queue_release ? 3'd1 : 3'd0);
+      used_reg     <= used_reg + (take ? need : 5'd0) - freed;
       fetching_reg <= fetching_reg + (fetch_valid ? 2'd1 : 2'd0) - (fetched ? 2'd1 : 2'd0);
       if (start) begin
         state_reg  <= STATE_WALK;
         kind_reg   <= KIND_8;
         quad32_reg <= 2'd0;
         quad16_reg <= 2'd0;
-        half_reg   <= 1'b0;
       end else if (take) begin
-        half_reg <= !half_reg;
+        base_reg <= base_next;
         advance;
       end
     end
   end
 
   // Records of the units in the fetch, oldest first
-  reg [105:0] record_reg[0:1];
+  reg [109:0] record_reg[0:1];
   reg record_head_reg;
   reg record_tail_reg;
-  wire [105:0] record = {half_reg, unit_group, pu, lane_x, lane_vy, lane_vx, lanes, kind_reg};
+  wire [109:0] record = {base_reg, unit_group, pu, lane_x, lane_vy, lane_vx, lanes, kind_reg};
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       record_head_reg <= 1'b0;
@@ -284,25 +332,25 @@ module jv_fme_seq (
   assign unit_vy     = lane_vy;
   assign unit_x      = lane_x;
   assign unit_y      = lane_y;
-  assign unit_half   = half_reg;
+  assign unit_base   = base_reg;
 
-  // Two-entry queue
-  reg [105:0] entry_reg[0:1];
-  reg [1:0] count_reg;
-  reg head_reg;
-  reg tail_reg;
+  // Queue of up to six units in post-order, fetched or empty
+  reg [109:0] entry_reg[0:5];
+  reg [2:0] count_reg;
+  reg [2:0] head_reg;
+  reg [2:0] tail_reg;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      count_reg <= 2'd0;
-      head_reg  <= 1'b0;
-      tail_reg  <= 1'b0;
+      count_reg <= 3'd0;
+      head_reg  <= 3'd0;
+      tail_reg  <= 3'd0;
     end else begin
-      count_reg <= count_reg + (push ? 2'd1 : 2'd0) - (queue_release ? 2'd1 : 2'd0);
+      count_reg <= count_reg + (push ? 3'd1 : 3'd0) - (queue_release ? 3'd1 : 3'd0);
       if (push) begin
-        tail_reg <= !tail_reg;
+        tail_reg <= (tail_reg == 3'd5) ? 3'd0 : tail_reg + 3'd1;
       end
       if (queue_release) begin
-        head_reg <= !head_reg;
+        head_reg <= (head_reg == 3'd5) ? 3'd0 : head_reg + 3'd1;
       end
     end
   end
@@ -313,7 +361,7 @@ module jv_fme_seq (
     end
   end
 
-  assign queue_valid = count_reg != 2'd0;
+  assign queue_valid = count_reg != 3'd0;
   assign queue_unit  = entry_reg[head_reg];
 
 endmodule

@@ -20,8 +20,10 @@ module jv_fme_src (
     output wire [  2:0] rd_block_y,
     input  wire [639:0] rd_data,
 
-    // Every block of the CTU copied
-    output wire copied,
+    // Every block of the CTU copied, the groups copied so far in z-order, and a block written in this cycle
+    output wire       copied,
+    output wire [4:0] groups_ready,
+    output wire       source_write,
 
     // The four 8x8 blocks of one group, one cycle after the read, once every group is copied
     input  wire          group_re,
@@ -35,6 +37,8 @@ module jv_fme_src (
   reg [1:0]  pend_valid;
   reg [5:0]  pend_block0;
   reg [5:0]  pend_block1;
+  reg [6:0]  landed0_reg;
+  reg [6:0]  landed1_reg;
 
   // Block b is quadrant b mod 4 of group b / 4 in z-order
   wire [5:0] block = issued_reg[5:0];
@@ -51,8 +55,12 @@ module jv_fme_src (
       active_reg <= 1'b0;
       issued_reg <= 7'd0;
       pend_valid <= 2'b00;
+      landed0_reg <= 7'd0;
+      landed1_reg <= 7'd0;
     end else begin
       pend_valid <= {pend_valid[0], issue};
+      landed0_reg <= start ? 7'd0 : issued_reg;
+      landed1_reg <= start ? 7'd0 : landed0_reg;
       if (start) begin
         active_reg <= 1'b1;
         issued_reg <= 7'd0;
@@ -79,6 +87,11 @@ module jv_fme_src (
   assign rd_block_x = block_x;
   assign rd_block_y = block_y;
   assign copied     = issued_reg[6] && pend_valid == 2'b00;
+
+  // Blocks land two cycles after their read, so the count two cycles old is written
+  assign groups_ready = landed1_reg[6:2];
+  assign source_write = pend_valid[1];
+  wire unused_landed = &{1'b0, landed1_reg[1:0]};
 
   // One bank per quadrant, addressed by group
   genvar quadrant;
