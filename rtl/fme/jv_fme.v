@@ -337,7 +337,7 @@ module jv_fme (
         words_reg   <= push_words;
       end
       count_reg    <= count_reg + (writing ? 7'd1 : deferred_reg);
-      deferred_reg <= (writing ? deferred_reg : 7'd0) + (push_empty ? {4'd0, push_size} : 7'd0);
+      deferred_reg <= (writing ? deferred_reg : 7'd0) + (push_empty ? push_pu : 7'd0);
     end
   end
 

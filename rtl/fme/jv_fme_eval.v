@@ -92,17 +92,20 @@ module jv_fme_eval (
   reg [1:0] loaded_count_reg;
   reg [1:0] loaded_set_reg[0:2];
 
-  // Units waiting for their quarter pass, oldest first: markers, and units with their set and decision state
+  // Units waiting for their quarter pass, oldest first: markers with their PU count, and units with their
+  // set and decision state, at most two of them
   reg [1:0] pending_count_reg;
-  reg pending_marker_reg[0:1];
-  reg pending_eight_reg[0:1];
-  reg [1:0] pending_set_reg[0:1];
-  reg pending_state_reg[0:1];
+  reg [1:0] pending_units_reg;
+  reg pending_marker_reg[0:2];
+  reg [6:0] pending_pus_reg[0:2];
+  reg [1:0] pending_set_reg[0:2];
+  reg pending_state_reg[0:2];
 
   // Loader of single-visit units into a free set
   reg loader_active_reg;
   reg [1:0] loader_set_reg;
   reg [3:0] loader_count_reg;
+  reg loader_first_reg;
 
   // Visits per pass of the multi-visit units and the group of the current visit
   wire [3:0] last_visit = (kind_reg == KIND_32) ? 4'd3 : (kind_reg == 2'd3) ? 4'd15 : 4'd0;
@@ -149,21 +152,43 @@ module jv_fme_eval (
   wire [RECORD_W-1:0] loader_record = record_reg[loader_set_reg];
   wire loader_eight = loader_record[1:0] == KIND_8;
   wire unused_record = &{1'b0, loader_record[100:2], group_reg[3:2]};
-  wire [3:0] loader_last = loader_eight ? 4'd7 : 4'd2;
-  wire loader_stall = loader_count_reg == 4'd0 && (source_write || multi_group_re);
+  wire loader_stall = loader_first_reg && (source_write || multi_group_re);
   wire loader_read = loader_active_reg && !loader_stall;
-  wire loader_final = loader_read && loader_count_reg == loader_last;
+
+  // Read the two blocks of each 8x8 lane with a vector, and the three blocks of a 16x16 unit
+  function [2:0] lane_after;
+    input [3:0] vectors;
+    input [1:0] lane;
+    integer m;
+    begin
+      lane_after = 3'd4;
+      for (m = 3; m >= 0; m = m - 1) begin
+        if (vectors[m] && m > lane) begin
+          lane_after = m[2:0];
+        end
+      end
+    end
+  endfunction
+
+  wire [2:0] loader_next_lane = lane_after(loader_record[5:2], loader_count_reg[2:1]);
+  wire [1:0] head_first_lane = unit_lanes[0] ? 2'd0 : unit_lanes[1] ? 2'd1 : unit_lanes[2] ? 2'd2 : 2'd3;
+  wire loader_final = loader_read
+      && (loader_eight ? loader_count_reg[0] && loader_next_lane[2] : loader_count_reg == 4'd2);
 
   // Pass choice, made when nothing issues or in the last position of a single-visit pass
   wire decision = !multi_reg && (state_reg == STATE_IDLE || state_reg == STATE_MARK
       || (state_reg == STATE_STEP && step_reg == last_step));
   wire oldest_ready = pending_count_reg != 2'd0
       && (pending_marker_reg[0] || half_ready_reg[pending_state_reg[0]]);
-  wire start_quarter = decision && oldest_ready && (pending_count_reg == 2'd2 || loaded_count_reg == 2'd0);
-  wire start_half = decision && !start_quarter && pending_count_reg != 2'd2 && loaded_count_reg != 2'd0;
+  wire start_quarter = decision && oldest_ready
+      && (pending_marker_reg[0] || pending_units_reg == 2'd2 || loaded_count_reg == 2'd0);
+  wire start_half = decision && !start_quarter && pending_units_reg != 2'd2 && pending_count_reg != 2'd3
+      && loaded_count_reg != 2'd0;
   wire drained = pending_count_reg == 2'd0 && loaded_count_reg == 2'd0 && !loader_active_reg;
-  wire take_marker = decision && !start_quarter && !start_half && pending_count_reg != 2'd2
-      && loaded_count_reg == 2'd0 && !loader_active_reg && head_marker;
+  wire marker_open = decision && !start_quarter && !start_half && loaded_count_reg == 2'd0 && !loader_active_reg
+      && head_marker;
+  wire direct_marker = marker_open && pending_count_reg == 2'd0;
+  wire take_marker = marker_open && pending_count_reg != 2'd0 && pending_count_reg != 2'd3;
   wire take_multi = decision && !start_quarter && !start_half && drained && head_multi && set_free == 3'b111;
   wire finish_quarter = !multi_reg && state_reg == STATE_STEP && quarter_reg && step_reg == last_step;
   wire [RECORD_W-1:0] half_record = record_reg[loaded_set_reg[0]];
@@ -248,8 +273,10 @@ module jv_fme_eval (
       set_held_reg      <= 3'b000;
       loaded_count_reg  <= 2'd0;
       pending_count_reg <= 2'd0;
+      pending_units_reg <= 2'd0;
       loader_active_reg <= 1'b0;
       loader_count_reg  <= 4'd0;
+      loader_first_reg  <= 1'b0;
       for (n = 0; n < 3; n = n + 1) begin
         set_cool_reg[n] <= 3'd0;
       end
@@ -258,7 +285,7 @@ module jv_fme_eval (
       if (preload) begin
         preload_reg <= preload_reg + 4'd1;
       end
-      if (final_load || loader_final || take_marker) begin
+      if (final_load || loader_final || take_marker || direct_marker) begin
         released_reg <= 1'b1;
       end
       for (n = 0; n < 3; n = n + 1) begin
@@ -276,11 +303,16 @@ module jv_fme_eval (
       if (loader_take) begin
         loader_active_reg        <= 1'b1;
         loader_set_reg           <= free_set;
-        loader_count_reg         <= 4'd0;
+        loader_count_reg         <= (unit_kind == KIND_8) ? {1'b0, head_first_lane, 1'b0} : 4'd0;
+        loader_first_reg         <= 1'b1;
         set_held_reg[free_set]   <= 1'b1;
       end
       if (loader_read) begin
+        loader_first_reg <= 1'b0;
         loader_count_reg <= loader_count_reg + 4'd1;
+        if (loader_eight && loader_count_reg[0]) begin
+          loader_count_reg <= {1'b0, loader_next_lane[1:0], 1'b0};
+        end
       end
       if (loader_final) begin
         loader_active_reg <= 1'b0;
@@ -302,19 +334,25 @@ module jv_fme_eval (
 
       // Pending units: push at the half start or the marker, pop at the quarter start
       if (start_half || take_marker) begin
-        pending_marker_reg[pending_count_reg[0]] <= take_marker;
-        pending_eight_reg[pending_count_reg[0]]  <= take_marker ? unit_kind == KIND_8 : 1'b0;
-        pending_set_reg[pending_count_reg[0]]    <= loaded_set_reg[0];
-        pending_state_reg[pending_count_reg[0]]  <= state_toggle_reg;
+        pending_marker_reg[pending_count_reg] <= take_marker;
+        pending_pus_reg[pending_count_reg]    <= unit_pu;
+        pending_set_reg[pending_count_reg]    <= loaded_set_reg[0];
+        pending_state_reg[pending_count_reg]  <= state_toggle_reg;
         pending_count_reg <= pending_count_reg + 2'd1;
       end
+      if (start_half) begin
+        pending_units_reg <= pending_units_reg + 2'd1;
+      end
       if (start_quarter) begin
-        pending_marker_reg[0] <= pending_marker_reg[1];
-        pending_eight_reg[0]  <= pending_eight_reg[1];
-        pending_set_reg[0]    <= pending_set_reg[1];
-        pending_state_reg[0]  <= pending_state_reg[1];
-        pending_count_reg     <= pending_count_reg - 2'd1;
+        for (n = 0; n < 2; n = n + 1) begin
+          pending_marker_reg[n] <= pending_marker_reg[n+1];
+          pending_pus_reg[n]    <= pending_pus_reg[n+1];
+          pending_set_reg[n]    <= pending_set_reg[n+1];
+          pending_state_reg[n]  <= pending_state_reg[n+1];
+        end
+        pending_count_reg <= pending_count_reg - 2'd1;
         if (!pending_marker_reg[0]) begin
+          pending_units_reg <= pending_units_reg - 2'd1;
           half_ready_reg[pending_state_reg[0]] <= 1'b0;
         end
       end
@@ -341,6 +379,8 @@ module jv_fme_eval (
         step_reg     <= 4'd0;
         visit_reg    <= 4'd0;
         state_reg    <= pending_marker_reg[0] ? STATE_MARK : STATE_STEP;
+      end else if (direct_marker) begin
+        state_reg <= STATE_MARK;
       end else if (take_multi) begin
         multi_reg        <= 1'b1;
         set_held_reg[0]  <= 1'b1;
@@ -419,8 +459,8 @@ module jv_fme_eval (
     if (start_half || (start_quarter && !pending_marker_reg[0])) begin
       {base_reg, group_reg, pu_reg, x_reg, vy_reg, vx_reg, lanes_reg, kind_reg} <=
           start_half ? half_record : quarter_record;
-    end else if (start_quarter) begin
-      kind_reg  <= pending_eight_reg[0] ? KIND_8 : KIND_16;
+    end else if (start_quarter || direct_marker) begin
+      pu_reg    <= start_quarter ? pending_pus_reg[0] : unit_pu;
       lanes_reg <= 4'd0;
     end else if (take_multi) begin
       kind_reg  <= unit_kind;
@@ -444,7 +484,7 @@ module jv_fme_eval (
   wire [4:0] buf_base = loader_active_reg ? loader_record[109:105] : base_reg;
   wire [5:0] buf_sum = {1'b0, buf_base} + {2'd0, buf_offset};
   assign buf_addr = (buf_sum >= 6'd27) ? buf_sum[4:0] - 5'd27 : buf_sum[4:0];
-  assign group_re = multi_group_re || (loader_read && loader_count_reg == 4'd0);
+  assign group_re = multi_group_re || (loader_read && loader_first_reg);
   assign group_addr = multi_group_re ? visit_group : loader_record[104:101];
 
   // Fill the lane tiles from the footprint rows, one cycle after each read

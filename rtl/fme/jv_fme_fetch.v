@@ -54,7 +54,7 @@ module jv_fme_fetch (
   reg [4:0] base_reg;
   reg [1:0] lane_reg;
   reg [5:0] count_reg;
-  reg [4:0] end_pipe;
+  reg [2:0] end_pipe;
 
   // Footprint of the current lane: S + 8 rows in (S + 8) / 2 reads, top window row and left sample
   reg [5:0] reads;
@@ -182,7 +182,9 @@ module jv_fme_fetch (
   end
 
   assign unit_ready = (state_reg == STATE_IDLE);
-  assign unit_done  = end_pipe[4];
+  // Report the unit fetched two cycles before its last row lands, so that a load started at once reads it
+  // in the cycle after the write
+  assign unit_done  = end_pipe[2];
   assign win_rd_en    = issue && (inside_a || inside_b);
   assign win_rd_col   = read_col;
   assign win_rd_row   = window_bank_row(window_row_a);
@@ -202,10 +204,10 @@ module jv_fme_fetch (
   always @(posedge clk) begin
     if (!rst_n || clear) begin
       pend_valid <= 4'd0;
-      end_pipe   <= 5'd0;
+      end_pipe   <= 3'd0;
     end else begin
       pend_valid <= {pend_valid[1:0], issue && inside_b, issue && inside_a};
-      end_pipe   <= {end_pipe[3:0], issue && last_read && !more_lanes};
+      end_pipe   <= {end_pipe[1:0], issue && last_read && !more_lanes};
     end
     pend_row0    <= {block, buffer_group[0], pick_a};
     pend_offset0 <= offset;

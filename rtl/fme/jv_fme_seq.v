@@ -150,7 +150,6 @@ module jv_fme_seq (
   reg [1:0] kind_reg;
   reg [1:0] quad32_reg;
   reg [1:0] quad16_reg;
-  reg [2:0] inflight_reg;
   reg [4:0] base_reg;
   reg [4:0] used_reg;
 
@@ -226,8 +225,6 @@ module jv_fme_seq (
   end
 
   wire loaded = load_landed_reg > last_sequence;
-  // An empty unit waits for the fetches before it, to keep the queue in post-order
-  reg  [1:0] fetching_reg;
   // Footprint blocks of eight rows: 8 for the four 8x8 PUs, 3, 5 and 9 for the larger PUs
   function [4:0] blocks;
     input [1:0] kind;
@@ -251,10 +248,20 @@ module jv_fme_seq (
   wire [5:0] base_sum = {1'b0, base_reg} + {1'b0, need};
   wire [4:0] base_next = (base_sum >= 6'd27) ? base_sum[4:0] - 5'd27 : base_sum[4:0];
   wire room = {1'b0, used_reg} + {1'b0, need} <= 6'd27;
-  wire take = (state_reg == STATE_WALK) && loaded && inflight_reg != 3'd6 && room
-      && (lanes == 4'd0 ? fetching_reg == 2'd0 && !fetch_done : fetch_ready);
-  wire fetched = fetch_done;
-  wire push = (take && lanes == 4'd0) || fetched;
+  // Count a run of units without a vector into one marker. Queue entries are taken in post-order and a
+  // unit's entry is complete once its fetch is, so a marker needs no wait.
+  reg  [6:0] empty_count_reg;
+  reg  [2:0] count_reg;
+  wire walk = (state_reg == STATE_WALK) && loaded;
+  wire empty = lanes == 4'd0;
+  wire [6:0] unit_pus = (kind_reg == KIND_8) ? 7'd4 : 7'd1;
+  wire queue_room = count_reg != 3'd6;
+  wire count_empty = walk && empty && kind_reg != KIND_64;
+  wire marker = walk && queue_room && ((empty && kind_reg == KIND_64) || (!empty && empty_count_reg != 7'd0));
+  wire take_unit = walk && !empty && empty_count_reg == 7'd0 && queue_room && room && fetch_ready;
+  wire take = count_empty || take_unit || (marker && empty);
+  wire push = marker || take_unit;
+  wire [6:0] marker_count = empty_count_reg + (empty ? unit_pus : 7'd0);
   wire last_unit = (kind_reg == KIND_64);
   wire [3:0] unit_group = (kind_reg == KIND_32) ? {2'd0, quad32_reg} : (kind_reg == KIND_64) ? 4'd0 : group;
 
@@ -283,49 +290,34 @@ module jv_fme_seq (
       kind_reg     <= KIND_8;
       quad32_reg   <= 2'd0;
       quad16_reg   <= 2'd0;
-      inflight_reg <= 3'd0;
+      empty_count_reg <= 7'd0;
       base_reg     <= 5'd0;
       used_reg     <= 5'd0;
-      fetching_reg <= 2'd0;
     end else begin
-      inflight_reg <= inflight_reg + (take ? 3'd1 : 3'd0) - (queue_release ? 3'd1 : 3'd0);
-      used_reg     <= used_reg + (take ? need : 5'd0) - freed;
-      fetching_reg <= fetching_reg + (fetch_valid ? 2'd1 : 2'd0) - (fetched ? 2'd1 : 2'd0);
+      used_reg     <= used_reg + (take_unit ? need : 5'd0) - freed;
+      if (marker) begin
+        empty_count_reg <= 7'd0;
+      end else if (count_empty) begin
+        empty_count_reg <= empty_count_reg + unit_pus;
+      end
       if (start) begin
         state_reg  <= STATE_WALK;
         kind_reg   <= KIND_8;
         quad32_reg <= 2'd0;
         quad16_reg <= 2'd0;
+        empty_count_reg <= 7'd0;
       end else if (take) begin
-        base_reg <= base_next;
+        if (take_unit) begin
+          base_reg <= base_next;
+        end
         advance;
       end
     end
   end
 
-  // Records of the units in the fetch, oldest first
-  reg [109:0] record_reg[0:1];
-  reg record_head_reg;
-  reg record_tail_reg;
   wire [109:0] record = {base_reg, unit_group, pu, lane_x, lane_vy, lane_vx, lanes, kind_reg};
-  always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      record_head_reg <= 1'b0;
-      record_tail_reg <= 1'b0;
-    end else begin
-      if (fetch_valid) begin
-        record_tail_reg <= !record_tail_reg;
-      end
-      if (fetched) begin
-        record_head_reg <= !record_head_reg;
-      end
-    end
-    if (fetch_valid) begin
-      record_reg[record_tail_reg] <= record;
-    end
-  end
 
-  assign fetch_valid = take && lanes != 4'd0;
+  assign fetch_valid = take_unit;
   assign unit_kind   = kind_reg;
   assign unit_lanes  = lanes;
   assign unit_vx     = lane_vx;
@@ -334,16 +326,22 @@ module jv_fme_seq (
   assign unit_y      = lane_y;
   assign unit_base   = base_reg;
 
-  // Queue of up to six units in post-order, fetched or empty
+  // Queue of up to six units in post-order, each complete once fetched, markers at once
   reg [109:0] entry_reg[0:5];
-  reg [2:0] count_reg;
+  reg [5:0] complete_reg;
   reg [2:0] head_reg;
   reg [2:0] tail_reg;
+  reg [2:0] fetch_entry_reg[0:1];
+  reg fetch_head_reg;
+  reg fetch_tail_reg;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      count_reg <= 3'd0;
-      head_reg  <= 3'd0;
-      tail_reg  <= 3'd0;
+      count_reg      <= 3'd0;
+      head_reg       <= 3'd0;
+      tail_reg       <= 3'd0;
+      complete_reg   <= 6'd0;
+      fetch_head_reg <= 1'b0;
+      fetch_tail_reg <= 1'b0;
     end else begin
       count_reg <= count_reg + (push ? 3'd1 : 3'd0) - (queue_release ? 3'd1 : 3'd0);
       if (push) begin
@@ -351,17 +349,32 @@ module jv_fme_seq (
       end
       if (queue_release) begin
         head_reg <= (head_reg == 3'd5) ? 3'd0 : head_reg + 3'd1;
+        complete_reg[head_reg] <= 1'b0;
+      end
+      if (marker) begin
+        complete_reg[tail_reg] <= 1'b1;
+      end
+      if (take_unit) begin
+        fetch_tail_reg <= !fetch_tail_reg;
+      end
+      if (fetch_done) begin
+        fetch_head_reg <= !fetch_head_reg;
+        complete_reg[fetch_entry_reg[fetch_head_reg]] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (push) begin
-      entry_reg[tail_reg] <= fetched ? record_reg[record_head_reg] : record;
+    if (take_unit) begin
+      entry_reg[tail_reg] <= record;
+      fetch_entry_reg[fetch_tail_reg] <= tail_reg;
+    end
+    if (marker) begin
+      entry_reg[tail_reg] <= {record[109:101], marker_count, record[93:6], 4'd0, record[1:0]};
     end
   end
 
-  assign queue_valid = count_reg != 3'd0;
+  assign queue_valid = complete_reg[head_reg];
   assign queue_unit  = entry_reg[head_reg];
 
 endmodule
