@@ -211,6 +211,8 @@ module jv_fme (
       .clear        (clear),
       .start        (start_reg),
       .slot         (imv_slot_reg),
+      .width        (desc_reg[`JV_DESC_WIDTH]),
+      .height       (desc_reg[`JV_DESC_HEIGHT]),
       .imv_rd_en    (imv_rd_en),
       .imv_rd_slot  (imv_rd_slot),
       .imv_rd_pu    (imv_rd_pu),

@@ -185,11 +185,12 @@ module jv_fme_eval (
   wire start_half = decision && !start_quarter && pending_units_reg != 2'd2 && pending_count_reg != 2'd3
       && loaded_count_reg != 2'd0;
   wire drained = pending_count_reg == 2'd0 && loaded_count_reg == 2'd0 && !loader_active_reg;
-  wire marker_open = decision && !start_quarter && !start_half && loaded_count_reg == 2'd0 && !loader_active_reg
-      && head_marker;
-  wire direct_marker = marker_open && pending_count_reg == 2'd0;
-  wire take_marker = marker_open && pending_count_reg != 2'd0 && pending_count_reg != 2'd3;
+  // Take a marker at the head into the pending list in any cycle, or issue it at once when nothing waits
+  wire marker_open = loaded_count_reg == 2'd0 && !loader_active_reg && head_marker;
+  wire direct_marker = marker_open && decision && !start_quarter && !start_half && pending_count_reg == 2'd0;
+  wire take_marker = marker_open && !direct_marker && pending_count_reg != 2'd3;
   wire take_multi = decision && !start_quarter && !start_half && drained && head_multi && set_free == 3'b111;
+  wire [1:0] pending_push = pending_count_reg - (start_quarter ? 2'd1 : 2'd0);
   wire finish_quarter = !multi_reg && state_reg == STATE_STEP && quarter_reg && step_reg == last_step;
   wire [RECORD_W-1:0] half_record = record_reg[loaded_set_reg[0]];
   wire [RECORD_W-1:0] quarter_record = record_reg[pending_set_reg[0]];
@@ -333,16 +334,6 @@ module jv_fme_eval (
       end
 
       // Pending units: push at the half start or the marker, pop at the quarter start
-      if (start_half || take_marker) begin
-        pending_marker_reg[pending_count_reg] <= take_marker;
-        pending_pus_reg[pending_count_reg]    <= unit_pu;
-        pending_set_reg[pending_count_reg]    <= loaded_set_reg[0];
-        pending_state_reg[pending_count_reg]  <= state_toggle_reg;
-        pending_count_reg <= pending_count_reg + 2'd1;
-      end
-      if (start_half) begin
-        pending_units_reg <= pending_units_reg + 2'd1;
-      end
       if (start_quarter) begin
         for (n = 0; n < 2; n = n + 1) begin
           pending_marker_reg[n] <= pending_marker_reg[n+1];
@@ -350,12 +341,20 @@ module jv_fme_eval (
           pending_set_reg[n]    <= pending_set_reg[n+1];
           pending_state_reg[n]  <= pending_state_reg[n+1];
         end
-        pending_count_reg <= pending_count_reg - 2'd1;
         if (!pending_marker_reg[0]) begin
-          pending_units_reg <= pending_units_reg - 2'd1;
           half_ready_reg[pending_state_reg[0]] <= 1'b0;
         end
       end
+      if (start_half || take_marker) begin
+        pending_marker_reg[pending_push] <= take_marker;
+        pending_pus_reg[pending_push]    <= unit_pu;
+        pending_set_reg[pending_push]    <= loaded_set_reg[0];
+        pending_state_reg[pending_push]  <= state_toggle_reg;
+      end
+      pending_count_reg <= pending_count_reg + (start_half || take_marker ? 2'd1 : 2'd0)
+          - (start_quarter ? 2'd1 : 2'd0);
+      pending_units_reg <= pending_units_reg + (start_half ? 2'd1 : 2'd0)
+          - (start_quarter && !pending_marker_reg[0] ? 2'd1 : 2'd0);
 
       // Release the set after the last quarter position
       if (finish_quarter) begin

@@ -7,9 +7,11 @@ module jv_fme_seq (
     input wire rst_n,
     input wire clear,
 
-    // Start of a CTU with the integer-motion slot
-    input wire start,
-    input wire slot,
+    // Start of a CTU with the integer-motion slot, and the CTU size inside the picture
+    input wire       start,
+    input wire       slot,
+    input wire [6:0] width,
+    input wire [6:0] height,
 
     // Integer-motion words
     output wire                 imv_rd_en,
@@ -51,6 +53,8 @@ module jv_fme_seq (
   reg  [6:0] load_issued_reg;
   reg  [6:0] load_landed_reg;
   reg  [1:0] load_pend;
+  reg  [6:0] load_step0;
+  reg  [6:0] load_step1;
   reg  [6:0] load_pu0;
   reg  [6:0] load_pu1;
   reg  [6:0] load_pu;
@@ -74,7 +78,17 @@ module jv_fme_seq (
     end
   end
 
-  wire load_issue = load_active_reg && load_issued_reg <= 7'd85;
+  // Pass over a quadrant or a group that lies outside the picture in one step, since its words are zero
+  wire [6:0] quadrant_x = {1'b0, word_quad32_reg[0], 5'd0};
+  wire [6:0] quadrant_y = {1'b0, word_quad32_reg[1], 5'd0};
+  wire [6:0] word_x = quadrant_x + {2'd0, word_quad16_reg[0], 4'd0};
+  wire [6:0] word_y = quadrant_y + {2'd0, word_quad16_reg[1], 4'd0};
+  wire word_start = load_issued_reg != 7'd0 && word_pu8_reg == 3'd0 && word_quad32_reg != 3'd4;
+  wire skip_quadrant = word_start && word_quad16_reg == 3'd0 && (quadrant_x >= width || quadrant_y >= height);
+  wire skip_group = word_start && word_quad16_reg != 3'd4 && (word_x >= width || word_y >= height);
+  wire load_walk = load_active_reg && load_issued_reg <= 7'd85;
+  wire load_issue = load_walk && !skip_group;
+  wire [6:0] load_step = skip_quadrant ? 7'd21 : skip_group ? 7'd5 : 7'd1;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -82,11 +96,15 @@ module jv_fme_seq (
       load_issued_reg <= 7'd0;
       load_landed_reg <= 7'd0;
       load_pend       <= 2'b00;
+      load_step0      <= 7'd0;
+      load_step1      <= 7'd0;
       word_pu8_reg    <= 3'd0;
       word_quad16_reg <= 3'd0;
       word_quad32_reg <= 3'd0;
     end else begin
       load_pend <= {load_pend[0], load_issue};
+      load_step0 <= load_walk ? load_step : 7'd0;
+      load_step1 <= load_step0;
       if (start) begin
         load_active_reg <= 1'b1;
         load_issued_reg <= 7'd0;
@@ -95,9 +113,13 @@ module jv_fme_seq (
         word_quad16_reg <= 3'd0;
         word_quad32_reg <= 3'd0;
       end else begin
-        if (load_issue) begin
-          load_issued_reg <= load_issued_reg + 7'd1;
-          if (load_issued_reg != 7'd0) begin
+        if (load_walk) begin
+          load_issued_reg <= load_issued_reg + load_step;
+          if (skip_quadrant) begin
+            word_quad32_reg <= word_quad32_reg + 3'd1;
+          end else if (skip_group) begin
+            word_quad16_reg <= word_quad16_reg + 3'd1;
+          end else if (load_issued_reg != 7'd0) begin
             if (word_quad16_reg == 3'd4) begin
               word_quad16_reg <= 3'd0;
               word_quad32_reg <= word_quad32_reg + 3'd1;
@@ -109,9 +131,7 @@ module jv_fme_seq (
             end
           end
         end
-        if (load_pend[1]) begin
-          load_landed_reg <= load_landed_reg + 7'd1;
-        end
+        load_landed_reg <= load_landed_reg + load_step1;
       end
     end
   end
@@ -181,6 +201,31 @@ module jv_fme_seq (
     endcase
   end
 
+  // Larger PUs take part only when inside the picture, because the words of PUs passed over are not read
+  reg  [7:0] unit_left;
+  reg  [7:0] unit_top;
+  reg  [7:0] unit_size;
+  always @(*) begin
+    case (kind_reg)
+      KIND_16: begin
+        unit_left = {2'd0, group_x, 4'd0};
+        unit_top  = {2'd0, group_y, 4'd0};
+        unit_size = 8'd16;
+      end
+      KIND_32: begin
+        unit_left = {2'd0, quad32_reg[0], 5'd0};
+        unit_top  = {2'd0, quad32_reg[1], 5'd0};
+        unit_size = 8'd32;
+      end
+      default: begin
+        unit_left = 8'd0;
+        unit_top  = 8'd0;
+        unit_size = 8'd64;
+      end
+    endcase
+  end
+  wire unit_inside = unit_left + unit_size <= {1'b0, width} && unit_top + unit_size <= {1'b0, height};
+
   // Lanes of the unit
   reg [ 3:0] lanes;
   reg [35:0] lane_vx;
@@ -198,12 +243,12 @@ module jv_fme_seq (
     for (k = 0; k < 4; k = k + 1) begin
       if (kind_reg == KIND_8) begin
         word = vector_reg[pu+k[6:0]];
-        lanes[k] = word[0];
+        lanes[k] = word[0] && {1'b0, group_x, k[0], 3'd0} < width && {1'b0, group_y, k[1], 3'd0} < height;
         lane_x[6*k+:6] = {group_x, k[0], 3'd0};
         lane_y[6*k+:6] = {group_y, k[1], 3'd0};
       end else begin
         word = vector_reg[pu];
-        lanes[k] = (k == 0) && word[0];
+        lanes[k] = (k == 0) && word[0] && unit_inside;
         case (kind_reg)
           KIND_16: begin
             lane_x[6*k+:6] = {group_x, 4'd0};
