@@ -7,8 +7,10 @@ module jv_fme_chk (
     input logic                         rst_n,
     input logic                         aborting,
     input logic                         idle,
+    input logic                         pic_inter,
     input logic                         in_valid,
     input logic                         in_ready,
+    input logic [       `JV_DESC_W-1:0] in_desc,
     input logic                         imv_rd_en,
     input logic [       `JV_PU_W-1:0] imv_rd_pu,
     input logic                         fme_rd_grant,
@@ -98,10 +100,31 @@ module jv_fme_chk (
   assert property (done |-> fmv_count == 7'd85)
   else $error("jv_fme_chk: done with fmv_count %0d", fmv_count);
 
-  // Busy bound
+  // Busy bound, and the DECIDE schedule's jv_fme term with its 64 cycles of fill and drain
+  function automatic int schedule_figure(logic [`JV_DESC_W-1:0] desc, logic inter);
+    int w = int'(desc[`JV_DESC_WIDTH]);
+    int h = int'(desc[`JV_DESC_HEIGHT]);
+    int g = ((w + 15) / 16) * ((h + 15) / 16);
+    int n16 = (w / 16) * (h / 16);
+    int n32 = (w / 32) * (h / 32);
+    int n64 = (w == 64 && h == 64) ? 1 : 0;
+    if (!inter || desc[`JV_DESC_INTRA]) return 64;
+    return 22 * (g + n16 + 4 * n32 + 16 * n64) + 64;
+  endfunction
+
+  int figure = 0;
+  always @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      figure <= schedule_figure(in_desc, pic_inter);
+    end
+  end
+
   a_busy_bound :
   assert property (stat_valid |-> stat_cycles <= `JV_STAGE_BOUND)
   else $error("jv_fme_chk: %0d busy cycles, above %0d", stat_cycles, `JV_STAGE_BOUND);
+  a_busy_figure :
+  assert property (stat_valid |-> int'(stat_cycles) <= figure)
+  else $error("jv_fme_chk: %0d busy cycles, above the schedule figure %0d", stat_cycles, figure);
 
   // Abort ends in idle
   a_abort_idle :

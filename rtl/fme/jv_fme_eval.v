@@ -479,7 +479,17 @@ module jv_fme_eval (
   // Footprint and source reads of the loader and of the multi-visit preloads, which never overlap
   assign unit_release = released_reg;
   assign buf_re = loader_read || multi_load;
-  wire [3:0] buf_offset = loader_active_reg ? loader_count_reg : {1'b0, visit_gy, 1'b0} + load_count;
+  reg [1:0] loader_slot;
+  always @(*) begin
+    loader_slot = 2'd0;
+    for (k = 0; k < 3; k = k + 1) begin
+      if (k < loader_count_reg[2:1] && loader_record[2+k]) begin
+        loader_slot = loader_slot + 2'd1;
+      end
+    end
+  end
+  wire [3:0] loader_block = loader_eight ? {1'b0, loader_slot, loader_count_reg[0]} : loader_count_reg;
+  wire [3:0] buf_offset = loader_active_reg ? loader_block : {1'b0, visit_gy, 1'b0} + load_count;
   wire [4:0] buf_base = loader_active_reg ? loader_record[109:105] : base_reg;
   wire [5:0] buf_sum = {1'b0, buf_base} + {2'd0, buf_offset};
   assign buf_addr = (buf_sum >= 6'd27) ? buf_sum[4:0] - 5'd27 : buf_sum[4:0];

@@ -182,9 +182,6 @@ module jv_fme_fetch (
   end
 
   assign unit_ready = (state_reg == STATE_IDLE);
-  // Report the unit fetched two cycles before its last row lands, so that a load started at once reads it
-  // in the cycle after the write
-  assign unit_done  = end_pipe[2];
   assign win_rd_en    = issue && (inside_a || inside_b);
   assign win_rd_col   = read_col;
   assign win_rd_row   = window_bank_row(window_row_a);
@@ -196,7 +193,33 @@ module jv_fme_fetch (
   reg [7:0] pend_row1;
   reg [6:0] pend_offset0;
   reg [6:0] pend_offset1;
-  wire [4:0] lane_base = (kind_reg == KIND_8) ? {1'b0, lane_reg, 2'd0} : 5'd0;
+  // The 8x8 lanes with a vector take consecutive pairs of blocks
+  reg [1:0] lane_slot;
+  always @(*) begin
+    lane_slot = 2'd0;
+    for (k = 0; k < 3; k = k + 1) begin
+      if (k < lane_reg && lanes_reg[k]) begin
+        lane_slot = lane_slot + 2'd1;
+      end
+    end
+  end
+  wire [4:0] lane_base = (kind_reg == KIND_8) ? {1'b0, lane_slot, 2'd0} : 5'd0;
+
+  // Report a unit fetched as early as its load may start. The load of a single-visit unit reads block j of
+  // its footprint in cycle j of the load, and the last rows of block j land eight cycles after the first
+  // read of the block plus three, so the report may come (last block - 3) cycles before the last read. A
+  // multi-visit unit is reported two cycles before its last rows land.
+  wire [2:0] lane_total = {2'd0, lanes_reg[0]} + {2'd0, lanes_reg[1]} + {2'd0, lanes_reg[2]} + {2'd0, lanes_reg[3]};
+  wire [3:0] last_block = (kind_reg == KIND_8) ? {lane_total, 1'b0} - 4'd1 : 4'd2;
+  wire [2:0] lanes_after = lane_total - {1'b0, lane_slot} - 3'd1;
+  wire [5:0] reads_left = (kind_reg == KIND_8) ? {lanes_after, 3'd0} + {3'd0, 3'd7 - count_reg[2:0]}
+      : 6'd11 - count_reg;
+  wire single = (kind_reg == KIND_8) || (kind_reg == KIND_16);
+  wire early_done = issue && single && last_block >= 4'd3 && reads_left == {2'd0, last_block} - 6'd3;
+  wire unit_end = issue && last_read && !more_lanes;
+  reg near_pipe;
+  reg [1:0] late_pipe;
+  assign unit_done = early_done || near_pipe || late_pipe[1] || end_pipe[2];
   wire [4:0] buffer_group = lane_base + count_reg[5:1];
   wire [5:0] block_sum = {1'b0, base_reg} + {2'd0, buffer_group[4:1]};
   wire [4:0] block = (block_sum >= 6'd27) ? block_sum[4:0] - 5'd27 : block_sum[4:0];
@@ -205,9 +228,13 @@ module jv_fme_fetch (
     if (!rst_n || clear) begin
       pend_valid <= 4'd0;
       end_pipe   <= 3'd0;
+      near_pipe  <= 1'b0;
+      late_pipe  <= 2'd0;
     end else begin
       pend_valid <= {pend_valid[1:0], issue && inside_b, issue && inside_a};
-      end_pipe   <= {end_pipe[1:0], issue && last_read && !more_lanes};
+      end_pipe   <= {end_pipe[1:0], unit_end && !single};
+      near_pipe  <= unit_end && single && last_block == 4'd2;
+      late_pipe  <= {late_pipe[0], unit_end && single && last_block == 4'd1};
     end
     pend_row0    <= {block, buffer_group[0], pick_a};
     pend_offset0 <= offset;

@@ -270,7 +270,7 @@ module jv_fme_seq (
   end
 
   wire loaded = load_landed_reg > last_sequence;
-  // Footprint blocks of eight rows: 8 for the four 8x8 PUs, 3, 5 and 9 for the larger PUs
+  // Footprint blocks of eight rows: 2 for each 8x8 PU with a vector, 3, 5 and 9 for the larger PUs
   function [4:0] blocks;
     input [1:0] kind;
     input [3:0] vectors;
@@ -279,7 +279,7 @@ module jv_fme_seq (
         blocks = 5'd0;
       end else begin
         case (kind)
-          KIND_8: blocks = 5'd8;
+          KIND_8: blocks = {1'b0, {2'd0, vectors[0]} + {2'd0, vectors[1]} + {2'd0, vectors[2]} + {2'd0, vectors[3]}, 1'b0};
           KIND_16: blocks = 5'd3;
           KIND_32: blocks = 5'd5;
           default: blocks = 5'd9;
@@ -296,11 +296,11 @@ module jv_fme_seq (
   // Count a run of units without a vector into one marker. Queue entries are taken in post-order and a
   // unit's entry is complete once its fetch is, so a marker needs no wait.
   reg  [6:0] empty_count_reg;
-  reg  [2:0] count_reg;
+  reg  [3:0] count_reg;
   wire walk = (state_reg == STATE_WALK) && loaded;
   wire empty = lanes == 4'd0;
   wire [6:0] unit_pus = (kind_reg == KIND_8) ? 7'd4 : 7'd1;
-  wire queue_room = count_reg != 3'd6;
+  wire queue_room = count_reg != 4'd8;
   wire count_empty = walk && empty && kind_reg != KIND_64;
   wire marker = walk && queue_room && ((empty && kind_reg == KIND_64) || (!empty && empty_count_reg != 7'd0));
   wire take_unit = walk && !empty && empty_count_reg == 7'd0 && queue_room && room && fetch_ready;
@@ -371,9 +371,9 @@ module jv_fme_seq (
   assign unit_y      = lane_y;
   assign unit_base   = base_reg;
 
-  // Queue of up to six units in post-order, each complete once fetched, markers at once
-  reg [109:0] entry_reg[0:5];
-  reg [5:0] complete_reg;
+  // Queue of up to eight units in post-order, each complete once fetched, markers at once
+  reg [109:0] entry_reg[0:7];
+  reg [7:0] complete_reg;
   reg [2:0] head_reg;
   reg [2:0] tail_reg;
   reg [2:0] fetch_entry_reg[0:1];
@@ -381,19 +381,19 @@ module jv_fme_seq (
   reg fetch_tail_reg;
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      count_reg      <= 3'd0;
+      count_reg      <= 4'd0;
       head_reg       <= 3'd0;
       tail_reg       <= 3'd0;
-      complete_reg   <= 6'd0;
+      complete_reg   <= 8'd0;
       fetch_head_reg <= 1'b0;
       fetch_tail_reg <= 1'b0;
     end else begin
-      count_reg <= count_reg + (push ? 3'd1 : 3'd0) - (queue_release ? 3'd1 : 3'd0);
+      count_reg <= count_reg + (push ? 4'd1 : 4'd0) - (queue_release ? 4'd1 : 4'd0);
       if (push) begin
-        tail_reg <= (tail_reg == 3'd5) ? 3'd0 : tail_reg + 3'd1;
+        tail_reg <= tail_reg + 3'd1;
       end
       if (queue_release) begin
-        head_reg <= (head_reg == 3'd5) ? 3'd0 : head_reg + 3'd1;
+        head_reg <= head_reg + 3'd1;
         complete_reg[head_reg] <= 1'b0;
       end
       if (marker) begin
