@@ -427,6 +427,99 @@ cycles counted from the cycle in which DECIDE accepts the CTU (cycle 0) and give
      - ``SATD_p(mv_p)``
 
 
+Predictions for mode decision
+-----------------------------
+
+``jv_fme`` also computes the inter predictions that ``jv_md`` ranks and evaluates: the luma and chroma
+predictions of each merge candidate and of ``mv_p``. ``jv_md`` asks for one CU and one vector at a time on a
+request port, and reads the result from one of two result slots, in request order. A prediction is the luma
+sample interpolation or the chroma sample interpolation of the encoding specification, section "Fractional
+refinement", with the default weighted prediction, from the CTU's reference window, so the vector must be
+allowed for the CU (encoding specification, section "Allowed vectors").
+
+.. list-table:: Request port
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``pred_req_valid``, ``pred_req_ready``
+     - in, out
+     - 1, 1
+     - Request handshake
+   * - ``pred_req_x``, ``pred_req_y``
+     - in
+     - 3, 3
+     - Top-left corner of the CU in the CTU, in units of 8 luma samples
+   * - ``pred_req_size``
+     - in
+     - 2
+     - ``log2(S) - 3`` for a CU of ``S`` x ``S`` luma samples
+   * - ``pred_req_mvx``, ``pred_req_mvy``
+     - in
+     - 11, 9
+     - Vector in quarter luma samples, signed, as in the fractional-motion word
+   * - ``pred_req_luma``, ``pred_req_chroma``
+     - in
+     - 1, 1
+     - Planes wanted: the luma prediction, and the Cb and Cr predictions. At least one is set
+
+.. list-table:: Result slots
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``pred_valid``, ``pred_slot``
+     - out
+     - 1, 1
+     - The oldest request that is not yet released is complete in slot ``pred_slot``
+   * - ``pred_rd_en``, ``pred_rd_slot``, ``pred_rd_plane``
+     - in
+     - 1, 1, 2
+     - Read of a complete slot: plane 0 luma, 1 Cb, 2 Cr
+   * - ``pred_rd_block_x``, ``pred_rd_block_y``
+     - in
+     - 3, 3
+     - 8x8 block of the plane inside the CU
+   * - ``pred_rd_data``
+     - out
+     - 640
+     - The block two cycles after the read, sample ``(y, x)`` in bits ``10*(8*y+x)+9`` to ``10*(8*y+x)``
+   * - ``pred_release``
+     - in
+     - 1
+     - Pulse: free the slot of the oldest complete request. Allowed only while ``pred_valid`` is high
+
+A slot holds one request, up to 64x64 luma and two 32x32 chroma blocks. The chroma prediction of an 8x8 CU is
+4x4 and is returned in the top-left corner of block (0, 0) of each chroma plane, with zeros in the rest of the
+block. Blocks of a plane that the request did not ask for read as zero. Requests are accepted in order while
+the unit runs a CTU of a P picture that is not intra-only and at most one earlier request waits to start. A
+request starts once a slot is free and completes in the order of acceptance, so ``pred_slot`` alternates
+between the slots. ``pred_req_ready`` is low while reset is asserted and during an abort, which drops every
+request and result.
+
+The service takes window port 2 and the interpolation datapath ahead of the refinement, so its timing depends
+only on the requests and never on the picture content. A request reads its footprints from the window two rows
+a cycle, ``ceil((S + 7) / 4) * 2`` cycles for luma and ``ceil((S / 2 + 3) / 4) * 2`` for chroma (8, 12, 20 and
+36 cycles of luma and 4, 6, 10 and 18 of chroma from the 8x8 to the 64x64 CU). Its datapath cycles are
+``max(1, S * S / 256)`` for luma and ``max(1, S * S / 512)`` for chroma. A request is complete at most 16
+cycles after the sum of its window and datapath cycles, counted from its start. The refinement waits for
+every cycle that the service takes, and these cycles count as the unit's busy cycles.
+
+Mode decision asks for the predictions of a CU once every fractional-motion word that its candidates use is
+final (``fmv_count`` has passed the CU's PU and the PUs of the estimated neighbors), which is the post-order
+in which the refinement writes them. In DECIDE's schedule the service is the 5 of every 22 cycles per 16x16
+group and PU size that the encoding specification gives ``jv_fme`` beyond its 17 positions. Those 5 cycles
+count the datapath at 256 samples a cycle for three luma and four chroma predictions. The window reads are the
+tighter limit: three merge candidates and ``mv_p`` of every CU of a full CTU read 9,840 window rows, 4,920
+cycles of port 2, which the 2,900-cycle stage cannot hold beside the 820 cycles of the refinement's own
+footprints. The luma prediction of ``mv_p``, which mode decision evaluates too, adds one datapath cycle per
+group and PU size to the 5.
+
+
 Stage statistics and bounds
 ---------------------------
 

@@ -513,4 +513,16 @@
 `define JV_FMV_Y           20:12
 `define JV_FMV_SATD        48:21
 
+// Predictions for mode decision: request fields, result slots and planes
+`define JV_PRED_POS_W      3
+`define JV_PRED_SIZE_W     2
+`define JV_PRED_MVX_W      11
+`define JV_PRED_MVY_W      9
+`define JV_PRED_SLOTS      2
+`define JV_PRED_PLANE_W    2
+`define JV_PRED_PLANE_LUMA 2'd0
+`define JV_PRED_PLANE_CB   2'd1
+`define JV_PRED_PLANE_CR   2'd2
+`define JV_PRED_DATA_W     640
+
 `endif
