@@ -13,10 +13,9 @@ interpolations (256 samples), four residuals and four 8x8 Hadamard transforms. T
 window port 2 into a local footprint buffer, two window rows a cycle, while the datapath works on the unit
 fetched before.
 
-The predictions that mode decision will ask of ``jv_fme`` (the luma and chroma of the merge candidates and the
-chroma of ``mv_p``) are not built yet, and neither is the 5-cycle slot of the stage schedule that serves them.
-The 4-tap chroma interpolation that this service will use exists as ``jv_fme_chroma`` and is tested on its
-own.
+The predictions that mode decision asks of ``jv_fme`` (microarchitecture specification, section "Predictions
+for mode decision") are not built yet. The 4-tap chroma interpolation that they will use exists as
+``jv_fme_chroma`` and is tested on its own.
 
 Ports
 -----
@@ -123,19 +122,20 @@ The CTU is worked through in units that follow the post-order of mode decision:
 
 Each 16x16 group gives an 8x8 unit and a 16x16 unit, each quadrant ends with its 32x32 unit, and the 64x64 unit
 comes last, 37 units in all. A unit whose PUs have no vector, which includes every PU outside the picture,
-costs no fetch and no result write. It passes the datapath as a marker that keeps its place in post-order, and
-the result writer only counts its PUs. Every PU index is counted, in post-order, so ``fmv_count`` ends at 85.
-The writer keeps a written flag per PU, cleared at the accept, and a read of a word not written for the CTU
-returns zero.
+costs no fetch and no result write. The sequencer counts a run of such units into one marker that carries the
+number of their PUs, keeps its place in post-order and passes the datapath in one cycle, and the result writer
+only counts those PUs. Every PU index is counted, in post-order, so ``fmv_count`` ends at 85. The writer keeps a
+written flag per PU, cleared at the accept, and a read of a word not written for the CTU returns zero.
 
 At the start of a CTU the sequencer reads the integer-motion words on ``imv_rd_*``, one a cycle: word 85
-(``c2``, giving ``pmv = 4 * c2``), then the 8x8 PUs, the 16x16 PUs, the 32x32 PUs and the 64x64 PU, so the
-words of the first units arrive first. A unit waits only until its own words have arrived. The source copy
-reads the CTU's 64 luma blocks on block port 2 in the granted cycles, group by group in z-order, into a local
-copy of four single-port banks. Groups that lie wholly right of or below the picture are passed over, since
-no PU uses them. A full CTU takes about 130 cycles, and the first evaluation waits for the end of the copy so
-that the copy never shares a RAM cycle with the evaluation. ``fme_rd_grant`` is high in the odd cycles counted
-from the accept, and the copy reads in every granted cycle.
+(``c2``, giving ``pmv = 4 * c2``), then the PUs in post-order, so that each unit's words arrive just before
+its turn. A unit waits only until its own words have arrived. A quadrant or a 16x16 group that lies wholly
+outside the picture is passed over in one cycle, and its PUs take part in no unit. The source copy reads the
+CTU's 64 luma blocks on block port 2 in the granted cycles, group by group in z-order, into a local copy of
+four single-port banks, and passes over the groups that lie outside the picture. ``fme_rd_grant`` is high in
+the odd cycles counted from the accept, and the copy reads in every granted cycle. A single-visit unit is
+loaded once its own group is copied, and the load waits a cycle when a copied block is written in the cycle
+of its source read, because the banks are single-port. A 32x32 or 64x64 unit starts after the whole copy.
 
 Reference fetch and the footprint buffer
 ----------------------------------------
@@ -143,10 +143,17 @@ Reference fetch and the footprint buffer
 Every position of a PU lies within three quarter samples of ``mv0 = 4 * v``, so the 8-tap filter reads only
 samples from ``v - 4`` to ``v + S + 3`` around the PU, a square of ``S + 8`` samples. The fetch reads this
 footprint once per PU, two window rows a cycle, and shifts the 72 samples starting at its left edge out of
-each 192-sample row (by eight samples, then by one, in two stages). Rows go to a footprint buffer of eight
-banks, footprint row ``k`` in bank ``k mod 8``, with two halves of nine rows, so the fetch fills one half while
-the evaluation reads the other. The two rows of a read are two apart, so they always land in different banks.
-Each half of a bank is a single-port RAM of 720 bits by nine rows.
+each 192-sample row (by eight samples, then by one, in two stages).
+
+The footprint buffer is a ring of 27 blocks of eight rows, row ``k`` of a block in bank ``k``, with each of
+the eight banks a ``jv_ram_1r1w`` of 27 words of 720 bits, so the fetch writes while the evaluation loads.
+The sequencer gives each unit consecutive blocks when it takes the unit for the fetch: two for each 8x8 PU
+with a vector, 3, 5 and 9 for the 16x16, 32x32 and 64x64 PUs. A unit takes the fetch only when its blocks are
+free and the queue of eight units has room, and its blocks are free again once its last block is loaded. The
+two rows of a write are two apart, so they always fall in different banks. The queue holds the units in
+post-order from the take, and a unit's entry is complete when its fetch is, early enough that a load started
+at once reads every block in the cycle after its last row lands (up to four cycles before the last read of an
+8x8 unit). Markers are complete as they enter.
 
 The read column is the middle column ``m = floor(x0 / 64) + 1`` for the footprint's left sample ``x0``, moved
 into ``n - 2`` to ``n + 2`` for CTU column ``n``, which keeps every read inside the CTU's range. A footprint
@@ -170,17 +177,17 @@ of 16x16 reference samples. The window of a position is the 15x15 part of the ti
 ``ox = 0`` for a horizontal step ``dx < 0`` and 1 otherwise, with fraction ``dx & 3`` (and likewise
 vertically), so all 17 positions of a PU use the same tile.
 
-For the 8x8 unit, lane ``q`` holds PU ``q``'s own footprint, loaded from the buffer in eight reads of eight
-rows. For the larger units a visit covers one 16x16 group of the PU. Its 24x24 part of the footprint comes
-in three reads of eight rows, and the four lanes take the overlapping 16x16 quadrants of it. The four source
-blocks of the group come from the source copy. Tiles and source are held in two buffers. The first visit of a
-unit is loaded before its positions start (four cycles, nine for the 8x8 unit). During every visit of a 32x32
-or 64x64 unit, the tiles of the next visit, or of the first quarter visit, are loaded into the other buffer,
-so the visits follow each other without a gap.
+For the 8x8 unit, lane ``q`` holds PU ``q``'s own footprint, loaded from the buffer in two reads of eight
+rows for each PU with a vector. For the larger units a visit covers one 16x16 group of the PU. Its 24x24 part
+of the footprint comes in three reads of eight rows, and the four lanes take the overlapping 16x16 quadrants
+of it. The four source blocks of the group come from the source copy.
 
-An 8x8 or 16x16 unit that follows an 8x8 or 16x16 unit is loaded into the other buffer while the unit before
-waits for its half decision, and its first position follows the last quarter position of the unit before.
-
+The lanes read one of three tile sets, each with the source of its group. A loader takes the 8x8 and 16x16
+units from the queue in order into a free set, where the unit stays for both of its passes, and a set is
+free again four cycles after its last quarter position, once that position has read its source. A 32x32 or
+64x64 unit waits until no single-visit unit is loaded or waiting, then takes sets 0 and 1 in turn: the first
+visit is loaded before its positions start (four cycles), and during every visit the tiles of the next visit,
+or of the first quarter visit, are loaded into the other set, so the visits follow each other without a gap.
 The next visit's source is read at the sixth position of the current visit, not with its tiles. The buffer it
 overwrites belonged to the visit before, whose last positions reach the residual six cycles after their issue,
 and an earlier read would change their source.
@@ -197,20 +204,30 @@ Positions and decision
 ----------------------
 
 A unit runs its half pass over all its visits (positions ``mv0`` and ``mv0 + 2 * O``), waits for the half
-decision, then runs its quarter pass (``h + O``). For the 32x32 and 64x64 units the four lanes' SATD8 are added
-into one of nine per-position sums across the visits of a pass, and the position is decided when its last
-visit arrives. The 8x8 unit keeps one decision per lane. The rate term ``rnd(lambda_satd, R_mv(mv - pmv))`` and
-the allowed test (search range and, in clean CTUs, the clean-area limits for ``Xc = 64 * R0``) are computed at
-issue and travel with the position. The center takes the first place unconditionally, and a later allowed
-position replaces the best only with a strictly lower cost. The quarter pass starts from ``h`` and its cost.
-The words of a unit go to the result writer, which stores one word a cycle and counts ``fmv_count``. The
-counts of empty units that arrive while words are still being stored wait until those words are stored.
+decision, then runs its quarter pass (``h + O``). The half decision of a position issued in cycle ``t`` is
+known in cycle ``t + 17``, so single-visit units overlap: the half pass of the next unit runs between the half
+and the quarter pass of a unit, in the order ``h1 h2 q1 h3 q2 h4 q3 ...``. The decision stage keeps two
+decision states, one for each of two units in flight, and every position carries its state. A quarter pass
+starts when its unit's half decision is known and either the next unit has run its half pass or no unit is
+loaded. Markers wait in the same list in post-order and issue as soon as they are the oldest. The 32x32 and
+64x64 units run alone and wait for their own half decision.
+
+For the 32x32 and 64x64 units the four lanes' SATD8 are added into one of nine per-position sums across the
+visits of a pass, and the position is decided when its last visit arrives. The 8x8 unit keeps one decision
+per lane. The rate term ``rnd(lambda_satd, R_mv(mv - pmv))`` and the allowed test (search range and, in clean
+CTUs, the clean-area limits for ``Xc = 64 * R0``) are computed at issue and travel with the position. The
+center takes the first place unconditionally, and a later allowed position replaces the best only with a
+strictly lower cost. The quarter pass starts from ``h`` and its cost. The words of a unit go to the result
+writer, which stores one word a cycle and counts ``fmv_count``. The counts of markers that arrive while words
+are still being stored wait until those words are stored.
 
 Busy cycles
 -----------
 
-``jv_busy`` counts from the accept to ``done`` without the wait for the window grant. Measured by
-``make test T=fme``, with every PU inside the picture holding a vector:
+``jv_busy`` counts from the accept to ``done`` without the wait for the window grant. The checker holds every
+count to the jv_fme term of DECIDE's schedule, ``22 * (g + n16 + 4 * n32 + 16 * n64)`` plus 64 cycles of fill
+and drain, and to 64 for an intra-only CTU. Measured by ``make test T=fme``, with every PU inside the picture
+holding a vector:
 
 .. list-table::
    :header-rows: 1
@@ -219,28 +236,35 @@ Busy cycles
      - Measured
      - Figure of the schedule table, plus 64
    * - Full
-     - 1,894
+     - 1,388
      - 1,472
    * - 56 lines
-     - 1,366
+     - 825
      - 856
+   * - 48 lines
+     - 750
+     - 768
    * - 8 samples wide, 64 or 56 lines
-     - 426, 418
+     - 143
      - 152
+   * - 40 samples wide, 64 lines
+     - 686
+     - 680
+   * - 40 samples wide, 48 lines
+     - 497
+     - 482
 
-Every CTU stays within the 3,000-cycle bound, but none meets the ``22 * (g + n16 + 4 * n32 + 16 * n64)``
-figure. The fetch is no longer the limit, because it needs 820 cycles for a full CTU. The evaluation is. An 8x8
-or 16x16 unit runs its nine half positions and then waits 16 cycles for the half decision (the 12-cycle
-datapath and the decision stages) before its eight quarter positions, so it takes about 33 cycles against its
-17 positions. The 32 such units of a full CTU lose about 500 cycles this way, and the first unit also waits for
-the source copy of about 130 cycles. Meeting the figure needs two units in flight, for example the 8x8 and the
-16x16 unit of a group, which depend only on the integer vectors, so that the half pass of one fills the
-decision wait of the other. That takes a second decision state.
+The counts do not depend on the sample values, only on which PUs have a vector. The fetch takes 44 cycles per
+16x16 group for its 8x8 and 16x16 units against their 34 positions, so runs of small units are bound by the
+fetch, and the fetch catches up while a 32x32 or 64x64 unit is evaluated. A full CTU starts its first position
+about 50 cycles after the accept (the words, 32 cycles of fetch and the load) and ends about 20 cycles after
+its last position (the datapath, the decision and four result words).
 
-Units without a vector cost two cycles each in the datapath and no result write, and the source copy passes
-over groups outside the picture, so a cut CTU takes less time. The 8-wide CTU still runs its four 8x8 units at
-about 42 cycles each (none follows another 8x8 or 16x16 unit with a vector, so none is loaded ahead), waits for
-the copy of its 16 blocks, and passes its other 33 units one at a time.
+The two CTUs 40 samples wide miss their figure by 6 and 15 cycles (run ``narrow40_s16``, known failing). Their
+32x32 unit runs alone, so its 17-cycle wait for the half decision, the drain of the single-visit units before
+it and its first load are not hidden, and in a CTU this narrow the figure leaves no room for them. Running the
+half passes of the next single-visit units in that wait would need the loader to take units behind the 32x32
+unit in the queue and a second copy of the issue registers.
 
 Chroma interpolation
 --------------------
@@ -260,8 +284,8 @@ Storage
      - Size
      - Implementation
    * - Footprint buffer
-     - 8 banks x 2 halves x 9 rows x 720 bits
-     - ``jv_ram_sp``
+     - 8 banks x 27 blocks x 720 bits
+     - ``jv_ram_1r1w``
    * - Source copy
      - 4 banks x 16 groups x 640 bits
      - ``jv_ram_sp``
@@ -271,8 +295,11 @@ Storage
    * - Integer vectors
      - 85 x 17 bits and ``c2``
      - registers
-   * - Lane tiles and source of two visits
-     - 2 x 4 x 2,560 bits and 2 x 2,560 bits
+   * - Lane tiles and source of three sets
+     - 3 x 4 x 2,560 bits and 3 x 2,560 bits
+     - registers
+   * - Queue of units
+     - 8 x 110 bits
      - registers
 
 Abort and reset
@@ -293,7 +320,8 @@ integer-motion words, all from files that ``gen.py`` writes with the reference m
 reads every word of every CTU through ``fmv_rd_*`` and compares it with the model's ``fme()``. It also feeds
 ``jv_fme_chroma`` 64 windows of the reference per run and compares with the model's ``chroma_pred()``. The
 checker ``jv_fme_chk`` holds the phase rule of both lanes, the window row range, reads only while granted, source reads
-only in granted cycles, the count order, quiet outputs in reset and the 3,000-cycle bound.
+only in granted cycles, the count order, quiet outputs in reset, the 3,000-cycle bound and the schedule figure
+of each CTU.
 
 .. list-table::
    :header-rows: 1
@@ -316,3 +344,7 @@ only in granted cycles, the count order, quiet outputs in reset and the 3,000-cy
        the top and bottom window rows
    * - ``intra_picture_s11``
      - An I picture: no window use, zero words
+   * - ``cut48_s15``
+     - Noise at 10 bits with a last row of 48 lines, as in a 2160-line picture
+   * - ``narrow40_s16``
+     - A last column of 40 samples with rows of 64 and 48 lines. Known failing on the schedule figure
