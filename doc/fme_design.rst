@@ -247,12 +247,27 @@ holding a vector:
    * - 8 samples wide, 64 or 56 lines
      - 143
      - 152
+   * - 56 samples wide, 40 lines
+     - 542
+     - 548
+   * - 24 samples wide, 24 lines
+     - 174
+     - 174
    * - 40 samples wide, 64 lines
      - 686
      - 680
    * - 40 samples wide, 48 lines
      - 497
      - 482
+   * - 64 samples wide, 24 lines
+     - 332
+     - 328
+   * - 24 samples wide, 32 lines
+     - 208
+     - 196
+   * - 16 by 16 samples
+     - 115
+     - 108
 
 The counts do not depend on the sample values, only on which PUs have a vector. The fetch takes 44 cycles per
 16x16 group for its 8x8 and 16x16 units against their 34 positions, so runs of small units are bound by the
@@ -260,11 +275,14 @@ fetch, and the fetch catches up while a 32x32 or 64x64 unit is evaluated. A full
 about 50 cycles after the accept (the words, 32 cycles of fetch and the load) and ends about 20 cycles after
 its last position (the datapath, the decision and four result words).
 
-The two CTUs 40 samples wide miss their figure by 6 and 15 cycles (run ``narrow40_s16``, known failing). Their
-32x32 unit runs alone, so its 17-cycle wait for the half decision, the drain of the single-visit units before
-it and its first load are not hidden, and in a CTU this narrow the figure leaves no room for them. Running the
-half passes of the next single-visit units in that wait would need the loader to take units behind the 32x32
-unit in the queue and a second copy of the issue registers.
+Narrow and short CTUs miss their figure by 4 to 15 cycles (runs ``narrow40_s16``, ``short24_s17``,
+``small24_s18`` and ``tiny16_s19``, known failing, with every word matching the model). Their figure leaves
+little beyond the 64 cycles of fill and drain, and this design needs about 70 for them: the words and the
+first 8x8 unit's 32 cycles of fetch before the first position, and the datapath and the result words after the
+last one. The half-decision wait of a unit that has no other unit to overlap with comes on top, for the last
+unit of a CTU and for every 32x32 unit, which runs alone after the single-visit units before it have drained.
+Running the half passes of the next single-visit units in that wait would need the loader to take units
+behind the 32x32 unit in the queue and a second copy of the issue registers.
 
 Chroma interpolation
 --------------------
@@ -346,5 +364,6 @@ of each CTU.
      - An I picture: no window use, zero words
    * - ``cut48_s15``
      - Noise at 10 bits with a last row of 48 lines, as in a 2160-line picture
-   * - ``narrow40_s16``
-     - A last column of 40 samples with rows of 64 and 48 lines. Known failing on the schedule figure
+   * - ``narrow40_s16``, ``short24_s17``, ``small24_s18``, ``tiny16_s19``
+     - Narrow and short CTUs (40 by 64 and 48, 64 by 24, 24 by 24 and 32, 16 by 16). Known failing on the
+       schedule figure
