@@ -127,7 +127,8 @@ slow corner for setup and fast corner for hold).
 | Largest window grant wait once the pipeline is full, 576-cycle read latency (`refc`, run `period_576_s10`) | | 2 cycles, RECON period 3,006 cycles for 3,000 of work |
 | SEARCH busy cycles of `jv_ime`, full, 56-line and 8-line CTUs (`ime`) | 3,000 (schedule 1,694 + 64) | 1,699, 1,694, 1,697 |
 | REFINE busy cycles of `jv_ime`, full and 56-line CTUs (`ime`) | 3,000 (schedule 2,376 + 64) | 2,393 |
-| DECIDE busy cycles of `jv_fme`, full, 56-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792 and 88, each + 64) | 1,894, 1,366, 426 (known issue) |
+| DECIDE busy cycles of `jv_fme`, full, 56-line, 48-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792, 704 and 88, each + 64) | 1,388, 825, 750, 143 |
+| DECIDE busy cycles of `jv_fme`, 40x64, 64x24, 24x32 and 16x16 CTUs (`fme`) | 3,000 (schedule 616, 264, 132 and 44, each + 64) | 686, 332, 208, 115 (known issue) |
 
 Synthesis and pre-placement timing, one unit at a time (`make synth TOP=<unit>`, 2.6 ns, slow corner for setup
 and fast corner for hold; area includes macros):
@@ -158,6 +159,10 @@ Features not built yet:
   are not built, so every CTU is decided and coded as intra. `s_ref_*` records are counted but nothing fetches the
   reference, and AXI ID 0 stays idle. SEARCH hands its CTUs straight to DECIDE, and STAGE_LAST2 and STAGE_MAX2
   read zero.
+- The predictions that `jv_fme` serves to mode decision need more window rows than port 2 delivers: three
+  merge candidates and `mv_p` for every CU of a full CTU read 9,840 rows, 4,920 cycles of port 2 at two rows a
+  cycle, beside the refinement's 820 (microarchitecture specification, section "Predictions for mode
+  decision"). The candidate set of mode decision or the window port has to change before the service is built.
 - Rate control is not built: every CTU takes the slice QP.
 - The stream build `jv_stream` is not built.
 - `make pnr`, coverage, and the formal proofs of reference-row progress and of the stream row halves are not in
@@ -171,12 +176,11 @@ Features not built yet:
 
 Missed targets:
 
-- `jv_fme` takes 1,894 busy cycles on a full CTU (`make test T=fme`) against the DECIDE schedule's jv_fme term
-  of 1,408 plus 64, and 1,366 and 426 on 56-line and 8-wide CTUs. The window fetch fits. Each 8x8 and 16x16
-  unit waits 16 cycles between its last half-pel position and its half-pel decision, about 500 cycles a CTU,
-  and the first unit waits about 130 cycles for its source. Keeping three units in flight would hide the wait.
-  Every count stays under the 3,000-cycle bound, and the unit's tests do not check the schedule figure.
-
+- `jv_fme` meets the DECIDE schedule's jv_fme term on full CTUs and on CTUs of 56 and 48 lines or 8 samples
+  wide (`make test T=fme`), but misses it by 4 to 15 cycles on narrow and short CTUs (40x64, 40x48, 64x24,
+  24x32 and 16x16). This design needs about 70 cycles of fill and drain where the figure allows 64, and a
+  32x32 unit or the last unit of a CTU waits 17 cycles for its half decision with no other unit to overlap.
+  Every count stays under the 3,000-cycle bound.
 - `jv_rc` misses fast-corner hold by 1.9 ps before layout (`make synth TOP=jv_rc`), from its FIFO write register
   to the register-file macro: the flop's 48.1 ps clock-to-output against the macro's flat 50 ps hold time. No
   RTL path is shorter than one flop, so this is left to the hold repair of the layout flow.
@@ -205,6 +209,9 @@ Known failing runs:
   `width200_10b_q37` also exceeds LOAD's schedule on its 8x8 CTU. Their records, reconstruction, side data, done
   records, invariants and registers all match the model.
 - `rec/chain8x8_8`: the 8x8 chain latency above.
+- `fme`: `narrow40_s16`, `short24_s17`, `small24_s18` and `tiny16_s19` exceed the jv_fme term of DECIDE's
+  schedule on narrow and short CTUs, as above. Every word they compare before the checker stops them matches
+  the model.
 
 Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected outcome is `survived`):
 
