@@ -158,6 +158,7 @@ module tb_fme;
   int reset_cycles;
   int reset_on_final;
   int grant_delay;
+  logic hung;
   jv_rng rng;
 
   function automatic int clamp(int value, int low, int high);
@@ -377,7 +378,17 @@ module tb_fme;
     in_imv_slot = 1'(index % 2);
     in_valid = 1'b1;
     @(negedge clk);
-    while (!in_ready_seen) @(negedge clk);
+    while (!in_ready_seen) begin
+      @(negedge clk);
+      cycles++;
+      if (cycles > 20000) begin
+        $display("TEST FAILED: CTU %0d not accepted after %0d cycles", index, cycles);
+        errors++;
+        hung = 1'b1;
+        return;
+      end
+    end
+    cycles = 0;
     in_valid = 1'b0;
     running = 1'b1;
     if (index == abort_ctu || index == reset_ctu) begin
@@ -422,6 +433,7 @@ module tb_fme;
       if (cycles > 20000) begin
         $display("TEST FAILED: CTU %0d not done after %0d cycles", index, cycles);
         errors++;
+        hung = 1'b1;
         running = 1'b0;
         return;
       end
@@ -522,6 +534,7 @@ module tb_fme;
     check_en = 1'b0;
     check_pu = '0;
     running = 1'b0;
+    hung = 1'b0;
     live_checked = 0;
     chroma_window = '0;
     chroma_frac_x = 3'd0;
@@ -561,13 +574,14 @@ module tb_fme;
     rst_n = 1'b1;
     for (int i = 0; i < ctu_count; i++) begin
       run_ctu(i, i == 0, finished);
-      while (!finished) begin
+      while (!finished && !hung) begin
         // Run the cut CTU again, from the first cycle after the abort or reset
         run_ctu(i, 1'b1, finished);
       end
-      if (finished) begin
-        check_ctu(i);
+      if (hung) begin
+        break;
       end
+      check_ctu(i);
     end
 
     repeat (4) @(negedge clk);
