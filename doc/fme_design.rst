@@ -226,8 +226,8 @@ Busy cycles
 
 ``jv_busy`` counts from the accept to ``done`` without the wait for the window grant. The checker holds every
 count to the jv_fme term of DECIDE's schedule, ``22 * (g + n16 + 4 * n32 + 16 * n64)`` plus 64 cycles of fill
-and drain, and to 64 for an intra-only CTU. Measured by ``make test T=fme``, with every PU inside the picture
-holding a vector:
+and drain, and to 64 for an intra-only CTU. Measured by ``make test T=fme`` (the run in parentheses), with
+every PU inside the picture holding a vector:
 
 .. list-table::
    :header-rows: 1
@@ -235,37 +235,37 @@ holding a vector:
    * - CTU
      - Measured
      - Figure of the schedule table, plus 64
-   * - Full
+   * - Full (``noise8_s1``)
      - 1,388
      - 1,472
-   * - 56 lines
+   * - 56 lines (``pan_bl_s5``)
      - 825
      - 856
-   * - 48 lines
+   * - 48 lines (``cut48_s15``)
      - 750
      - 768
-   * - 8 samples wide, 64 or 56 lines
+   * - 8 samples wide, 64 or 56 lines (``pan_br_s6``)
      - 143
      - 152
-   * - 56 samples wide, 40 lines
+   * - 56 samples wide, 40 lines (``wide56x40_s22``)
      - 542
      - 548
-   * - 24 samples wide, 24 lines
+   * - 24 samples wide, 24 lines (``square24_s21``)
      - 174
      - 174
-   * - 40 samples wide, 64 lines
+   * - 40 samples wide, 64 lines (``narrow40_s16``)
      - 686
      - 680
-   * - 40 samples wide, 48 lines
+   * - 40 samples wide, 48 lines (``narrow40x48_s20``)
      - 497
      - 482
-   * - 64 samples wide, 24 lines
+   * - 64 samples wide, 24 lines (``short24_s17``)
      - 332
      - 328
-   * - 24 samples wide, 32 lines
+   * - 24 samples wide, 32 lines (``small24_s18``)
      - 208
      - 196
-   * - 16 by 16 samples
+   * - 16 by 16 samples (``tiny16_s19``)
      - 115
      - 108
 
@@ -275,8 +275,8 @@ fetch, and the fetch catches up while a 32x32 or 64x64 unit is evaluated. A full
 about 50 cycles after the accept (the words, 32 cycles of fetch and the load) and ends about 20 cycles after
 its last position (the datapath, the decision and four result words).
 
-Narrow and short CTUs miss their figure by 4 to 15 cycles (runs ``narrow40_s16``, ``short24_s17``,
-``small24_s18`` and ``tiny16_s19``, known failing, with every word matching the model). Their figure leaves
+Narrow and short CTUs miss their figure by 4 to 15 cycles (the five known failing runs of the table). The
+checker stops each of them at the miss, after every word compared so far has matched the model. Their figure leaves
 little beyond the 64 cycles of fill and drain, and this design needs about 70 for them: the words and the
 first 8x8 unit's 32 cycles of fetch before the first position, and the datapath and the result words after the
 last one. The half-decision wait of a unit that has no other unit to overlap with comes on top, for the last
@@ -364,6 +364,8 @@ of each CTU.
      - An I picture: no window use, zero words
    * - ``cut48_s15``
      - Noise at 10 bits with a last row of 48 lines, as in a 2160-line picture
-   * - ``narrow40_s16``, ``short24_s17``, ``small24_s18``, ``tiny16_s19``
-     - Narrow and short CTUs (40 by 64 and 48, 64 by 24, 24 by 24 and 32, 16 by 16). Known failing on the
-       schedule figure
+   * - ``wide56x40_s22``, ``square24_s21``
+     - Single cut CTUs of 56 by 40 and 24 by 24 samples
+   * - ``narrow40_s16``, ``narrow40x48_s20``, ``short24_s17``, ``small24_s18``, ``tiny16_s19``
+     - Narrow and short CTUs (40 by 64, 40 by 48, 64 by 24, 24 by 32, 16 by 16). Known failing on the schedule
+       figure

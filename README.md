@@ -128,7 +128,7 @@ slow corner for setup and fast corner for hold).
 | SEARCH busy cycles of `jv_ime`, full, 56-line and 8-line CTUs (`ime`) | 3,000 (schedule 1,694 + 64) | 1,699, 1,694, 1,697 |
 | REFINE busy cycles of `jv_ime`, full and 56-line CTUs (`ime`) | 3,000 (schedule 2,376 + 64) | 2,393 |
 | DECIDE busy cycles of `jv_fme`, full, 56-line, 48-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792, 704 and 88, each + 64) | 1,388, 825, 750, 143 |
-| DECIDE busy cycles of `jv_fme`, 40x64, 64x24, 24x32 and 16x16 CTUs (`fme`) | 3,000 (schedule 616, 264, 132 and 44, each + 64) | 686, 332, 208, 115 (known issue) |
+| DECIDE busy cycles of `jv_fme`, 40x64, 40x48, 64x24, 24x32 and 16x16 CTUs (`fme`) | 3,000 (schedule 616, 418, 264, 132 and 44, each + 64) | 686, 497, 332, 208, 115 (known issue) |
 
 Synthesis and pre-placement timing, one unit at a time (`make synth TOP=<unit>`, 2.6 ns, slow corner for setup
 and fast corner for hold; area includes macros):
@@ -209,9 +209,9 @@ Known failing runs:
   `width200_10b_q37` also exceeds LOAD's schedule on its 8x8 CTU. Their records, reconstruction, side data, done
   records, invariants and registers all match the model.
 - `rec/chain8x8_8`: the 8x8 chain latency above.
-- `fme`: `narrow40_s16`, `short24_s17`, `small24_s18` and `tiny16_s19` exceed the jv_fme term of DECIDE's
-  schedule on narrow and short CTUs, as above. Every word they compare before the checker stops them matches
-  the model.
+- `fme`: `narrow40_s16`, `narrow40x48_s20`, `short24_s17`, `small24_s18` and `tiny16_s19` exceed the jv_fme
+  term of DECIDE's schedule on narrow and short CTUs, as above. Every word they compare before the checker
+  stops them matches the model.
 
 Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected outcome is `survived`):
 
