@@ -13,6 +13,14 @@ rtl/src/jv_src_assemble.v
 rtl/src/jv_src_slot.v
 rtl/src/jv_src_store.v
 rtl/src/jv_src.v
+rtl/refc/jv_refc_geom.v
+rtl/refc/jv_refc_fetch.v
+rtl/refc/jv_refc_recv.v
+rtl/refc/jv_refc_pad.v
+rtl/refc/jv_refc_own.v
+rtl/refc/jv_refc_port.v
+rtl/refc/jv_refc_store.v
+rtl/refc/jv_refc.v
 rtl/ipre/jv_ipre_copy.v
 rtl/ipre/jv_ipre_lines.v
 rtl/ipre/jv_ipre_store.v
@@ -54,6 +62,27 @@ rtl/md/jv_md_eval.v
 rtl/md/jv_md_close.v
 rtl/md/jv_md_nbr.v
 rtl/md/jv_md.v
+rtl/ime/jv_ime_bits.v
+rtl/ime/jv_ime_coarse.v
+rtl/ime/jv_ime_strip.v
+rtl/ime/jv_ime_rows.v
+rtl/ime/jv_ime_sad.v
+rtl/ime/jv_ime_best.v
+rtl/ime/jv_ime_imv.v
+rtl/ime/jv_ime_refine.v
+rtl/ime/jv_ime.v
+rtl/fme/jv_fme_filter.v
+rtl/fme/jv_fme_weight.v
+rtl/fme/jv_fme_interp.v
+rtl/fme/jv_fme_satd.v
+rtl/fme/jv_fme_cost.v
+rtl/fme/jv_fme_decide.v
+rtl/fme/jv_fme_eval.v
+rtl/fme/jv_fme_fetch.v
+rtl/fme/jv_fme_src.v
+rtl/fme/jv_fme_seq.v
+rtl/fme/jv_fme.v
+rtl/fme/jv_fme_chroma.v
 rtl/x4/jv_x4_kernel.v
 rtl/x4/jv_x4_est.v
 rtl/x4/jv_x4.v
@@ -95,4 +124,7 @@ rtl/ctl/jv_ctl_done.v
 rtl/ctl/jv_ctl_bits.v
 rtl/ctl/jv_ctl_refp.v
 rtl/ctl/jv_ctl.v
+rtl/top/jv_stat_join.v
+rtl/top/jv_decide_sync.v
+rtl/top/jv_win_hold.v
 rtl/top/jv_frame.v

@@ -154,19 +154,85 @@ module jv_frame (
   wire                       src_cons_valid;
   wire [                2:0] src_cons_slot;
 
-  // SEARCH to DECIDE
-  wire                       search_valid;
-  wire                       search_ready;
+  // SEARCH
+  wire                       ipre_in_ready;
+  wire                       srch_ready;
+  wire                       ipre_out_valid;
+  wire                       ipre_out_ready;
   wire [     `JV_DESC_W-1:0] search_desc;
   wire [                2:0] search_src_slot;
   wire [                1:0] search_cand_slot;
+  wire                       srch_done_valid;
+  wire                       srch_done_ready;
+  wire                       ipre_stat_valid;
+  wire [             CW-1:0] ipre_stat_cycles;
+  wire                       coarse_stat_valid;
+  wire [             CW-1:0] coarse_stat_cycles;
   wire                       search_stat_valid;
   wire [             CW-1:0] search_stat_cycles;
   wire                       ipre_idle;
+  wire                       ipre_rd_en;
+  wire [                2:0] ipre_rd_slot;
+  wire [                1:0] ipre_rd_plane;
+  wire [                2:0] ipre_rd_block_x;
+  wire [                2:0] ipre_rd_block_y;
+  wire                       coarse_rd_en;
+  wire [                2:0] coarse_rd_slot;
+  wire [                1:0] coarse_rd_plane;
+  wire [                2:0] coarse_rd_block_x;
+  wire [                2:0] coarse_rd_block_y;
+
+  // REFINE
+  wire                       refine_valid;
+  wire                       refine_ready;
+  wire                       refine_out_valid;
+  wire                       refine_out_ready;
+  wire [     `JV_DESC_W-1:0] refine_desc;
+  wire [                2:0] refine_src_slot;
+  wire [                1:0] refine_cand_slot;
+  wire                       refine_imv_slot;
+  wire                       refine_stat_valid;
+  wire [             CW-1:0] refine_stat_cycles;
+  wire                       ime_idle;
+
+  // Integer-motion words
+  wire                       imv_rd_en;
+  wire                       imv_rd_slot;
+  wire [       `JV_PU_W-1:0] imv_rd_pu;
+  wire [      `JV_IMV_W-1:0] imv_rd_data;
+  wire                       imv_release;
+
+  // DECIDE
+  wire                       md_in_ready;
+  wire                       fme_in_ready;
+  wire                       decide_accept;
+  wire                       md_stat_valid;
+  wire [             CW-1:0] md_stat_cycles;
+  wire                       fme_stat_valid;
+  wire [             CW-1:0] fme_stat_cycles;
+  wire                       fme_done;
+  wire                       fme_idle;
+  wire                       fme_rd_grant;
+  wire                       md_rd_en;
+  wire [                2:0] md_rd_slot;
+  wire [                1:0] md_rd_plane;
+  wire [                2:0] md_rd_block_x;
+  wire [                2:0] md_rd_block_y;
+  wire                       fme_rd_en;
+  wire [                2:0] fme_rd_slot;
+  wire [                1:0] fme_rd_plane;
+  wire [                2:0] fme_rd_block_x;
+  wire [                2:0] fme_rd_block_y;
+  wire [      `JV_FMV_W-1:0] fmv_rd_data;
+  wire [                6:0] fmv_count;
 
   // DECIDE to RECON
   wire                       decide_valid;
   wire                       decide_ready;
+  wire                       recon_in_valid;
+  wire                       recon_in_ready;
+  wire                       recon_hold_ready;
+  wire                       recon_hold_idle;
   wire [     `JV_DESC_W-1:0] decide_desc;
   wire [                2:0] decide_src_slot;
   wire                       decide_dec_slot;
@@ -261,28 +327,72 @@ module jv_frame (
   wire                       side_b_valid;
   wire                       side_b_error;
 
-  // Reference client without a unit yet
+  // Reference window
+  wire                       ref_ar_valid;
   wire                       ref_ar_ready;
+  wire [     `JV_ADDR_W-1:0] ref_ar_addr;
+  wire [                3:0] ref_ar_len;
   wire                       ref_r_valid;
   wire [ `JV_AXI_DATA_W-1:0] ref_r_data;
   wire                       ref_r_last;
   wire                       ref_r_error;
   wire [    `JV_CTU_ROW_W:0] ref_rows;
   wire                       ref_last;
+  wire                       refc_idle;
+  wire [                3:0] win_req;
+  wire [                3:0] win_grant;
+  wire [                3:0] win_free;
+  wire [ 4*`JV_CTU_COL_W-1:0] win_req_col;
+  wire [ 4*`JV_CTU_ROW_W-1:0] win_req_row;
+  wire [                3:0] win_rd_en;
+  wire [                3:0] win_rd_plane;
+  wire [ 4*`JV_WIN_COL_W-1:0] win_rd_col;
+  wire [ 4*`JV_WIN_ROW_W-1:0] win_rd_row;
+  wire [4*`JV_WIN_DATA_W-1:0] win_rd_data;
+  wire [  `JV_WIN_ROW_W-1:0] win_rd_row_b;
+  wire [ `JV_WIN_DATA_W-1:0] win_rd_data_b;
+  wire [                1:0] win_phase;
 
   // Abort completes when every unit is idle
-  assign units_idle = axi_idle && src_idle && ipre_idle && md_idle && rec_idle && recw_idle && rc_idle;
+  assign units_idle = axi_idle && src_idle && refc_idle && ipre_idle && ime_idle && fme_idle && md_idle &&
+                      recon_hold_idle && rec_idle && recw_idle && rc_idle;
 
-  // Stage statistics, REFINE has no unit yet
-  assign stat_valid  = {recon_stat_valid, decide_stat_valid, 1'b0, search_stat_valid, load_stat_valid};
-  assign stat_cycles = {recon_stat_cycles, decide_stat_cycles, {CW{1'b0}}, search_stat_cycles, load_stat_cycles};
+  // Stage statistics
+  assign stat_valid  = {recon_stat_valid, decide_stat_valid, refine_stat_valid, search_stat_valid, load_stat_valid};
+  assign stat_cycles = {recon_stat_cycles, decide_stat_cycles, refine_stat_cycles, search_stat_cycles,
+                        load_stat_cycles};
 
-  // Leave the REFINE source ports unused
-  assign src_rd_en[1]         = 1'b0;
-  assign src_rd_slot[5:3]     = 3'd0;
-  assign src_rd_plane[3:2]    = 2'd0;
-  assign src_rd_block_x[5:3]  = 3'd0;
-  assign src_rd_block_y[5:3]  = 3'd0;
+  // Join jv_ipre and the coarse search at the SEARCH accept
+  assign load_ready = ipre_in_ready && srch_ready;
+
+  // Join both SEARCH results at the REFINE accept
+  assign refine_valid    = ipre_out_valid && srch_done_valid;
+  assign ipre_out_ready  = refine_ready && srch_done_valid;
+  assign srch_done_ready = refine_ready && ipre_out_valid;
+
+  // Join jv_fme and jv_md at the DECIDE accept
+  assign refine_out_ready = md_in_ready && fme_in_ready;
+  assign decide_accept    = refine_out_valid && refine_out_ready;
+
+  // Share block port 0: jv_ipre copies in cycles 1 to 64, the coarse search reads in cycles 65 to 68
+  assign src_rd_en[0]        = ipre_rd_en || coarse_rd_en;
+  assign src_rd_slot[2:0]    = coarse_rd_en ? coarse_rd_slot : ipre_rd_slot;
+  assign src_rd_plane[1:0]   = coarse_rd_en ? coarse_rd_plane : ipre_rd_plane;
+  assign src_rd_block_x[2:0] = coarse_rd_en ? coarse_rd_block_x : ipre_rd_block_x;
+  assign src_rd_block_y[2:0] = coarse_rd_en ? coarse_rd_block_y : ipre_rd_block_y;
+
+  // Share block port 2: jv_fme in the granted odd cycles, jv_md in the even ones
+  assign src_rd_en[2]        = fme_rd_grant ? fme_rd_en : md_rd_en;
+  assign src_rd_slot[8:6]    = fme_rd_grant ? fme_rd_slot : md_rd_slot;
+  assign src_rd_plane[5:4]   = fme_rd_grant ? fme_rd_plane : md_rd_plane;
+  assign src_rd_block_x[8:6] = fme_rd_grant ? fme_rd_block_x : md_rd_block_x;
+  assign src_rd_block_y[8:6] = fme_rd_grant ? fme_rd_block_y : md_rd_block_y;
+
+  // Let RECON take a CTU once window port 3 has freed the last one
+  assign recon_in_valid = decide_valid && recon_hold_ready;
+  assign decide_ready   = recon_in_ready && recon_hold_ready;
+
+  // REFINE reads no neighbor lines
   assign src_nb_en[1]         = 1'b0;
   assign src_nb_slot[5:3]     = 3'd0;
   assign src_nb_line[5:3]     = 3'd0;
@@ -294,12 +404,18 @@ module jv_frame (
   assign src_nb_line[11:9]    = 3'd0;
   assign src_nb_group[19:15]  = 5'd0;
 
+  // RECON does not read the window yet, jv_md does not read the fractional-motion words yet
+  assign win_rd_en[3]                       = 1'b0;
+  assign win_rd_plane[3]                    = 1'b0;
+  assign win_rd_col[3*`JV_WIN_COL_W+:`JV_WIN_COL_W] = {`JV_WIN_COL_W{1'b0}};
+  assign win_rd_row[3*`JV_WIN_ROW_W+:`JV_WIN_ROW_W] = {`JV_WIN_ROW_W{1'b0}};
+  assign win_rd_plane[0]                    = 1'b0;
+
   // Collect the outputs that no unit consumes yet
-  wire unused_outputs = &{1'b0, pic_qp_min, pic_qp_max, pic_qp_step, pic_rate_control, pic_bits,
-                          pic_ref_complete, pic_ref_luma, pic_ref_chroma, pic_ref_luma_stride,
-                          pic_ref_chroma_stride, ref_ar_ready, ref_r_valid, ref_r_data, ref_r_last,
-                          ref_r_error, ref_rows, ref_last, src_cons_valid, src_cons_slot,
-                          src_rd_data[1279:640], src_nb_data[319:240], src_nb_data[159:80], rctu_value};
+  wire unused_outputs = &{1'b0, pic_qp_min, pic_qp_max, pic_qp_step, pic_rate_control, pic_bits, ref_r_error,
+                          src_cons_valid, src_cons_slot, src_nb_data[319:240], src_nb_data[159:80], rctu_value,
+                          win_rd_data[4*`JV_WIN_DATA_W-1:3*`JV_WIN_DATA_W],
+                          win_rd_data[`JV_WIN_DATA_W-1:`JV_WIN_DEC_DATA_W], fmv_rd_data, fmv_count};
 
   jv_ctl #(
       .STREAM_BUILD(0)
@@ -389,10 +505,10 @@ module jv_frame (
   jv_axi u_axi (
       .clk          (clk),
       .rst_n        (rst_n),
-      .ref_ar_valid (1'b0),
+      .ref_ar_valid (ref_ar_valid),
       .ref_ar_ready (ref_ar_ready),
-      .ref_ar_addr  ({`JV_ADDR_W{1'b0}}),
-      .ref_ar_len   (4'd0),
+      .ref_ar_addr  (ref_ar_addr),
+      .ref_ar_len   (ref_ar_len),
       .ref_r_valid  (ref_r_valid),
       .ref_r_data   (ref_r_data),
       .ref_r_last   (ref_r_last),
@@ -515,7 +631,47 @@ module jv_frame (
       .idle                 (src_idle)
   );
 
-  // SEARCH, connected to DECIDE until REFINE exists
+  // Reference window
+  jv_refc u_refc (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .aborting             (abort_units),
+      .pic_start            (pic_start),
+      .pic_inter            (pic_inter),
+      .pic_width            (pic_width),
+      .pic_height           (pic_height),
+      .pic_ten_bit          (pic_ten_bit),
+      .pic_ref_luma         (pic_ref_luma),
+      .pic_ref_chroma       (pic_ref_chroma),
+      .pic_ref_luma_stride  (pic_ref_luma_stride),
+      .pic_ref_chroma_stride(pic_ref_chroma_stride),
+      .ref_rows             (ref_rows),
+      .ref_last             (ref_last),
+      .pic_ref_complete     (pic_ref_complete),
+      .ref_ar_valid         (ref_ar_valid),
+      .ref_ar_ready         (ref_ar_ready),
+      .ref_ar_addr          (ref_ar_addr),
+      .ref_ar_len           (ref_ar_len),
+      .ref_r_valid          (ref_r_valid),
+      .ref_r_data           (ref_r_data),
+      .ref_r_last           (ref_r_last),
+      .win_req              (win_req),
+      .win_req_col          (win_req_col),
+      .win_req_row          (win_req_row),
+      .win_grant            (win_grant),
+      .win_free             (win_free),
+      .win_rd_en            (win_rd_en),
+      .win_rd_plane         (win_rd_plane),
+      .win_rd_col           (win_rd_col),
+      .win_rd_row           (win_rd_row),
+      .win_rd_data          (win_rd_data),
+      .win_rd_row_b         (win_rd_row_b),
+      .win_rd_data_b        (win_rd_data_b),
+      .win_phase            (win_phase),
+      .idle                 (refc_idle)
+  );
+
+  // SEARCH intra preselection
   jv_ipre u_ipre (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -523,20 +679,20 @@ module jv_frame (
       .idle         (ipre_idle),
       .pic_width    (pic_width),
       .pic_ten_bit  (pic_ten_bit),
-      .in_valid     (load_valid),
-      .in_ready     (load_ready),
+      .in_valid     (load_valid && srch_ready),
+      .in_ready     (ipre_in_ready),
       .in_desc      (load_desc),
       .in_src_slot  (load_src_slot),
-      .out_valid    (search_valid),
-      .out_ready    (search_ready),
+      .out_valid    (ipre_out_valid),
+      .out_ready    (ipre_out_ready),
       .out_desc     (search_desc),
       .out_src_slot (search_src_slot),
       .out_cand_slot(search_cand_slot),
-      .rd_en        (src_rd_en[0]),
-      .rd_slot      (src_rd_slot[2:0]),
-      .rd_plane     (src_rd_plane[1:0]),
-      .rd_block_x   (src_rd_block_x[2:0]),
-      .rd_block_y   (src_rd_block_y[2:0]),
+      .rd_en        (ipre_rd_en),
+      .rd_slot      (ipre_rd_slot),
+      .rd_plane     (ipre_rd_plane),
+      .rd_block_x   (ipre_rd_block_x),
+      .rd_block_y   (ipre_rd_block_y),
       .rd_data      (src_rd_data[639:0]),
       .nb_en        (src_nb_en[0]),
       .nb_slot      (src_nb_slot[2:0]),
@@ -548,8 +704,163 @@ module jv_frame (
       .cand_rd_pu   (cand_rd_pu),
       .cand_rd_data (cand_rd_data),
       .cand_release (cand_release),
-      .stat_valid   (search_stat_valid),
-      .stat_cycles  (search_stat_cycles)
+      .stat_valid   (ipre_stat_valid),
+      .stat_cycles  (ipre_stat_cycles)
+  );
+
+  // SEARCH coarse search and REFINE
+  jv_ime u_ime (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .abort              (abort_units),
+      .idle               (ime_idle),
+      .pic_inter          (pic_inter),
+      .pic_refresh        (pic_refresh),
+      .pic_refresh_column (pic_refresh_column),
+      .srch_valid         (load_valid && ipre_in_ready),
+      .srch_ready         (srch_ready),
+      .srch_desc          (load_desc),
+      .srch_src_slot      (load_src_slot),
+      .srch_done_valid    (srch_done_valid),
+      .srch_done_ready    (srch_done_ready),
+      .srch_rd_en         (coarse_rd_en),
+      .srch_rd_slot       (coarse_rd_slot),
+      .srch_rd_plane      (coarse_rd_plane),
+      .srch_rd_block_x    (coarse_rd_block_x),
+      .srch_rd_block_y    (coarse_rd_block_y),
+      .srch_rd_data       (src_rd_data[639:0]),
+      .srch_win_req       (win_req[0]),
+      .srch_win_req_col   (win_req_col[5:0]),
+      .srch_win_req_row   (win_req_row[5:0]),
+      .srch_win_grant     (win_grant[0]),
+      .srch_win_free      (win_free[0]),
+      .srch_win_rd_en     (win_rd_en[0]),
+      .srch_win_rd_col    (win_rd_col[7:0]),
+      .srch_win_rd_row    (win_rd_row[7:0]),
+      .srch_win_rd_data   (win_rd_data[`JV_WIN_DEC_DATA_W-1:0]),
+      .refine_valid       (refine_valid),
+      .refine_ready       (refine_ready),
+      .refine_desc        (search_desc),
+      .refine_src_slot    (search_src_slot),
+      .refine_cand_slot   (search_cand_slot),
+      .refine_rd_en       (src_rd_en[1]),
+      .refine_rd_slot     (src_rd_slot[5:3]),
+      .refine_rd_plane    (src_rd_plane[3:2]),
+      .refine_rd_block_x  (src_rd_block_x[5:3]),
+      .refine_rd_block_y  (src_rd_block_y[5:3]),
+      .refine_rd_data     (src_rd_data[1279:640]),
+      .refine_win_req     (win_req[1]),
+      .refine_win_req_col (win_req_col[11:6]),
+      .refine_win_req_row (win_req_row[11:6]),
+      .refine_win_grant   (win_grant[1]),
+      .refine_win_free    (win_free[1]),
+      .refine_win_rd_en   (win_rd_en[1]),
+      .refine_win_rd_plane(win_rd_plane[1]),
+      .refine_win_rd_col  (win_rd_col[15:8]),
+      .refine_win_rd_row  (win_rd_row[15:8]),
+      .refine_win_rd_data (win_rd_data[2*`JV_WIN_DATA_W-1:`JV_WIN_DATA_W]),
+      .win_phase          (win_phase),
+      .out_valid          (refine_out_valid),
+      .out_ready          (refine_out_ready),
+      .out_desc           (refine_desc),
+      .out_src_slot       (refine_src_slot),
+      .out_cand_slot      (refine_cand_slot),
+      .out_imv_slot       (refine_imv_slot),
+      .imv_rd_en          (imv_rd_en),
+      .imv_rd_slot        (imv_rd_slot),
+      .imv_rd_pu          (imv_rd_pu),
+      .imv_rd_data        (imv_rd_data),
+      .imv_release        (imv_release),
+      .stat_search_valid  (coarse_stat_valid),
+      .stat_search_cycles (coarse_stat_cycles),
+      .stat_refine_valid  (refine_stat_valid),
+      .stat_refine_cycles (refine_stat_cycles)
+  );
+
+  // SEARCH busy cycles, the longer unit of each CTU
+  jv_stat_join u_search_stat (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (abort_units),
+      .a_valid    (ipre_stat_valid),
+      .a_cycles   (ipre_stat_cycles),
+      .b_valid    (coarse_stat_valid),
+      .b_cycles   (coarse_stat_cycles),
+      .stat_valid (search_stat_valid),
+      .stat_cycles(search_stat_cycles)
+  );
+
+  // DECIDE fractional refinement
+  jv_fme u_fme (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .aborting          (abort_units),
+      .idle              (fme_idle),
+      .pic_inter         (pic_inter),
+      .pic_ten_bit       (pic_ten_bit),
+      .pic_refresh       (pic_refresh),
+      .pic_refresh_column(pic_refresh_column),
+      .in_valid          (refine_out_valid && md_in_ready),
+      .in_ready          (fme_in_ready),
+      .in_desc           (refine_desc),
+      .in_src_slot       (refine_src_slot),
+      .in_imv_slot       (refine_imv_slot),
+      .imv_rd_en         (imv_rd_en),
+      .imv_rd_slot       (imv_rd_slot),
+      .imv_rd_pu         (imv_rd_pu),
+      .imv_rd_data       (imv_rd_data),
+      .fme_rd_grant      (fme_rd_grant),
+      .rd_en             (fme_rd_en),
+      .rd_slot           (fme_rd_slot),
+      .rd_plane          (fme_rd_plane),
+      .rd_block_x        (fme_rd_block_x),
+      .rd_block_y        (fme_rd_block_y),
+      .rd_data           (src_rd_data[1919:1280]),
+      .win_req           (win_req[2]),
+      .win_req_col       (win_req_col[17:12]),
+      .win_req_row       (win_req_row[17:12]),
+      .win_grant         (win_grant[2]),
+      .win_free          (win_free[2]),
+      .win_rd_en         (win_rd_en[2]),
+      .win_rd_plane      (win_rd_plane[2]),
+      .win_rd_col        (win_rd_col[23:16]),
+      .win_rd_row        (win_rd_row[23:16]),
+      .win_rd_data       (win_rd_data[3*`JV_WIN_DATA_W-1:2*`JV_WIN_DATA_W]),
+      .win_rd_row_b      (win_rd_row_b),
+      .win_rd_data_b     (win_rd_data_b),
+      .win_phase         (win_phase),
+      .fmv_rd_en         (1'b0),
+      .fmv_rd_pu         ({`JV_PU_W{1'b0}}),
+      .fmv_rd_data       (fmv_rd_data),
+      .fmv_count         (fmv_count),
+      .done              (fme_done),
+      .stat_valid        (fme_stat_valid),
+      .stat_cycles       (fme_stat_cycles)
+  );
+
+  // DECIDE port schedule and the end of the integer-motion slot
+  jv_decide_sync u_decide_sync (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .aborting    (abort_units),
+      .accept      (decide_accept),
+      .md_commit   (rctu_valid),
+      .fme_done    (fme_done),
+      .fme_rd_grant(fme_rd_grant),
+      .imv_release (imv_release)
+  );
+
+  // DECIDE busy cycles, the longer unit of each CTU
+  jv_stat_join u_decide_stat (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (abort_units),
+      .a_valid    (md_stat_valid),
+      .a_cycles   (md_stat_cycles),
+      .b_valid    (fme_stat_valid),
+      .b_cycles   (fme_stat_cycles),
+      .stat_valid (decide_stat_valid),
+      .stat_cycles(decide_stat_cycles)
   );
 
   // DECIDE
@@ -563,21 +874,21 @@ module jv_frame (
       .pic_ten_bit  (pic_ten_bit),
       .pic_md_budget(pic_md_budget),
       .pic_inter    (pic_inter),
-      .in_valid     (search_valid),
-      .in_ready     (search_ready),
-      .in_desc      (search_desc),
-      .in_src_slot  (search_src_slot),
-      .in_cand_slot (search_cand_slot),
+      .in_valid     (refine_out_valid && fme_in_ready),
+      .in_ready     (md_in_ready),
+      .in_desc      (refine_desc),
+      .in_src_slot  (refine_src_slot),
+      .in_cand_slot (refine_cand_slot),
       .out_valid    (decide_valid),
       .out_ready    (decide_ready),
       .out_desc     (decide_desc),
       .out_src_slot (decide_src_slot),
       .out_dec_slot (decide_dec_slot),
-      .rd_en        (src_rd_en[2]),
-      .rd_slot      (src_rd_slot[8:6]),
-      .rd_plane     (src_rd_plane[5:4]),
-      .rd_block_x   (src_rd_block_x[8:6]),
-      .rd_block_y   (src_rd_block_y[8:6]),
+      .rd_en        (md_rd_en),
+      .rd_slot      (md_rd_slot),
+      .rd_plane     (md_rd_plane),
+      .rd_block_x   (md_rd_block_x),
+      .rd_block_y   (md_rd_block_y),
       .rd_data      (src_rd_data[1919:1280]),
       .nb_en        (src_nb_en[2]),
       .nb_slot      (src_nb_slot[8:6]),
@@ -597,8 +908,8 @@ module jv_frame (
       .rctu_valid   (rctu_valid),
       .rctu_value   (rctu_value),
       .md_passes    (md_passes),
-      .stat_valid   (decide_stat_valid),
-      .stat_cycles  (decide_stat_cycles)
+      .stat_valid   (md_stat_valid),
+      .stat_cycles  (md_stat_cycles)
   );
 
   // RECON
@@ -612,8 +923,8 @@ module jv_frame (
       .pic_ten_bit          (pic_ten_bit),
       .pic_constrained_intra(pic_constrained_intra),
       .pic_qp               (pic_qp),
-      .in_valid             (decide_valid),
-      .in_ready             (decide_ready),
+      .in_valid             (recon_in_valid),
+      .in_ready             (recon_in_ready),
       .in_desc              (decide_desc),
       .in_src_slot          (decide_src_slot),
       .in_dec_slot          (decide_dec_slot),
@@ -649,6 +960,25 @@ module jv_frame (
       .se_last              (se_last),
       .stat_valid           (recon_stat_valid),
       .stat_cycles          (recon_stat_cycles)
+  );
+
+  // RECON window port
+  jv_win_hold u_recon_window (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .aborting   (abort_units),
+      .pic_inter  (pic_inter),
+      .start      (recon_in_valid && recon_in_ready),
+      .start_col  (decide_desc[`JV_DESC_COL]),
+      .start_row  (decide_desc[`JV_DESC_ROW]),
+      .finish     (recon_stat_valid),
+      .ready      (recon_hold_ready),
+      .win_req    (win_req[3]),
+      .win_req_col(win_req_col[23:18]),
+      .win_req_row(win_req_row[23:18]),
+      .win_grant  (win_grant[3]),
+      .win_free   (win_free[3]),
+      .idle       (recon_hold_idle)
   );
 
   // Reconstruction and side-data writer
