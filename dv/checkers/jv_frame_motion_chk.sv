@@ -37,6 +37,10 @@ module jv_frame_motion_chk (
     input logic [                  3:0] win_grant,
     input logic [                  3:0] win_free,
     input logic                         recon_stat_valid,
+    input logic                         recon_in_valid,
+    input logic                         recon_in_ready,
+    input logic                         rctu_valid,
+    input logic                         fme_done,
     input logic [     `JV_STAGES-1:0] stat_valid,
     input logic [`JV_STAGES*16-1:0]     stat_cycles
 );
@@ -89,12 +93,31 @@ module jv_frame_motion_chk (
   assert property (imv_release |-> imv_open > 0 || decide_accept)
   else $error("jv_frame_motion_chk: an integer-motion slot was released without a DECIDE CTU");
 
+  // Free the integer-motion slot only once jv_md has committed and jv_fme is done
+  bit md_committed;
+  bit fme_finished;
+  always @(posedge clk) begin
+    if (!rst_n || abort_units || imv_release) begin
+      md_committed <= 1'b0;
+      fme_finished <= 1'b0;
+    end else begin
+      if (rctu_valid) md_committed <= 1'b1;
+      if (fme_done) fme_finished <= 1'b1;
+    end
+  end
+
+  assert property (imv_release |-> (md_committed || rctu_valid) && (fme_finished || fme_done))
+  else $error("jv_frame_motion_chk: the integer-motion slot was released before DECIDE ended its CTU");
+
   assert property (decide_accept |-> imv_open == 0 && decide_open == 0)
   else $error("jv_frame_motion_chk: DECIDE took a CTU before the last one freed its slots");
 
   // Request window port 3 only for RECON CTUs of P pictures, and free each grant once
   assert property (win_req[3] |-> pic_inter)
   else $error("jv_frame_motion_chk: window port 3 requested in an I picture");
+
+  assert property (recon_in_valid && recon_in_ready && pic_inter |=> win_req[3])
+  else $error("jv_frame_motion_chk: RECON took a CTU of a P picture without requesting window port 3");
 
   int recon_held;
   always @(posedge clk) begin

@@ -132,7 +132,11 @@ def main():
     qp = int(options.get("qp", "22"))
     budget = int(options.get("budget", "2900"))
     seed = int(options.get("seed", "1"))
-    frames = int(options.get("frames", "3"))
+    scenario = options.get("scenario", "normal")
+    if scenario not in ("normal", "abort"):
+        print(f"gen.py: no scenario {scenario}")
+        return 2
+    frames = 3 if scenario == "abort" else int(options.get("frames", "3"))
     step = int(options.get("step", "1"))
     os.makedirs(folder, exist_ok=True)
 
@@ -147,8 +151,11 @@ def main():
         for number in range(frames):
             began = time.monotonic()
             src = clips.read_frame(source, width, height, bitdepth, number)
-            if reference is None:
+            # The abort leaves no valid reference, so the P command after it runs as an I picture
+            forced = scenario == "abort" and number == 2
+            if reference is None or forced:
                 result = encoder.encode_picture(src, width, height, bitdepth, qp, budget, number,
+                                                forced_intra=forced,
                                                 progress=lambda text: progress(f"picture {number}: {text}"))
                 motion_words = None
             else:
@@ -170,7 +177,7 @@ def main():
             write_words(os.path.join(folder, f"pic{number}_fmv.hex"), fmv, 13)
             reads = motion.window_fetch_bytes(width, height, bitdepth) if motion_words is not None else 0
             handle.write(f"picture {number} {number} {number} {count} {len(result['records'])} "
-                         f"{1 if motion_words is not None else 0} {reads}\n")
+                         f"{1 if motion_words is not None or forced else 0} {reads}\n")
             valid = sum(1 for word in fmv if word & 1)
             progress(f"picture {number} ({'P' if motion_words is not None else 'I'}): {len(result['records'])} "
                      f"records, {valid} fractional vectors, {time.monotonic() - began:.1f} s")

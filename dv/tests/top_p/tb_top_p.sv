@@ -438,7 +438,13 @@ module tb_top_p;
     int stage_max [5];
     int beats_max;
 
-    // CTU packets seen
+    // What happened to it
+    bit abortable;
+    bit forced;
+    bit aborted;
+    int aborted_packets;
+    bit done_aborted;
+    int done_before_abort;
     int packets_started;
     bit in_packet;
   endclass
@@ -457,6 +463,7 @@ module tb_top_p;
   int rows;
   bit check_packet_time;
   bit check_period;
+  string scenario;
 
   function automatic string stage_name(int stage);
     case (stage)
@@ -659,6 +666,24 @@ module tb_top_p;
     want = expected_records[record_position];
     picture = pictures[want.picture];
 
+    // Accept an abort's PIC_END anywhere in a picture that the scenario aborts
+    if (got.kind == `JV_SE_PIC_END && got.data[8] && picture.abortable) begin
+      int packets = int'(got.data[24:9]);
+      checks++;
+      if (int'(got.data[7:0]) != picture.index) fail($sformatf("abort PIC_END of picture %0d, expected %0d",
+                                                                got.data[7:0], picture.index));
+      if (packets != picture.packets_started && !(picture.in_packet && packets == picture.packets_started - 1)) begin
+        fail($sformatf("abort PIC_END counts %0d CTU packets, %0d were started", packets, picture.packets_started));
+      end
+      if (!got.last) fail("abort PIC_END without tlast");
+      picture.aborted = 1'b1;
+      picture.aborted_packets = packets;
+      $display("[%0d] picture %0d aborted after %0d CTU packets (%0d records)", cycle, picture.number, packets,
+               record_position - picture.record_start);
+      record_position = picture_end(picture.number);
+      return;
+    end
+
     checks++;
     if (got.kind !== want.kind || got.data !== want.data || got.last !== want.last) begin
       record_mismatches++;
@@ -694,6 +719,14 @@ module tb_top_p;
       return;
     end
     picture = pictures[done_picture[done_position]];
+    if (got[`JV_DONE_ABORT] && picture.abortable) begin
+      logic [`JV_DONE_DATA_W-1:0] want = jv_done_record(0, 0, 0, picture.index, 1'b0, 1'b1, 1'b0);
+      if (got !== want) fail($sformatf("abort done record %h, expected %h", got, want));
+      picture.done_aborted = 1'b1;
+      picture.done_before_abort = done_position - picture.done_start;
+      done_position = picture.done_start + picture.ctus;
+      return;
+    end
     if (got !== expected_done[done_position]) begin
       fail($sformatf("done record %0d of picture %0d is %h, expected %h", done_position - picture.done_start,
                      picture.number, got, expected_done[done_position]));
@@ -991,20 +1024,40 @@ module tb_top_p;
   end
 
   // ---------------------------------------------------------------------------------------------
-  // CTU period: the gap between the done records of one picture, from its second CTU on
+  // CTU period once the pipeline is full: the gap between the done records of a picture from its sixth CTU
+  // on, and the longest wait of a window port for its grant on those CTUs
   // ---------------------------------------------------------------------------------------------
+
+  localparam int PERIOD_FIRST_CTU = 5;
+
+  // The CTU time of 4K60 (122,400 CTUs a second) at 384 MHz
+  localparam int PERIOD_LIMIT = 3137;
 
   longint unsigned last_done_cycle;
   longint unsigned period_worst;
   int period_ctus;
+  int grant_wait [4];
+  int grant_wait_worst;
 
   always @(posedge clk) begin
     if (rst_n && m_done_tvalid && m_done_tready) begin
-      if (m_done_tdata[`JV_DONE_ADDR] != 0) begin
+      if (m_done_tdata[`JV_DONE_ADDR] >= PERIOD_FIRST_CTU) begin
         period_ctus++;
         if (cycle - last_done_cycle > period_worst) period_worst = cycle - last_done_cycle;
       end
       last_done_cycle = cycle;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int port = 0; port < 4; port++) begin
+      if (!rst_n || !dut.win_req[port] || dut.win_grant[port]) begin
+        grant_wait[port] = 0;
+      end else begin
+        automatic int address = columns * int'(dut.win_req_row[6*port+:6]) + int'(dut.win_req_col[6*port+:6]);
+        grant_wait[port]++;
+        if (address >= PERIOD_FIRST_CTU && grant_wait[port] > grant_wait_worst) grant_wait_worst = grant_wait[port];
+      end
     end
   end
 
@@ -1065,15 +1118,19 @@ module tb_top_p;
 
   // Count bursts
   int reads_outstanding;
+  int reference_reads;
   int read_bursts;
   int write_bursts;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       reads_outstanding <= 0;
+      reference_reads <= 0;
     end else begin
       reads_outstanding <= reads_outstanding + int'(m_axi_arvalid && m_axi_arready) -
                            int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
+      reference_reads <= reference_reads + int'(m_axi_arvalid && m_axi_arready && m_axi_arid == 0) -
+                         int'(m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == 0);
       read_bursts <= read_bursts + int'(m_axi_arvalid && m_axi_arready);
       write_bursts <= write_bursts + int'(m_axi_awvalid && m_axi_awready);
     end
@@ -1317,7 +1374,7 @@ module tb_top_p;
 
   // Busy cycles against the schedule table: LOAD, SEARCH and REFINE exact plus fill and drain, DECIDE as a bound.
   // RECON is held to the 3,000-cycle bound only, because its schedule is the intra test's subject
-  task automatic check_stages(int worst [5], int last [5]);
+  task automatic check_stages(int worst [5], int last [5], bit exact_max);
     logic [31:0] value;
     string line = "stage busy cycles (last/max):";
     for (int stage = 0; stage < 5; stage++) begin
@@ -1347,7 +1404,7 @@ module tb_top_p;
           fail($sformatf("STAGE_LAST%0d (%s) is %0d, the schedule gives %0d plus at most %0d", stage, stage_name(stage),
                          seen_last, last[stage], STAGE_FILL));
         end
-        if (seen_max < worst[stage] || seen_max > worst[stage] + STAGE_FILL) begin
+        if (exact_max && (seen_max < worst[stage] || seen_max > worst[stage] + STAGE_FILL)) begin
           fail($sformatf("STAGE_MAX%0d (%s) is %0d, the schedule gives %0d plus at most %0d", stage, stage_name(stage),
                          seen_max, worst[stage], STAGE_FILL));
         end
@@ -1362,18 +1419,20 @@ module tb_top_p;
     section = "registers";
     foreach (worst[stage]) worst[stage] = 0;
     foreach (pictures[i]) begin
-      for (int stage = 0; stage < 5; stage++) begin
-        if (pictures[i].stage_max[stage] > worst[stage]) worst[stage] = pictures[i].stage_max[stage];
+      if (!pictures[i].aborted) begin
+        for (int stage = 0; stage < 5; stage++) begin
+          if (pictures[i].stage_max[stage] > worst[stage]) worst[stage] = pictures[i].stage_max[stage];
+        end
       end
     end
-    check_stages(worst, last.stage_last);
+    check_stages(worst, last.stage_last, scenario != "abort");
     read_reg(`JV_REG_MD_PASSES, value);
     $display("MD_PASSES %h: pass 1 %0d, pass 2 %0d, pass 3 %0d (model %h)", value, value[9:0], value[19:10],
              value[29:20], last.md_passes_last);
     expect_equal("MD_PASSES", value, last.md_passes_last);
     expect_reg("PIC_DONE_COUNT", `JV_REG_PIC_DONE_COUNT, pictures_done);
     expect_reg("STATUS (idle, reference valid, queue empty, last index)", `JV_REG_STATUS,
-               {16'h0, 8'(last.index), 8'h04}, 32'hFF7F);
+               {16'h0, 8'(last.index), 4'h0, last.forced, 3'h4}, 32'hFF7F);
     expect_reg("ERR_CAUSE", `JV_REG_ERR_CAUSE, {27'h0, err_cause});
     read_reg(`JV_REG_IRQ_STATUS, value);
     checks++;
@@ -1406,6 +1465,62 @@ module tb_top_p;
     check_completion(pictures[pictures.size() - 1], pictures.size(), 5'h0);
   endtask
 
+  task automatic wait_abort_done();
+    logic [31:0] value;
+    longint unsigned start = cycle;
+    forever begin
+      read_reg(`JV_REG_IRQ_STATUS, value);
+      if (value[`JV_IRQ_ABORT_DONE]) break;
+      if (cycle - start > 200_000) begin
+        fail("ABORT_DONE not raised within 200000 cycles");
+        break;
+      end
+      repeat (16) @(posedge clk);
+    end
+  endtask
+
+  // Abort a P picture once a CTU is done and reference reads are in flight, then run a P command that the
+  // invalid reference turns into an I picture
+  task automatic run_abort();
+    picture_c first = pictures[0];
+    picture_c second = pictures[1];
+    picture_c third = pictures[2];
+    second.abortable = 1'b1;
+    third.forced = 1'b1;
+    program_block();
+    push_picture(first);
+    push_picture(second);
+    wait_picture(first, 1);
+    while (done_position < second.done_start + 1) @(posedge clk);
+    while (reference_reads == 0 && done_position < second.done_start + second.ctus - 1) @(posedge clk);
+    section = "abort";
+    $display("[%0d] abort with %0d reference reads in flight, %0d done records and %0d records in", cycle,
+             reference_reads, done_position - second.done_start, record_position - second.record_start);
+    checks++;
+    if (reference_reads == 0) fail("no reference read in flight at the abort, the picture is too small");
+    write_reg(`JV_REG_CTRL, 32'h1);
+    wait_abort_done();
+    repeat (4) @(posedge clk);
+    checks += 2;
+    if (!second.aborted) fail("no PIC_END with the abort flag before ABORT_DONE");
+    if (!second.done_aborted) fail("no abort done record before ABORT_DONE");
+    expect_reg("STATUS after the abort", `JV_REG_STATUS, 32'h0, 32'h77);
+    write_reg(`JV_REG_IRQ_STATUS, 32'h4);
+    $display("[%0d] abort done: %0d CTU packets and %0d done records of picture 1 were sent", cycle,
+             second.aborted_packets, second.done_before_abort);
+    check_picture(first);
+    if (second.done_before_abort > 0) begin
+      check_recon(second, 0, second.done_before_abort - 1);
+      check_side(second, 0, second.done_before_abort - 1);
+    end
+
+    // The next P command runs as an I picture and matches the model
+    push_picture(third);
+    wait_picture(third, 2);
+    check_picture(third);
+    check_completion(third, 2, 5'h0);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -1431,8 +1546,10 @@ module tb_top_p;
     budget = jv_plusarg_int("budget", 2900);
     check_packet_time = jv_plusarg_int("check_packet_time", 0) != 0;
     check_period = jv_plusarg_int("check_period", 0) != 0;
+    scenario = jv_plusarg_string("scenario", "normal");
     period_worst = 0;
     period_ctus = 0;
+    grant_wait_worst = 0;
     last_done_cycle = 0;
     imv_ctus_checked = 0;
     fmv_ctus_checked = 0;
@@ -1461,7 +1578,11 @@ module tb_top_p;
 
     foreach (pictures[i]) load_picture(pictures[i]);
     if (failures == 0) begin
-      run_normal();
+      case (scenario)
+        "normal": run_normal();
+        "abort": run_abort();
+        default: fail($sformatf("unknown scenario %s", scenario));
+      endcase
     end
 
     repeat (10) @(posedge clk);
@@ -1497,7 +1618,7 @@ module tb_top_p;
       int ctus;
       ctus = 0;
       foreach (pictures[i]) ctus += pictures[i].ctus;
-      if (imv_ctus_checked != ctus || fmv_ctus_checked != ctus) begin
+      if (scenario == "normal" && (imv_ctus_checked != ctus || fmv_ctus_checked != ctus)) begin
         fail($sformatf("motion words of %0d and %0d CTUs compared, the plan has %0d", imv_ctus_checked,
                        fmv_ctus_checked, ctus));
       end
@@ -1512,7 +1633,7 @@ module tb_top_p;
       checks += 2;
       $display("picture %0d (%s): %0d bytes read on ID 0, %0.3f times the reference, model %0d bytes", i,
                pictures[i].inter ? "P" : "I", pictures[i].read_bytes, ratio, pictures[i].ref_bytes);
-      if (pictures[i].read_bytes != pictures[i].ref_bytes) begin
+      if (!pictures[i].aborted && pictures[i].read_bytes != pictures[i].ref_bytes) begin
         fail($sformatf("picture %0d read %0d bytes on ID 0, the model fetches %0d", i, pictures[i].read_bytes,
                        pictures[i].ref_bytes));
       end
@@ -1520,12 +1641,13 @@ module tb_top_p;
     end
 
     // CTU period
-    $display("CTU period: worst gap between done records %0d cycles over %0d CTUs", period_worst, period_ctus);
+    $display("CTU period from CTU %0d of each picture on: worst gap between done records %0d cycles over %0d CTUs, longest window grant wait %0d cycles",
+             PERIOD_FIRST_CTU, period_worst, period_ctus, grant_wait_worst);
     if (check_period) begin
       checks++;
       if (period_ctus == 0) fail("no CTU period was measured");
-      if (period_worst > `JV_STAGE_BOUND) fail($sformatf("a CTU took %0d cycles after the one before, above %0d",
-                                                        period_worst, `JV_STAGE_BOUND));
+      if (period_worst > PERIOD_LIMIT) fail($sformatf("a CTU took %0d cycles after the one before, above %0d",
+                                                     period_worst, PERIOD_LIMIT));
     end
     $display("checks: %0d, records compared %0d (%0d mismatched), cycles %0d", checks, records_checked,
              record_mismatches, cycle);
