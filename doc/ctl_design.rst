@@ -234,22 +234,26 @@ every valid and ready output of ``jv_ctl`` is low in reset. You attach it from t
 Frame build status
 ------------------
 
-The frame build connects ``jv_ctl`` to every unit of the intra path: LOAD (``jv_src``), SEARCH (``jv_ipre``),
-DECIDE (``jv_md``), RECON (``jv_rec``), the writer ``jv_recw`` and the packer ``jv_rc``. The units of REFINE and
-of the reference window do not exist yet, so their inputs of ``jv_ctl`` are held idle:
+The frame build connects ``jv_ctl`` to every unit: LOAD (``jv_src``), SEARCH (``jv_ipre`` and the coarse
+search of ``jv_ime``), REFINE (``jv_ime``), DECIDE (``jv_fme`` and ``jv_md``), RECON (``jv_rec``), the writer
+``jv_recw``, the packer ``jv_rc`` and the reference window ``jv_refc``, which reads ``ref_rows``, ``ref_last``
+and ``pic_ref_complete``. The stage statistics come from these units:
 
 .. list-table::
    :header-rows: 1
 
-   * - Port or input
-     - Held at
-     - Effect
-   * - ``stat_valid[2]``, ``stat_cycles`` of REFINE
-     - No report
-     - STAGE_LAST2 and STAGE_MAX2 read as zero
-   * - Reference read client (ID 0)
-     - No request
-     - No reference reads
-   * - ``s_ref_*``
-     - Counted, but nothing reads ``ref_rows`` and ``ref_last``
-     - None
+   * - Input
+     - Source
+   * - ``stat_valid[0]``, LOAD
+     - ``jv_src``
+   * - ``stat_valid[1]``, SEARCH
+     - The larger count of ``jv_ipre`` and the coarse search, once both have finished the CTU
+   * - ``stat_valid[2]``, REFINE
+     - The refinement of ``jv_ime``
+   * - ``stat_valid[3]``, DECIDE
+     - The larger count of ``jv_md`` and ``jv_fme``, once both have finished the CTU
+   * - ``stat_valid[4]``, RECON
+     - ``jv_rec``
+
+``units_idle`` is the AND of the idle outputs of ``jv_axi``, ``jv_src``, ``jv_refc``, ``jv_ipre``, ``jv_ime``,
+``jv_fme``, ``jv_md``, ``jv_rec``, ``jv_recw``, ``jv_rc`` and the RECON window port.

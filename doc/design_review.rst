@@ -25,8 +25,10 @@ marked "Not yet run", with the run that is planned for it.
        no reports.
      - Unit level: ``refc`` runs report reference rows late and only after the picture has started, set the
        complete flag, and check that no column is granted before its rows are reported, with every read
-       compared with the model. Planned at the top level: a filter-engine model that delays its writes and
-       reports, with back-to-back P pictures, compared with the model
+       compared with the model. Top level: every ``top_p`` run queues an I picture and P pictures back to back
+       while the filter-engine model reports each row after its done records, and
+       ``top_p/late_rows_10b_q22_three`` reports them 2,000 to 8,000 cycles late. Every motion word and the
+       bytes read on ID 0 are compared with the model
    * - In the stream build, row ``r`` needs line 63 of row ``r - 1`` as above neighbors, but that line lives in
        the row-store half that row ``r + 1`` is written into. A back-to-back source or a 12,000-cycle sink
        stall lets row ``r + 1`` overwrite it before the last CTUs of row ``r`` are loaded.
@@ -78,8 +80,10 @@ marked "Not yet run", with the run that is planned for it.
      - Medium: the CTU rate falls under long memory latency
      - Ten column slots, with SEARCH counted as a consumer.
      - Unit level: ``refc/period_576_s10`` runs four consumers of 3,000 cycles a CTU in pipeline order at 576
-       cycles of read latency, and the largest grant wait once the pipeline is full is 2 cycles. Planned at the
-       top level: a frame-build run with long random read latency that measures the CTU period
+       cycles of read latency, and the largest grant wait once the pipeline is full is 2 cycles. Top level:
+       ``top_p`` ``long_runs`` run ``lat576_8b_q30`` measures the CTU period and the grant waits of the
+       connected window ports at 576 cycles of read latency, and ``top_p/axi_stress_10b_q30`` runs random
+       latency up to 1,500 cycles
    * - In DECIDE, engine A takes 16 residual samples a cycle, jv_fme reads every PU's luma and chroma, and the
        intra candidates need source neighbors, about 58,000 samples in 2,900 cycles through a 32-sample port.
      - Low: pass 2 is cut short on intra content
@@ -102,10 +106,10 @@ marked "Not yet run", with the run that is planned for it.
      - High: silent mismatch with every decoder
      - Each ``s_ref_*`` record carries the picture index and the row. Progress is kept separately for the
        reference and for the picture being encoded, and the reports of an aborted picture are dropped.
-     - Not yet run at the top level: ``jv_ctl`` keeps both progress counts, and ``jv_refc``, which fetches only
-       reported rows, passes its unit test but is not connected yet. Planned: a filter-engine model that reports
-       rows of the picture being encoded before those of its reference, and an abort mid-picture, compared with
-       the model
+     - ``top_p/late_rows_10b_q22_three``: the filter-engine model follows every row report with one for the
+       next picture index and reports 2,000 to 8,000 cycles late. ``top_p/abort_8b_q30`` aborts a P picture
+       with reference reads in flight and then runs a P command as an I picture. Both compare every motion
+       word, record and reconstruction with the model
    * - The stream build starts a row when its last luma line lands, while the CbCr line that follows it is
        still arriving, so LOAD can read chroma that has not been written.
      - High: wrong samples, and decisions depend on input timing

@@ -502,9 +502,18 @@ Stage handshakes
    * - DECIDE to RECON
      - descriptor, source slot, decision slot
 
-Each is ``*_valid``, ``*_ready`` and the payload signals. Until REFINE exists, SEARCH connects to DECIDE
-directly. RECON frees the source slot through ``jv_src``'s ``src_release`` and the decision slot through
-``dec_release``. DECIDE frees the intra-candidate slot.
+Each is ``*_valid``, ``*_ready`` and the payload signals. RECON frees the source slot through ``jv_src``'s
+``src_release`` and the decision slot through ``dec_release``. DECIDE frees the intra-candidate slot.
+
+SEARCH and DECIDE each hold two units that take a CTU in the same cycle. The stage accepts only when both units
+are ready, and each unit sees the other's ready in its valid, so neither takes a CTU alone. The SEARCH to REFINE
+handshake waits for both the output of ``jv_ipre`` and the coarse result of ``jv_ime``. A joined stage reports the
+larger of its two units' busy counts for each CTU. DECIDE ends a CTU once ``jv_md`` has committed its decision
+and ``jv_fme`` has raised ``done``, and frees the integer-motion slot in that cycle.
+
+RECON does not read the window yet, but it holds window port 3 as a reading RECON would. In a P picture the top
+level requests the port for the CTU that RECON accepts, keeps the grant until RECON reports the CTU's busy
+count, and then frees it. RECON takes its next CTU only after the port has freed the last one.
 
 Reconstruction output
 ---------------------

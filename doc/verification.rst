@@ -565,7 +565,8 @@ on the stage statistics of ``jv_frame``:
      - ``stat_valid`` and ``stat_cycles`` of every stage at the ``jv_ctl`` inputs
      - Every count against 3,000, and STAGE_LAST and STAGE_MAX against the schedule table of the encoding
        specification (LOAD and SEARCH exact plus 64 cycles of fill and drain, DECIDE and RECON as upper bounds
-       plus 64). The run fails if a stage other than REFINE reports nothing
+       plus 64). The run fails if a stage other than REFINE reports nothing. ``top_p`` checks the same
+       invariants on P pictures, with REFINE held to its schedule and RECON to 3,000 only
 
 Self-test of the models
 -----------------------
@@ -688,6 +689,20 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        neighbor availability against the units a decoder holds in z-order, each TU's reconstruction against
        the model as RECON writes it, and every stage's busy count against 3,000 and the schedule table
      - passed, 8 known failing (README)
+   * - Top-level P pictures
+     - ``top_p``: 10 runs; ``long_runs``: 1 run outside ``make test``
+     - ``jv_frame`` on an I picture followed by P pictures, each on the reconstruction of the picture before it,
+       at 8 and 10 bits: records, reconstruction, side data, done records, MD_PASSES and the completion registers
+       against the model, and every CTU's 86 integer-motion words (as REFINE commits its slot) and 85
+       fractional-motion words (as ``jv_fme`` writes its store) against the motion model. Panning whose vectors
+       leave the picture at each corner, scrolling, noise, a 56-line last row, AXI stress, late reference rows,
+       and an abort of a P picture followed by a P command that runs as an I picture. The bytes read on ID 0
+       equal the model's fetch plan and stay under 2.6 times the reference. The unit checkers of ``jv_refc``,
+       ``jv_ime`` and ``jv_fme`` and a checker of the connection (shared block ports, the grant of block port 2,
+       stage joins, slot releases, window port 3, the 3,000-cycle bound of every stage) are bound inside.
+       ``long_runs`` holds a run at 576 cycles of read latency that checks the CTU period once the pipeline is
+       full against 3,137 cycles, the CTU time of 4K60 at 384 MHz
+     - passed
    * - Reference window
      - ``refc``: 14 runs
      - Every window read of the four ports and of DECIDE's second lane against the model, requested bytes against
@@ -715,11 +730,11 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        keep every row's neighbors), both compared with the model
      - not yet run
    * - Reference progress
-     - not yet written
-     - Review case: a filter-engine model that reports rows of the picture being encoded before those of its
-       reference, late reports of an aborted picture, and back-to-back P pictures with delayed reports, compared
-       with the model
-     - not yet run
+     - ``top_p``: runs ``late_rows_10b_q22_three`` and ``abort_8b_q30``
+     - Review case: a filter-engine model that follows every row report with one for the next picture index,
+       back-to-back P pictures with reports 2,000 to 8,000 cycles late, and an abort of a P picture with
+       reference reads in flight, compared with the model
+     - see ``top_p``
    * - Rate control
      - not yet written
      - Review case: one clip with rate control on, run with two different bit-count latencies of the sink model,

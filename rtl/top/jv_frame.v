@@ -374,14 +374,14 @@ module jv_frame (
   assign refine_out_ready = md_in_ready && fme_in_ready;
   assign decide_accept    = refine_out_valid && refine_out_ready;
 
-  // Share block port 0: jv_ipre copies in cycles 1 to 64, the coarse search reads in cycles 65 to 68
+  // Share block port 0, which jv_ipre reads in cycles 1 to 64 and the coarse search in cycles 65 to 68
   assign src_rd_en[0]        = ipre_rd_en || coarse_rd_en;
   assign src_rd_slot[2:0]    = coarse_rd_en ? coarse_rd_slot : ipre_rd_slot;
   assign src_rd_plane[1:0]   = coarse_rd_en ? coarse_rd_plane : ipre_rd_plane;
   assign src_rd_block_x[2:0] = coarse_rd_en ? coarse_rd_block_x : ipre_rd_block_x;
   assign src_rd_block_y[2:0] = coarse_rd_en ? coarse_rd_block_y : ipre_rd_block_y;
 
-  // Share block port 2: jv_fme in the granted odd cycles, jv_md in the even ones
+  // Share block port 2, jv_fme in the granted odd cycles and jv_md in the even ones
   assign src_rd_en[2]        = fme_rd_grant ? fme_rd_en : md_rd_en;
   assign src_rd_slot[8:6]    = fme_rd_grant ? fme_rd_slot : md_rd_slot;
   assign src_rd_plane[5:4]   = fme_rd_grant ? fme_rd_plane : md_rd_plane;
@@ -404,7 +404,7 @@ module jv_frame (
   assign src_nb_line[11:9]    = 3'd0;
   assign src_nb_group[19:15]  = 5'd0;
 
-  // RECON does not read the window yet, jv_md does not read the fractional-motion words yet
+  // Tie off the window reads of RECON and the plane of port 0
   assign win_rd_en[3]                       = 1'b0;
   assign win_rd_plane[3]                    = 1'b0;
   assign win_rd_col[3*`JV_WIN_COL_W+:`JV_WIN_COL_W] = {`JV_WIN_COL_W{1'b0}};

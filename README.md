@@ -38,38 +38,35 @@ The documents in `doc/` are the specification:
 
 ## Status
 
-The frame build `jv_frame` encodes I pictures end to end, from source frames in memory to syntax-element records,
-reconstruction, side data and done records. `jv_ctl` issues the CTUs, and these units carry them:
+The frame build `jv_frame` runs I and P pictures end to end, from source frames and the reference picture in
+memory to syntax-element records, reconstruction, side data and done records. `jv_ctl` issues the CTUs, and these
+units carry them:
 
 | Unit | Stage | Contents |
 | --- | --- | --- |
 | `jv_src` | LOAD | Source CTUs over AXI4 (ID 1) into six source slots, with neighbor lines and decimated luma |
 | `jv_ipre` | SEARCH | 35-mode intra preselection with the NxN phase and the intra-candidate ring |
-| `jv_md` | DECIDE | Mode decision of intra-only CTUs on transform engine A, with the decision ring |
+| `jv_ime` | SEARCH, REFINE | Decimated full search and full-pel refinement of all 85 partitions, with the coarse and integer-motion rings |
+| `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, and the chroma interpolation that mode decision will use |
+| `jv_md` | DECIDE | Mode decision from the intra candidates on transform engine A, with the decision ring |
 | `jv_rec` | RECON | Exact intra reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers |
 | `jv_rec_syntax`, `jv_rec_side` | RECON | Syntax records, QpY per CU with the modular QP delta, deblocking side data |
 | `jv_recw` | RECON | Recon-out ring, reconstruction (ID 2) and side-data (ID 3) writes, done records |
 | `jv_rc` | RECON | Syntax-element FIFO and packer with the picture records |
+| `jv_refc` | SEARCH to RECON | Reference window of ten column slots over AXI4 (ID 0), edge padding, decimated luma, reference progress and four consumer ports |
 | `jv_xfm`, `jv_quant`, `jv_x4` | DECIDE, RECON | Transform engines, quantizers and the dedicated 4x4 path |
 | `jv_axi` | | The AXI4 master shared by the clients |
 
-REFINE has no unit yet, so SEARCH hands its CTUs straight to DECIDE. Each unit has its own testbench, and
-`top_intra` compares every output of `jv_frame` with the reference model. The reference model in `dv/model`
-covers transforms, quantization, intra preselection, mode decision of intra-only CTUs and RECON, and writes the
-expected files of the top-level intra test.
+In a P picture the reference window fetches every column once per CTU row as the reference rows are reported,
+and `jv_ime` and `jv_fme` search every CTU into the integer-motion ring and the fractional-motion store. Mode
+decision does not read the motion results yet, so P pictures are still decided and coded as intra, with the
+header bits of a P picture. Each unit has its own testbench. `top_intra` compares every output of `jv_frame`
+with the reference model on I pictures, and `top_p` does the same on P pictures and also compares every motion
+word at the rings. The reference model in `dv/model` covers transforms, quantization, intra preselection, motion
+search, mode decision of intra-only CTUs and RECON, and writes the expected files of both top-level tests.
 
-The motion-search units are built and pass their own testbenches against the reference model, and wait to be
-connected in `jv_frame`:
-
-| Unit | Stage | Contents |
-| --- | --- | --- |
-| `jv_refc` | SEARCH to RECON | Reference window of ten column slots over AXI4 (ID 0), edge padding, decimated luma, reference progress and four consumer ports |
-| `jv_ime` | SEARCH, REFINE | Decimated full search and full-pel refinement of all 85 partitions, with the coarse and integer-motion rings |
-| `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, and the chroma interpolation that mode decision will use |
-
-P pictures are therefore still decided and coded as intra. Not built yet: the predictions that `jv_fme` serves
-to mode decision, inter candidates in `jv_md`, inter reconstruction in RECON, rate control, and the stream build
-`jv_stream`.
+Not built yet: the predictions that `jv_fme` serves to mode decision, inter candidates in `jv_md`, inter
+reconstruction in RECON, rate control, and the stream build `jv_stream`.
 
 ## Running the checks
 
@@ -125,6 +122,9 @@ slow corner for setup and fast corner for hold).
 | Reference reads per P picture, 3840x2160 and 1920x1080 at 8 and 10 bits (model test `test_read_ratio`) | under 2.6 times the reference | 2.547 and 2.501 |
 | Reference reads of `jv_refc` on a 1920x1080 picture at 10 bits (`refc`, run `fast_1080p_s9`) | under 2.6 times the reference | 2.501, equal to the model's bytes |
 | Largest window grant wait once the pipeline is full, 576-cycle read latency (`refc`, run `period_576_s10`) | | 2 cycles, RECON period 3,006 cycles for 3,000 of work |
+| Busy cycles per stage in `jv_frame` on P pictures, worst of every run (`top_p`) | 3,000 each | LOAD 430, SEARCH 1,759, REFINE 2,393, DECIDE 2,877, RECON 2,907 |
+| Integer-motion and fractional-motion words of every CTU in `jv_frame` against the model (`top_p`, every run) | equal | equal, 0 differing words |
+| Reference reads of `jv_frame` on a P picture (`top_p`, runs `lines120_8b_q30` and `late_rows_10b_q22_three`) | under 2.6 times the reference, equal to the model's bytes | 1.844 (128x120) and 1.792 (128x128), equal to the model's bytes |
 | SEARCH busy cycles of `jv_ime`, full, 56-line and 8-line CTUs (`ime`) | 3,000 (schedule 1,694 + 64) | 1,699, 1,694, 1,697 |
 | REFINE busy cycles of `jv_ime`, full and 56-line CTUs (`ime`) | 3,000 (schedule 2,376 + 64) | 2,393 |
 | DECIDE busy cycles of `jv_fme`, full, 56-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792 and 88, each + 64) | 1,894, 1,366, 426 (known issue) |
@@ -153,11 +153,13 @@ Each line is a feature not built yet, a missed target, a known failing test run 
 
 Features not built yet:
 
-- `jv_refc`, `jv_ime` and `jv_fme` pass their own testbenches but are not connected in `jv_frame`, and inter
-  candidates in `jv_md`, inter reconstruction in RECON and the predictions that `jv_fme` serves to mode decision
-  are not built, so every CTU is decided and coded as intra. `s_ref_*` records are counted but nothing fetches the
-  reference, and AXI ID 0 stays idle. SEARCH hands its CTUs straight to DECIDE, and STAGE_LAST2 and STAGE_MAX2
-  read zero.
+- P pictures are still decided as intra. Inter candidates in `jv_md`, inter reconstruction in RECON and the
+  predictions that `jv_fme` serves to mode decision are not built, so `jv_md` decides every CU from its intra
+  candidates although the motion units search every CTU of a P picture. RECON holds window port 3 for each CTU
+  but does not read the window.
+- The reference model's encoder (`encode_picture`) codes only I pictures. The generator of `top_p` codes each P
+  picture with the model's own stage functions (`ipre_ctu`, `md_ctu` with the header bits of a P picture and
+  `rec_ctu`) and the model's PIC_START record of a P picture.
 - Rate control is not built: every CTU takes the slice QP.
 - The stream build `jv_stream` is not built.
 - `make pnr`, coverage, and the formal proofs of reference-row progress and of the stream row halves are not in
@@ -168,6 +170,10 @@ Features not built yet:
   it, have not been run. Their timing is unknown.
 - The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) are outside `make test`
   and are run by hand as `doc/refc_design.rst` describes.
+- The `top_p` run at 576 cycles of read latency (`dv/tests/top_p/long_runs`, 42 CTUs) is outside `make test`.
+  After `make test T=top_p` has built the testbench, run it from the repository root with the arguments of its
+  line (`ARGS`) as `mkdir -p build/long && python3 dv/tests/top_p/gen.py build/long ARGS` and then
+  `cd build/long && ../tests/top_p/obj/Vtb_top_p ARGS`.
 
 Missed targets:
 
