@@ -108,6 +108,12 @@ when it has room for all of its data. The memory may return read data of differe
 interleave them; data of one ID returns in order. Reads and writes share no queue, so a read is never held
 behind a write.
 
+The reference window reads one burst per row of a window column, 248 bursts for a column that lies inside the
+picture, and it must receive about one column per CTU time. To keep one CTU per 3,000 cycles at a read latency
+of ``L`` cycles, the memory must accept at least ``248 * L / 3000`` outstanding reads on ID 0 besides those of
+ID 1, which is 48 at 1.5 us (576 cycles). With fewer, the window waits for its columns and the CTU period grows,
+while every stage's busy count stays within its bound.
+
 AXI4-Stream ports
 ~~~~~~~~~~~~~~~~~
 

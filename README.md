@@ -211,6 +211,12 @@ Known failing runs:
   `width200_10b_q37` also exceeds LOAD's schedule on its 8x8 CTU. Their records, reconstruction, side data, done
   records, invariants and registers all match the model.
 - `rec/chain8x8_8`: the 8x8 chain latency above.
+- `top_p` `long_runs`, `lat576_reads32_8b_q30`: with 576 cycles of read latency and a memory that accepts only 32
+  outstanding reads, the window columns arrive too slowly, and the gap between done records reaches 9,459 cycles
+  with a window grant wait of 8,135 cycles, against 3,137 cycles (one CTU time of 4K60 at 384 MHz). The window
+  reads one short burst per row of a column (248 bursts of 2 or 4 beats), so it needs the 48 outstanding reads
+  that the interface specification now states. Every record, motion word and busy count of the run matches the
+  model and stays within its bound.
 
 Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected outcome is `survived`):
 
