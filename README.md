@@ -122,7 +122,7 @@ slow corner for setup and fast corner for hold).
 | Reference reads per P picture, 3840x2160 and 1920x1080 at 8 and 10 bits (model test `test_read_ratio`) | under 2.6 times the reference | 2.547 and 2.501 |
 | Reference reads of `jv_refc` on a 1920x1080 picture at 10 bits (`refc`, run `fast_1080p_s9`) | under 2.6 times the reference | 2.501, equal to the model's bytes |
 | Largest window grant wait once the pipeline is full, 576-cycle read latency (`refc`, run `period_576_s10`) | | 2 cycles, RECON period 3,006 cycles for 3,000 of work |
-| Busy cycles per stage in `jv_frame` on P pictures, worst of every run (`top_p`) | 3,000 each | LOAD 430, SEARCH 1,759, REFINE 2,393, DECIDE 2,877, RECON 2,907 |
+| Busy cycles per stage in `jv_frame` on P pictures, worst of every run (`top_p`) | 3,000 each | LOAD 430, SEARCH 1,759, REFINE 2,393, DECIDE 2,877, RECON 2,924 |
 | Integer-motion and fractional-motion words of every CTU in `jv_frame` against the model (`top_p`, every run) | equal | equal, 0 differing words |
 | Reference reads of `jv_frame` on a P picture (`top_p`, runs `lines120_8b_q30` and `late_rows_10b_q22_three`) | under 2.6 times the reference, equal to the model's bytes | 1.844 (128x120) and 1.792 (128x128), equal to the model's bytes |
 | SEARCH busy cycles of `jv_ime`, full, 56-line and 8-line CTUs (`ime`) | 3,000 (schedule 1,694 + 64) | 1,699, 1,694, 1,697 |
@@ -170,7 +170,7 @@ Features not built yet:
   it, have not been run. Their timing is unknown.
 - The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) are outside `make test`
   and are run by hand as `doc/refc_design.rst` describes.
-- The `top_p` run at 576 cycles of read latency (`dv/tests/top_p/long_runs`, 42 CTUs) is outside `make test`.
+- The `top_p` runs at 576 cycles of read latency (`dv/tests/top_p/long_runs`, 42 CTUs each) are outside `make test`.
   After `make test T=top_p` has built the testbench, run it from the repository root with the arguments of its
   line (`ARGS`) as `mkdir -p build/long && python3 dv/tests/top_p/gen.py build/long ARGS` and then
   `cd build/long && ../tests/top_p/obj/Vtb_top_p ARGS`.
@@ -211,6 +211,11 @@ Known failing runs:
   `width200_10b_q37` also exceeds LOAD's schedule on its 8x8 CTU. Their records, reconstruction, side data, done
   records, invariants and registers all match the model.
 - `rec/chain8x8_8`: the 8x8 chain latency above.
+- `top_p` `long_runs`, `lat576_8b_q30`: at 576 cycles of read latency with a memory that accepts 64 outstanding
+  reads, the window waits at most 100 cycles for a grant once the pipeline is full, but the gap between done
+  records reaches 3,621 cycles against 3,137 (one CTU time of 4K60 at 384 MHz). The cause is not located yet.
+  RECON takes up to 2,905 busy cycles in this run, over its schedule, and DECIDE up to 2,877. Every record,
+  motion word and busy count of the run matches the model and stays within its bound.
 - `top_p` `long_runs`, `lat576_reads32_8b_q30`: with 576 cycles of read latency and a memory that accepts only 32
   outstanding reads, the window columns arrive too slowly, and the gap between done records reaches 9,459 cycles
   with a window grant wait of 8,135 cycles, against 3,137 cycles (one CTU time of 4K60 at 384 MHz). The window
