@@ -171,7 +171,7 @@ Features not built yet:
 - The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) are outside `make test`
   and are run by hand as `doc/refc_design.rst` describes.
 - The `top_p` runs at 576 cycles of read latency (`dv/tests/top_p/long_runs`, 42 CTUs each) are outside `make test`.
-  After `make test T=top_p` has built the testbench, run it from the repository root with the arguments of its
+  After `make test T=top_p` has built the testbench, run one from the repository root with the arguments of its
   line (`ARGS`) as `mkdir -p build/long && python3 dv/tests/top_p/gen.py build/long ARGS` and then
   `cd build/long && ../tests/top_p/obj/Vtb_top_p ARGS`.
 
