@@ -170,7 +170,7 @@ Features not built yet:
   it, have not been run. Their timing is unknown.
 - The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) are outside `make test`
   and are run by hand as `doc/refc_design.rst` describes.
-- The `top_p` runs at 576 cycles of read latency (`dv/tests/top_p/long_runs`, 42 CTUs each) are outside `make test`.
+- The `top_p` period runs (`dv/tests/top_p/long_runs`, 42 CTUs each) are outside `make test`.
   After `make test T=top_p` has built the testbench, run one from the repository root with the arguments of its
   line (`ARGS`) as `mkdir -p build/long && python3 dv/tests/top_p/gen.py build/long ARGS` and then
   `cd build/long && ../tests/top_p/obj/Vtb_top_p ARGS`.
@@ -213,9 +213,11 @@ Known failing runs:
 - `rec/chain8x8_8`: the 8x8 chain latency above.
 - `top_p` `long_runs`, `lat576_8b_q30`: at 576 cycles of read latency with a memory that accepts 64 outstanding
   reads, the window waits at most 100 cycles for a grant once the pipeline is full, but the gap between done
-  records reaches 3,621 cycles against 3,137 (one CTU time of 4K60 at 384 MHz). The cause is not located yet.
-  RECON takes up to 2,905 busy cycles in this run, over its schedule, and DECIDE up to 2,877. Every record,
-  motion word and busy count of the run matches the model and stays within its bound.
+  records reaches 3,621 cycles against 3,137 (one CTU time of 4K60 at 384 MHz). The same clip at the default
+  read latency (`lat_default_8b_q30`) gives 3,643 cycles with a grant wait of 1 cycle, so the excess comes from
+  the stages and their hand-offs, not from the window. Its cause is not located yet. RECON takes up to 2,905 busy
+  cycles in these runs, over its schedule, and DECIDE up to 2,877. Every record, motion word and busy count
+  matches the model and stays within its bound.
 - `top_p` `long_runs`, `lat576_reads32_8b_q30`: with 576 cycles of read latency and a memory that accepts only 32
   outstanding reads, the window columns arrive too slowly, and the gap between done records reaches 9,459 cycles
   with a window grant wait of 8,135 cycles, against 3,137 cycles (one CTU time of 4K60 at 384 MHz). The window
