@@ -690,7 +690,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        the model as RECON writes it, and every stage's busy count against 3,000 and the schedule table
      - passed, 8 known failing (README)
    * - Top-level P pictures
-     - ``top_p``: 10 runs; ``long_runs``: 1 run outside ``make test``
+     - ``top_p``: 10 runs; ``long_runs``: 3 runs outside ``make test``, all known failing
      - ``jv_frame`` on an I picture followed by P pictures, each on the reconstruction of the picture before it,
        at 8 and 10 bits: records, reconstruction, side data, done records, MD_PASSES and the completion registers
        against the model, and every CTU's 86 integer-motion words (as REFINE commits its slot) and 85
@@ -700,9 +700,9 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        equal the model's fetch plan and stay under 2.6 times the reference. The unit checkers of ``jv_refc``,
        ``jv_ime`` and ``jv_fme`` and a checker of the connection (shared block ports, the grant of block port 2,
        stage joins, slot releases, window port 3, the 3,000-cycle bound of every stage) are bound inside.
-       ``long_runs`` holds a run at 576 cycles of read latency that checks the CTU period once the pipeline is
-       full against 3,137 cycles, the CTU time of 4K60 at 384 MHz
-     - passed
+       ``long_runs`` holds runs at 576 cycles and at the default read latency that check the CTU period once the
+       pipeline is full against 3,137 cycles, the CTU time of 4K60 at 384 MHz
+     - passed, the 3 long runs known failing (README)
    * - Reference window
      - ``refc``: 14 runs
      - Every window read of the four ports and of DECIDE's second lane against the model, requested bytes against
