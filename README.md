@@ -38,39 +38,43 @@ The documents in `doc/` are the specification:
 
 ## Status
 
-The frame build `jv_frame` encodes I pictures end to end, from source frames in memory to syntax-element records,
-reconstruction, side data and done records. `jv_ctl` issues the CTUs, and these units carry them:
+The frame build `jv_frame` runs I and P pictures end to end, from source frames and the reference picture in
+memory to syntax-element records, reconstruction, side data and done records. `jv_ctl` issues the CTUs, and these
+units carry them:
 
 | Unit | Stage | Contents |
 | --- | --- | --- |
 | `jv_src` | LOAD | Source CTUs over AXI4 (ID 1) into six source slots, with neighbor lines and decimated luma |
 | `jv_ipre` | SEARCH | 35-mode intra preselection with the NxN phase and the intra-candidate ring |
-| `jv_md` | DECIDE | Mode decision of intra-only CTUs on transform engine A, with the decision ring |
+| `jv_ime` | SEARCH, REFINE | Decimated full search and full-pel refinement of all 85 partitions, with the coarse and integer-motion rings |
+| `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, and the chroma interpolation that mode decision will use |
+| `jv_md` | DECIDE | Mode decision from the intra candidates on transform engine A, with the decision ring |
 | `jv_rec` | RECON | Exact intra reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers |
 | `jv_rec_syntax`, `jv_rec_side` | RECON | Syntax records, QpY per CU with the modular QP delta, deblocking side data |
 | `jv_recw` | RECON | Recon-out ring, reconstruction (ID 2) and side-data (ID 3) writes, done records |
 | `jv_rc` | RECON | Syntax-element FIFO and packer with the picture records |
+| `jv_refc` | SEARCH to RECON | Reference window of ten column slots over AXI4 (ID 0), edge padding, decimated luma, reference progress and four consumer ports |
 | `jv_xfm`, `jv_quant`, `jv_x4` | DECIDE, RECON | Transform engines, quantizers and the dedicated 4x4 path |
 | `jv_axi` | | The AXI4 master shared by the clients |
 
-REFINE has no unit yet, so SEARCH hands its CTUs straight to DECIDE. Each unit has its own testbench, and
-`top_intra` compares every output of `jv_frame` with the reference model. The reference model in `dv/model`
-covers transforms, quantization, intra preselection, mode decision of intra-only CTUs and RECON, and writes the
-expected files of the top-level intra test.
+In a P picture the reference window fetches every column once per CTU row as the reference rows are reported,
+and `jv_ime` and `jv_fme` search every CTU into the integer-motion ring and the fractional-motion store. Mode
+decision does not read the motion results yet, so P pictures are still decided and coded as intra, with the
+header bits of a P picture. Each unit has its own testbench. `top_intra` compares every output of `jv_frame`
+with the reference model on I pictures, and `top_p` does the same on P pictures and also compares every motion
+word at the rings. The reference model in `dv/model` covers transforms, quantization, intra preselection, motion
+search, mode decision with inter candidates, and RECON with inter CUs, and writes the expected files of both
+top-level tests. For `top_p` it is told to decide P pictures from intra candidates only, as `jv_md` does today.
 
-The motion-search units and the stream source are built and pass their own testbenches against the reference
-model, and wait to be connected in `jv_frame` and `jv_stream`:
+The stream source is built and passes its own testbench against the reference model, and waits to be
+connected in `jv_stream`:
 
 | Unit | Stage | Contents |
 | --- | --- | --- |
-| `jv_refc` | SEARCH to RECON | Reference window of ten column slots over AXI4 (ID 0), edge padding, decimated luma, reference progress and four consumer ports |
-| `jv_ime` | SEARCH, REFINE | Decimated full search and full-pel refinement of all 85 partitions, with the coarse and integer-motion rings |
-| `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, and the chroma interpolation that mode decision will use |
 | `jv_stream_src` | LOAD | The stream build's source: `s_axis_*` intake, two-CTU-row store, above-line ring of three pairs, and LOAD into the same source slots as `jv_src` |
 
-P pictures are therefore still decided and coded as intra. Not built yet: the predictions that `jv_fme` serves
-to mode decision, inter candidates in `jv_md`, inter reconstruction in RECON, rate control, and the stream build
-`jv_stream`.
+Not built yet: the predictions that `jv_fme` serves to mode decision, inter candidates in `jv_md`, inter
+reconstruction in RECON, rate control, and the stream build `jv_stream`.
 
 ## Running the checks
 
@@ -128,6 +132,9 @@ slow corner for setup and fast corner for hold).
 | Reference reads per P picture, 3840x2160 and 1920x1080 at 8 and 10 bits (model test `test_read_ratio`) | under 2.6 times the reference | 2.547 and 2.501 |
 | Reference reads of `jv_refc` on a 1920x1080 picture at 10 bits (`refc`, run `fast_1080p_s9`) | under 2.6 times the reference | 2.501, equal to the model's bytes |
 | Largest window grant wait once the pipeline is full, 576-cycle read latency (`refc`, run `period_576_s10`) | | 2 cycles, RECON period 3,006 cycles for 3,000 of work |
+| Busy cycles per stage in `jv_frame` on P pictures, worst of every run (`top_p`) | 3,000 each | LOAD 430, SEARCH 1,759, REFINE 2,393, DECIDE 2,877, RECON 2,924 |
+| Integer-motion and fractional-motion words of every CTU in `jv_frame` against the model (`top_p`, every run) | equal | equal, 0 differing words |
+| Reference reads of `jv_frame` on a P picture (`top_p`, runs `lines120_8b_q30` and `late_rows_10b_q22_three`) | under 2.6 times the reference, equal to the model's bytes | 1.844 (128x120) and 1.792 (128x128), equal to the model's bytes |
 | SEARCH busy cycles of `jv_ime`, full, 56-line and 8-line CTUs (`ime`) | 3,000 (schedule 1,694 + 64) | 1,699, 1,694, 1,697 |
 | REFINE busy cycles of `jv_ime`, full and 56-line CTUs (`ime`) | 3,000 (schedule 2,376 + 64) | 2,393 |
 | DECIDE busy cycles of `jv_fme`, full, 56-line, 48-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792, 704 and 88, each + 64) | 1,388, 825, 750, 143 |
@@ -157,11 +164,10 @@ Each line is a feature not built yet, a missed target, a known failing test run 
 
 Features not built yet:
 
-- `jv_refc`, `jv_ime` and `jv_fme` pass their own testbenches but are not connected in `jv_frame`, and inter
-  candidates in `jv_md`, inter reconstruction in RECON and the predictions that `jv_fme` serves to mode decision
-  are not built, so every CTU is decided and coded as intra. `s_ref_*` records are counted but nothing fetches the
-  reference, and AXI ID 0 stays idle. SEARCH hands its CTUs straight to DECIDE, and STAGE_LAST2 and STAGE_MAX2
-  read zero.
+- P pictures are still decided as intra. Inter candidates in `jv_md`, inter reconstruction in RECON and the
+  predictions that `jv_fme` serves to mode decision are not built, so `jv_md` decides every CU from its intra
+  candidates although the motion units search every CTU of a P picture. RECON holds window port 3 for each CTU
+  but does not read the window.
 - The predictions that `jv_fme` serves to mode decision need more window rows than port 2 delivers: three
   merge candidates and `mv_p` for every CU of a full CTU read 9,840 rows, 4,920 cycles of port 2 at two rows a
   cycle, beside the refinement's 820 (microarchitecture specification, section "Predictions for mode
@@ -178,6 +184,10 @@ Features not built yet:
   direct 8x8 path (parameter `DIRECT_8X8`) is built only inside `jv_rec_core`, so that path has not been timed.
 - The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) are outside `make test`
   and are run by hand as `doc/refc_design.rst` describes.
+- The `top_p` period runs (`dv/tests/top_p/long_runs`, 42 CTUs each) are outside `make test`.
+  After `make test T=top_p` has built the testbench, run one from the repository root with the arguments of its
+  line (`ARGS`) as `mkdir -p build/long && python3 dv/tests/top_p/gen.py build/long ARGS` and then
+  `cd build/long && ../tests/top_p/obj/Vtb_top_p ARGS`.
 
 Missed targets:
 
@@ -218,6 +228,19 @@ Known failing runs:
 - `fme`: `narrow40_s16`, `narrow40x48_s20`, `short24_s17`, `small24_s18` and `tiny16_s19` exceed the jv_fme
   term of DECIDE's schedule on narrow and short CTUs, as above. Every word they compare before the checker
   stops them matches the model.
+- `top_p` `long_runs`, `lat576_8b_q30`: at 576 cycles of read latency with a memory that accepts 64 outstanding
+  reads, the window waits at most 100 cycles for a grant once the pipeline is full, but the gap between done
+  records reaches 3,621 cycles against 3,137 (one CTU time of 4K60 at 384 MHz). The same clip at the default
+  read latency (`lat_default_8b_q30`) gives 3,643 cycles with a grant wait of 1 cycle, so the excess comes from
+  the stages and their hand-offs, not from the window. Its cause is not located yet. RECON takes up to 2,905 busy
+  cycles in these runs, over its schedule, and DECIDE up to 2,877. Every record, motion word and busy count
+  matches the model and stays within its bound.
+- `top_p` `long_runs`, `lat576_reads32_8b_q30`: with 576 cycles of read latency and a memory that accepts only 32
+  outstanding reads, the window columns arrive too slowly, and the gap between done records reaches 9,459 cycles
+  with a window grant wait of 8,135 cycles, against 3,137 cycles (one CTU time of 4K60 at 384 MHz). The window
+  reads one short burst per row of a column (248 bursts of 2 or 4 beats), so it needs the 48 outstanding reads
+  that the interface specification now states. Every record, motion word and busy count of the run matches the
+  model and stays within its bound.
 
 Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected outcome is `survived`):
 
