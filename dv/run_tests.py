@@ -39,10 +39,21 @@ class Run:
 
 
 class Test:
+    def __init__(self, name, folder, build):
+        self.name = name
+        self.folder = folder
+        self.build = build
+        self.runs = []
+        self.error = ""
+
+
+# One testbench binary, which several tests may share. A test folder with a file named "build" runs on
+# the testbench of the folder named in it, and tells the testbench which test to run by +test=<folder>.
+class Build:
     def __init__(self, name, folder):
         self.name = name
         self.folder = folder
-        self.runs = []
+        self.tests = []
         self.error = ""
         self.rank = 0
 
@@ -121,8 +132,8 @@ class Runner:
         print(f"\ninterrupted by signal {number}", flush=True)
         os._exit(1)
 
-    def build(self, test):
-        folder = self.root / "build" / "tests" / test.name
+    def build(self, bench):
+        folder = self.root / "build" / "tests" / bench.name
         obj = folder / "obj"
         stage = folder / "verilated"
         folder.mkdir(parents=True, exist_ok=True)
@@ -133,17 +144,17 @@ class Runner:
             "--cc", "--exe", "--main", "--timing", "--assert",
             "--x-assign", "unique", "--x-initial", "unique",
             "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
-            "--top-module", f"tb_{test.name}",
-            "+incdir+rtl/include", f"+incdir+dv/tests/{test.name}", "+incdir+dv/bfm",
-            "-f", f"dv/tests/{test.name}/test.f",
+            "--top-module", f"tb_{bench.name}",
+            "+incdir+rtl/include", f"+incdir+dv/tests/{bench.name}", "+incdir+dv/bfm",
+            "-f", f"dv/tests/{bench.name}/test.f",
             "--output-groups", str(BUILD_TOKENS),
         ]
         make_options = [f"OPT_FAST={self.opt}"]
         stamp = "\n".join([self.version, *options, *make_options]) + "\n"
 
         # Verilate on one CPU slot, since Verilator runs mostly on one thread, then compile on several
-        self.tokens.acquire(1, 1 + test.rank)
-        self.say(f"build {test.name} started")
+        self.tokens.acquire(1, 1 + bench.rank)
+        self.say(f"build {bench.name} started")
         began = time.monotonic()
         try:
             if stage.exists():
@@ -153,15 +164,15 @@ class Runner:
         finally:
             self.tokens.release(1)
         if rc == 0:
-            reused = self.prepare_objects(test, obj, stage, stamp)
+            reused = self.prepare_objects(bench, obj, stage, stamp)
             with open(log, "a") as handle:
                 handle.write(f"{reused} generated files unchanged, their objects kept\n")
             shutil.rmtree(stage)
             self.share_runtime(obj, stamp, False)
-            self.tokens.acquire(threads, 1 + test.rank)
+            self.tokens.acquire(threads, 1 + bench.rank)
             try:
                 remaining = self.build_timeout - (time.monotonic() - began)
-                rc, timed_out = self.execute(["make", "-C", str(obj), "-f", f"Vtb_{test.name}.mk",
+                rc, timed_out = self.execute(["make", "-C", str(obj), "-f", f"Vtb_{bench.name}.mk",
                                               "-j", str(threads), *make_options],
                                              self.root, log, remaining)
             finally:
@@ -169,24 +180,24 @@ class Runner:
             if rc == 0:
                 self.share_runtime(obj, stamp, True)
         seconds = time.monotonic() - began
-        binary = obj / f"Vtb_{test.name}"
+        binary = obj / f"Vtb_{bench.name}"
         if rc == 0 and binary.exists():
-            self.say(f"build {test.name} done ({seconds:.1f} s)")
+            self.say(f"build {bench.name} done ({seconds:.1f} s)")
             return binary
-        test.error = "build time-out" if timed_out else "build failed"
-        self.say(f"build {test.name} FAILED ({seconds:.1f} s), log {log}")
+        bench.error = "build time-out" if timed_out else "build failed"
+        self.say(f"build {bench.name} FAILED ({seconds:.1f} s), log {log}")
         self.print_tail(log)
         return None
 
     # Keep the objects of generated files that did not change, so that make compiles only the others.
     # A folder built with other options is dropped. A new folder starts from the same test's objects
     # under --reuse, which is how a mutant avoids recompiling the whole testbench.
-    def prepare_objects(self, test, obj, stage, stamp):
+    def prepare_objects(self, bench, obj, stage, stamp):
         stamp_file = obj / "build.stamp"
         if obj.exists() and (not stamp_file.exists() or stamp_file.read_text() != stamp):
             shutil.rmtree(obj)
         if not obj.exists():
-            seed = self.reuse / "build" / "tests" / test.name / "obj" if self.reuse else None
+            seed = self.reuse / "build" / "tests" / bench.name / "obj" if self.reuse else None
             if seed and (seed / "build.stamp").exists() and (seed / "build.stamp").read_text() == stamp:
                 shutil.copytree(seed, obj, symlinks=True)
             else:
@@ -248,6 +259,9 @@ class Runner:
         rc = 0
         try:
             generator = run.test.folder / "gen.py"
+            plusargs = list(run.plusargs)
+            if run.test.build.name != run.test.name:
+                plusargs.append(f"+test={run.test.name}")
             if generator.exists():
                 rc, timed_out = self.execute(
                     [sys.executable, f"dv/tests/{run.test.name}/gen.py", str(folder), *run.plusargs],
@@ -255,7 +269,7 @@ class Runner:
             if rc == 0 and not timed_out:
                 remaining = self.timeout - (time.monotonic() - began)
                 rc, timed_out = self.execute(
-                    [str(binary), *run.plusargs, "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                    [str(binary), *plusargs, "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
                     folder, run.log, remaining, env)
         finally:
             self.tokens.release(1)
@@ -280,16 +294,17 @@ class Runner:
                 print("    " + line)
             print("----", flush=True)
 
-    def test_thread(self, test):
-        binary = self.build(test)
+    def build_thread(self, build):
+        binary = self.build(build)
+        runs = [run for test in build.tests for run in test.runs]
         if binary is None:
-            for run in test.runs:
+            for run in runs:
                 run.status = "build-error"
-                run.reason = test.error
+                run.reason = build.error
             return
         if self.build_only:
             return
-        threads = [threading.Thread(target=self.simulate, args=(run, binary)) for run in test.runs]
+        threads = [threading.Thread(target=self.simulate, args=(run, binary)) for run in runs]
         for thread in threads:
             thread.start()
         for thread in threads:
@@ -365,13 +380,32 @@ def parse_runs(test):
         test.error = "runs file lists no run"
 
 
+# The folder whose testbench a test folder runs on: its own, or the one its build file names
+def build_name(folder):
+    link = folder / "build"
+    return link.read_text().strip() if link.is_file() else folder.name
+
+
 def discover(root, only, run_names):
     tests_root = root / "dv" / "tests"
     folders = sorted(path for path in tests_root.iterdir()
-                     if path.is_dir() and path.name not in SKIP_FOLDERS and (path / "test.f").exists()) \
+                     if path.is_dir() and path.name not in SKIP_FOLDERS
+                     and ((path / "test.f").exists() or (path / "build").exists())) \
         if tests_root.is_dir() else []
-    tests = [Test(path.name, path) for path in folders]
+    builds = {}
+    tests = []
     problems = []
+    for path in folders:
+        name = build_name(path)
+        if not (tests_root / name / "test.f").is_file():
+            problems.append(f"{path.name}: no test.f in the build folder {name}")
+            continue
+        builds.setdefault(name, Build(name, tests_root / name))
+        tests.append(Test(path.name, path, builds[name]))
+
+    # A folder that only builds the testbench of other tests has no runs file
+    shared = {test.build.name for test in tests if test.build.name != test.name}
+    tests = [test for test in tests if not (test.name in shared and not (test.folder / "runs").exists())]
     if only:
         names = {test.name for test in tests}
         problems += [f"no test folder with a test.f named {name}" for name in sorted(only - names)]
@@ -384,6 +418,8 @@ def discover(root, only, run_names):
         tests = [test for test in tests if test.runs or test.error]
         found = {run.name for test in tests for run in test.runs}
         problems += [f"no run named {name} in the selected tests" for name in sorted(run_names - found)]
+    for test in tests:
+        test.build.tests.append(test)
     return tests, problems
 
 
@@ -422,10 +458,11 @@ def main():
     runner.say(f"{len(tests)} tests, {total} runs, {runner.jobs} jobs, root {runner.root}")
 
     # Build the largest testbenches first, and run a built test ahead of any build still waiting
-    ranked = sorted(tests, key=lambda test: -source_size(runner.root, test.folder / "test.f"))
-    for rank, test in enumerate(ranked):
-        test.rank = rank
-    threads = [threading.Thread(target=runner.test_thread, args=(test,)) for test in ranked]
+    builds = {test.build.name: test.build for test in tests}.values()
+    ranked = sorted(builds, key=lambda build: -source_size(runner.root, build.folder / "test.f"))
+    for rank, build in enumerate(ranked):
+        build.rank = rank
+    threads = [threading.Thread(target=runner.build_thread, args=(build,)) for build in ranked]
     for thread in threads:
         thread.start()
     for thread in threads:
@@ -447,8 +484,8 @@ def main():
         Path(args.summary).write_text(json.dumps(records, indent=1) + "\n")
 
     if args.build_only:
-        failed = [test.name for test in tests if test.error] + [test.name for test in broken]
-        print(f"{sum(not test.error for test in tests)} built, {len(failed)} failed"
+        failed = [build.name for build in builds if build.error] + [test.name for test in broken]
+        print(f"{sum(not build.error for build in builds)} built, {len(failed)} failed"
               + (f": {' '.join(failed)}" if failed else ""), flush=True)
         return 0 if not failed and not problems and tests else 1
 

@@ -29,6 +29,10 @@ module jv_watchdog
     limit = cycles;
   endfunction
 
+  function automatic void set_idle_limit(longint unsigned cycles);
+    idle_limit = cycles;
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     idle <= progress === 1'b1 ? 0 : idle + 1;

@@ -14,7 +14,9 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from draw import ROOT, TABLE, read_table  # noqa: E402
+from run_tests import build_name  # noqa: E402
 
 OUTCOMES = {"passed": "survived", "failed": "killed", "timeout": "timeout", "build-error": "build-error"}
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent"
@@ -111,7 +113,9 @@ def run_mutant(row, timeout, jobs):
 # Build the unmutated tests that have no build yet, so that every mutant starts from their objects
 def build_seeds(rows, jobs):
     tests = sorted({row["test"] for row in rows if row["expect"] != "equivalent"})
-    missing = [test for test in tests if not (ROOT / "build" / "tests" / test / "obj" / f"Vtb_{test}").exists()]
+    benches = {build_name(ROOT / "dv" / "tests" / test): test for test in tests}
+    missing = [test for bench, test in sorted(benches.items())
+               if not (ROOT / "build" / "tests" / bench / "obj" / f"Vtb_{bench}").exists()]
     if not missing:
         return True
     say(f"building the unmutated tests first: {' '.join(missing)}")

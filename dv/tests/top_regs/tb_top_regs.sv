@@ -19,570 +19,38 @@ endmodule
 module tb_top_regs;
   import jv_tb_pkg::*;
 
-  localparam int RESET_CYCLES = 6;
   localparam int REPORT_LIMIT = 60;
   localparam longint unsigned PICTURE_BASE = 64'h21_0000_0000;
 
-  logic clk;
-  logic rst_n;
-  logic irq;
-
-  // APB4
-  logic                        s_apb_psel;
-  logic                        s_apb_penable;
-  logic                        s_apb_pwrite;
-  logic [`JV_APB_ADDR_W-1:0]   s_apb_paddr;
-  logic [31:0]                 s_apb_pwdata;
-  logic [3:0]                  s_apb_pstrb;
-  logic [2:0]                  s_apb_pprot;
-  logic [31:0]                 s_apb_prdata;
-  logic                        s_apb_pready;
-  logic                        s_apb_pslverr;
-
-  // AXI4 master
-  logic [`JV_AXI_ID_W-1:0]     m_axi_awid;
-  logic [`JV_ADDR_W-1:0]       m_axi_awaddr;
-  logic [`JV_AXI_LEN_W-1:0]    m_axi_awlen;
-  logic [2:0]                  m_axi_awsize;
-  logic [1:0]                  m_axi_awburst;
-  logic                        m_axi_awlock;
-  logic [3:0]                  m_axi_awcache;
-  logic [2:0]                  m_axi_awprot;
-  logic [3:0]                  m_axi_awqos;
-  logic                        m_axi_awvalid;
-  logic                        m_axi_awready;
-  logic [`JV_AXI_DATA_W-1:0]   m_axi_wdata;
-  logic [`JV_AXI_STRB_W-1:0]   m_axi_wstrb;
-  logic                        m_axi_wlast;
-  logic                        m_axi_wvalid;
-  logic                        m_axi_wready;
-  logic [`JV_AXI_ID_W-1:0]     m_axi_bid;
-  logic [1:0]                  m_axi_bresp;
-  logic                        m_axi_bvalid;
-  logic                        m_axi_bready;
-  logic [`JV_AXI_ID_W-1:0]     m_axi_arid;
-  logic [`JV_ADDR_W-1:0]       m_axi_araddr;
-  logic [`JV_AXI_LEN_W-1:0]    m_axi_arlen;
-  logic [2:0]                  m_axi_arsize;
-  logic [1:0]                  m_axi_arburst;
-  logic                        m_axi_arlock;
-  logic [3:0]                  m_axi_arcache;
-  logic [2:0]                  m_axi_arprot;
-  logic [3:0]                  m_axi_arqos;
-  logic                        m_axi_arvalid;
-  logic                        m_axi_arready;
-  logic [`JV_AXI_ID_W-1:0]     m_axi_rid;
-  logic [`JV_AXI_DATA_W-1:0]   m_axi_rdata;
-  logic [1:0]                  m_axi_rresp;
-  logic                        m_axi_rlast;
-  logic                        m_axi_rvalid;
-  logic                        m_axi_rready;
-
-  // AXI4-Stream ports
-  logic                        m_se_tvalid;
-  logic                        m_se_tready;
-  logic [`JV_SE_DATA_W-1:0]    m_se_tdata;
-  logic [`JV_SE_TYPE_W-1:0]    m_se_tuser;
-  logic                        m_se_tlast;
-  logic                        s_bits_tvalid;
-  logic                        s_bits_tready;
-  logic [`JV_BITS_DATA_W-1:0]  s_bits_tdata;
-  logic                        m_done_tvalid;
-  logic                        m_done_tready;
-  logic [`JV_DONE_DATA_W-1:0]  m_done_tdata;
-  logic                        s_ref_tvalid;
-  logic                        s_ref_tready;
-  logic [`JV_REF_DATA_W-1:0]   s_ref_tdata;
-
-  jv_frame dut (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .irq          (irq),
-    .s_apb_psel   (s_apb_psel),
-    .s_apb_penable(s_apb_penable),
-    .s_apb_pwrite (s_apb_pwrite),
-    .s_apb_paddr  (s_apb_paddr),
-    .s_apb_pwdata (s_apb_pwdata),
-    .s_apb_pstrb  (s_apb_pstrb),
-    .s_apb_pprot  (s_apb_pprot),
-    .s_apb_prdata (s_apb_prdata),
-    .s_apb_pready (s_apb_pready),
-    .s_apb_pslverr(s_apb_pslverr),
-    .m_axi_awid   (m_axi_awid),
-    .m_axi_awaddr (m_axi_awaddr),
-    .m_axi_awlen  (m_axi_awlen),
-    .m_axi_awsize (m_axi_awsize),
-    .m_axi_awburst(m_axi_awburst),
-    .m_axi_awlock (m_axi_awlock),
-    .m_axi_awcache(m_axi_awcache),
-    .m_axi_awprot (m_axi_awprot),
-    .m_axi_awqos  (m_axi_awqos),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_wdata  (m_axi_wdata),
-    .m_axi_wstrb  (m_axi_wstrb),
-    .m_axi_wlast  (m_axi_wlast),
-    .m_axi_wvalid (m_axi_wvalid),
-    .m_axi_wready (m_axi_wready),
-    .m_axi_bid    (m_axi_bid),
-    .m_axi_bresp  (m_axi_bresp),
-    .m_axi_bvalid (m_axi_bvalid),
-    .m_axi_bready (m_axi_bready),
-    .m_axi_arid   (m_axi_arid),
-    .m_axi_araddr (m_axi_araddr),
-    .m_axi_arlen  (m_axi_arlen),
-    .m_axi_arsize (m_axi_arsize),
-    .m_axi_arburst(m_axi_arburst),
-    .m_axi_arlock (m_axi_arlock),
-    .m_axi_arcache(m_axi_arcache),
-    .m_axi_arprot (m_axi_arprot),
-    .m_axi_arqos  (m_axi_arqos),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_rid    (m_axi_rid),
-    .m_axi_rdata  (m_axi_rdata),
-    .m_axi_rresp  (m_axi_rresp),
-    .m_axi_rlast  (m_axi_rlast),
-    .m_axi_rvalid (m_axi_rvalid),
-    .m_axi_rready (m_axi_rready),
-    .m_se_tvalid  (m_se_tvalid),
-    .m_se_tready  (m_se_tready),
-    .m_se_tdata   (m_se_tdata),
-    .m_se_tuser   (m_se_tuser),
-    .m_se_tlast   (m_se_tlast),
-    .s_bits_tvalid(s_bits_tvalid),
-    .s_bits_tready(s_bits_tready),
-    .s_bits_tdata (s_bits_tdata),
-    .m_done_tvalid(m_done_tvalid),
-    .m_done_tready(m_done_tready),
-    .m_done_tdata (m_done_tdata),
-    .s_ref_tvalid (s_ref_tvalid),
-    .s_ref_tready (s_ref_tready),
-    .s_ref_tdata  (s_ref_tdata)
-  );
-
-  jv_apb_master #(
-    .NAME("apb")
-  ) apb (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .m_apb_psel   (s_apb_psel),
-    .m_apb_penable(s_apb_penable),
-    .m_apb_pwrite (s_apb_pwrite),
-    .m_apb_paddr  (s_apb_paddr),
-    .m_apb_pwdata (s_apb_pwdata),
-    .m_apb_pstrb  (s_apb_pstrb),
-    .m_apb_pprot  (s_apb_pprot),
-    .m_apb_prdata (s_apb_prdata),
-    .m_apb_pready (s_apb_pready),
-    .m_apb_pslverr(s_apb_pslverr)
-  );
-
-  jv_axi_mem #(
-    .NAME("mem")
-  ) mem (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axi_awid   (m_axi_awid),
-    .s_axi_awaddr (m_axi_awaddr),
-    .s_axi_awlen  (m_axi_awlen),
-    .s_axi_awsize (m_axi_awsize),
-    .s_axi_awburst(m_axi_awburst),
-    .s_axi_awlock (m_axi_awlock),
-    .s_axi_awcache(m_axi_awcache),
-    .s_axi_awprot (m_axi_awprot),
-    .s_axi_awqos  (m_axi_awqos),
-    .s_axi_awvalid(m_axi_awvalid),
-    .s_axi_awready(m_axi_awready),
-    .s_axi_wdata  (m_axi_wdata),
-    .s_axi_wstrb  (m_axi_wstrb),
-    .s_axi_wlast  (m_axi_wlast),
-    .s_axi_wvalid (m_axi_wvalid),
-    .s_axi_wready (m_axi_wready),
-    .s_axi_bid    (m_axi_bid),
-    .s_axi_bresp  (m_axi_bresp),
-    .s_axi_bvalid (m_axi_bvalid),
-    .s_axi_bready (m_axi_bready),
-    .s_axi_arid   (m_axi_arid),
-    .s_axi_araddr (m_axi_araddr),
-    .s_axi_arlen  (m_axi_arlen),
-    .s_axi_arsize (m_axi_arsize),
-    .s_axi_arburst(m_axi_arburst),
-    .s_axi_arlock (m_axi_arlock),
-    .s_axi_arcache(m_axi_arcache),
-    .s_axi_arprot (m_axi_arprot),
-    .s_axi_arqos  (m_axi_arqos),
-    .s_axi_arvalid(m_axi_arvalid),
-    .s_axi_arready(m_axi_arready),
-    .s_axi_rid    (m_axi_rid),
-    .s_axi_rdata  (m_axi_rdata),
-    .s_axi_rresp  (m_axi_rresp),
-    .s_axi_rlast  (m_axi_rlast),
-    .s_axi_rvalid (m_axi_rvalid),
-    .s_axi_rready (m_axi_rready)
-  );
-
-  jv_se_sink #(
-    .NAME("se")
-  ) se (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_se_tvalid  (m_se_tvalid),
-    .s_se_tready  (m_se_tready),
-    .s_se_tdata   (m_se_tdata),
-    .s_se_tuser   (m_se_tuser),
-    .s_se_tlast   (m_se_tlast),
-    .m_bits_tvalid(s_bits_tvalid),
-    .m_bits_tready(s_bits_tready),
-    .m_bits_tdata (s_bits_tdata)
-  );
-
-  jv_filter_model #(
-    .NAME("flt")
-  ) flt (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_done_tvalid(m_done_tvalid),
-    .s_done_tready(m_done_tready),
-    .s_done_tdata (m_done_tdata),
-    .m_ref_tvalid (s_ref_tvalid),
-    .m_ref_tready (s_ref_tready),
-    .m_ref_tdata  (s_ref_tdata)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Port checkers
-  // ---------------------------------------------------------------------------------------------
-
-  jv_apb_chk #(
-    .ADDR_W      (`JV_APB_ADDR_W),
-    .ALWAYS_READY(1'b1)
-  ) apb_check (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .psel   (s_apb_psel),
-    .penable(s_apb_penable),
-    .pwrite (s_apb_pwrite),
-    .paddr  (s_apb_paddr),
-    .pwdata (s_apb_pwdata),
-    .pstrb  (s_apb_pstrb),
-    .pprot  (s_apb_pprot),
-    .prdata (s_apb_prdata),
-    .pready (s_apb_pready),
-    .pslverr(s_apb_pslverr)
-  );
-
-  jv_axi4_chk #(
-    .READY_ALWAYS(1'b1)
-  ) axi_check (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .awid   (m_axi_awid),
-    .awaddr (m_axi_awaddr),
-    .awlen  (m_axi_awlen),
-    .awsize (m_axi_awsize),
-    .awburst(m_axi_awburst),
-    .awlock (m_axi_awlock),
-    .awcache(m_axi_awcache),
-    .awprot (m_axi_awprot),
-    .awqos  (m_axi_awqos),
-    .awvalid(m_axi_awvalid),
-    .awready(m_axi_awready),
-    .wdata  (m_axi_wdata),
-    .wstrb  (m_axi_wstrb),
-    .wlast  (m_axi_wlast),
-    .wvalid (m_axi_wvalid),
-    .wready (m_axi_wready),
-    .bid    (m_axi_bid),
-    .bresp  (m_axi_bresp),
-    .bvalid (m_axi_bvalid),
-    .bready (m_axi_bready),
-    .arid   (m_axi_arid),
-    .araddr (m_axi_araddr),
-    .arlen  (m_axi_arlen),
-    .arsize (m_axi_arsize),
-    .arburst(m_axi_arburst),
-    .arlock (m_axi_arlock),
-    .arcache(m_axi_arcache),
-    .arprot (m_axi_arprot),
-    .arqos  (m_axi_arqos),
-    .arvalid(m_axi_arvalid),
-    .arready(m_axi_arready),
-    .rid    (m_axi_rid),
-    .rdata  (m_axi_rdata),
-    .rresp  (m_axi_rresp),
-    .rlast  (m_axi_rlast),
-    .rvalid (m_axi_rvalid),
-    .rready (m_axi_rready)
-  );
-
-  jv_axis_chk #(
-    .DATA_W(`JV_SE_DATA_W),
-    .USER_W(`JV_SE_TYPE_W)
-  ) se_check (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .tvalid(m_se_tvalid),
-    .tready(m_se_tready),
-    .tdata (m_se_tdata),
-    .tuser (m_se_tuser),
-    .tlast (m_se_tlast)
-  );
-
-  jv_axis_chk #(
-    .DATA_W      (`JV_BITS_DATA_W),
-    .USER_W      (1),
-    .READY_ALWAYS(1'b1)
-  ) bits_check (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .tvalid(s_bits_tvalid),
-    .tready(s_bits_tready),
-    .tdata (s_bits_tdata),
-    .tuser (1'b0),
-    .tlast (1'b0)
-  );
-
-  jv_axis_chk #(
-    .DATA_W(`JV_DONE_DATA_W),
-    .USER_W(1)
-  ) done_check (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .tvalid(m_done_tvalid),
-    .tready(m_done_tready),
-    .tdata (m_done_tdata),
-    .tuser (1'b0),
-    .tlast (1'b0)
-  );
-
-  jv_axis_chk #(
-    .DATA_W      (`JV_REF_DATA_W),
-    .USER_W      (1),
-    .READY_ALWAYS(1'b1)
-  ) ref_check (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .tvalid(s_ref_tvalid),
-    .tready(s_ref_tready),
-    .tdata (s_ref_tdata),
-    .tuser (1'b0),
-    .tlast (1'b0)
-  );
-
-  logic progress;
-
-  jv_watchdog #(
-    .NAME      ("watchdog"),
-    .LIMIT     (3_000_000),
-    .IDLE_LIMIT(100_000)
-  ) watchdog (
-    .clk     (clk),
-    .progress(progress)
-  );
-
-  assign progress = !rst_n || (s_apb_psel && s_apb_penable) || (m_axi_rvalid && m_axi_rready) ||
-                    (m_se_tvalid && m_se_tready) || (m_done_tvalid && m_done_tready);
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
-  // ---------------------------------------------------------------------------------------------
-  // Failures and cycle count
-  // ---------------------------------------------------------------------------------------------
-
-  int failures;
-  int checks;
-  longint unsigned cycle;
-  jv_rng rng;
-  string section;
+  // Set when this test is the one that runs, so that its monitors stay quiet otherwise
+  bit active = 1'b0;
 
   function automatic void fail(string text);
-    failures++;
-    if (failures <= REPORT_LIMIT) $display("ERROR at cycle %0d [%s]: %s", cycle, section, text);
+    env.fail(text);
   endfunction
 
   function automatic void expect_equal(string what, longint unsigned seen, longint unsigned expected);
-    checks++;
+    env.checks++;
     if (seen != expected) fail($sformatf("%s is %h, expected %h", what, seen, expected));
   endfunction
-
-  always @(posedge clk) cycle++;
-
-  // ---------------------------------------------------------------------------------------------
-  // Reset and interrupt monitors
-  // ---------------------------------------------------------------------------------------------
-
-  longint unsigned irq_reads;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      automatic string high = "";
-      if (s_apb_pready) high = {high, " s_apb_pready"};
-      if (m_axi_awvalid) high = {high, " m_axi_awvalid"};
-      if (m_axi_wvalid) high = {high, " m_axi_wvalid"};
-      if (m_axi_arvalid) high = {high, " m_axi_arvalid"};
-      if (m_axi_rready) high = {high, " m_axi_rready"};
-      if (m_axi_bready) high = {high, " m_axi_bready"};
-      if (m_se_tvalid) high = {high, " m_se_tvalid"};
-      if (s_bits_tready) high = {high, " s_bits_tready"};
-      if (m_done_tvalid) high = {high, " m_done_tvalid"};
-      if (s_ref_tready) high = {high, " s_ref_tready"};
-      if (irq) high = {high, " irq"};
-      if (high != "") begin
-        fail($sformatf("high during reset:%s", high));
-      end
-    end
-  end
-
-  // Compare irq with every IRQ_STATUS read, in the access cycle of the read. The enables are followed
-  // from the writes.
-  logic [2:0] irq_enable_model;
-
-  always @(posedge clk) begin
-    if (rst_n && s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite &&
-        s_apb_paddr == `JV_REG_IRQ_STATUS && !s_apb_pslverr) begin
-      irq_reads++;
-      if (irq !== ((s_apb_prdata[2:0] & irq_enable_model) != 3'b0)) begin
-        fail($sformatf("irq %0d with IRQ_STATUS %b and IRQ_ENABLE %b", irq, s_apb_prdata[2:0], irq_enable_model));
-      end
-    end
-    if (rst_n && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
-        s_apb_paddr == `JV_REG_IRQ_ENABLE && s_apb_pstrb == 4'hF && !s_apb_pslverr) begin
-      irq_enable_model <= s_apb_pwdata[2:0];
-    end
-    if (!rst_n) irq_enable_model <= 3'b0;
-  end
-
-  // Between reads, irq may fall only after a write of IRQ_STATUS or IRQ_ENABLE or a reset
-  logic irq_last;
-  int since_irq_write;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      since_irq_write <= 0;
-    end else begin
-      if (irq_last && !irq && since_irq_write > 2) begin
-        fail($sformatf("irq fell %0d cycles after the last write of IRQ_STATUS or IRQ_ENABLE", since_irq_write));
-      end
-      if (s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
-          (s_apb_paddr == `JV_REG_IRQ_STATUS || s_apb_paddr == `JV_REG_IRQ_ENABLE)) begin
-        since_irq_write <= 0;
-      end else if (since_irq_write < 1000) begin
-        since_irq_write <= since_irq_write + 1;
-      end
-    end
-    irq_last <= rst_n ? irq : 1'b0;
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Port activity
-  // ---------------------------------------------------------------------------------------------
-
-  longint unsigned ar_count;
-  longint unsigned reads_outstanding;
-  longint unsigned r_beats;
-  longint unsigned aw_count;
-  longint unsigned se_count;
-  longint unsigned done_count;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reads_outstanding = 0;
-    end else begin
-      if (m_axi_arvalid && m_axi_arready) begin
-        ar_count++;
-        reads_outstanding++;
-      end
-      if (m_axi_rvalid && m_axi_rready) begin
-        r_beats++;
-        if (m_axi_rlast) reads_outstanding--;
-      end
-      if (m_axi_awvalid && m_axi_awready) aw_count++;
-      if (m_se_tvalid && m_se_tready) se_count++;
-      if (m_done_tvalid && m_done_tready) done_count++;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------------
   // APB helpers
   // ---------------------------------------------------------------------------------------------
 
-  // One process makes every APB access. Verilator inlines a task at each of its calls, and the bus
-  // model inlined at hundreds of calls takes many minutes to build.
-  typedef struct {
-    bit write;
-    logic [11:0] addr;
-    logic [31:0] data;
-    logic [3:0] strb;
-    bit immediate;
-  } apb_request_t;
-
-  apb_request_t apb_requests [$];
-  logic [31:0] apb_rdata [longint unsigned];
-  bit apb_slverr [longint unsigned];
-  longint unsigned apb_posted;
-  longint unsigned apb_taken;
-  longint unsigned apb_completed;
-  bit apb_next_immediate;
-
-  initial begin : apb_server
-    apb_request_t request;
-    logic [31:0] rdata;
-    bit slverr;
-    apb_posted = 0;
-    apb_taken = 0;
-    apb_completed = 0;
-    apb_next_immediate = 1'b0;
-    forever begin
-      wait (apb_posted != apb_taken);
-      request = apb_requests.pop_front();
-      apb_taken++;
-      if (request.immediate) apb.immediate();
-      apb.access(request.write, request.addr, request.data, request.strb, rdata, slverr);
-      apb_rdata[apb_taken] = rdata;
-      apb_slverr[apb_taken] = slverr;
-      apb_completed = apb_taken;
-    end
-  end
-
-  task automatic apb_do(input bit write, input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                        output logic [31:0] rdata, output bit slverr);
-    apb_request_t request;
-    longint unsigned ticket;
-    request.write = write;
-    request.addr = addr;
-    request.data = data;
-    request.strb = write ? strb : 4'h0;
-    request.immediate = apb_next_immediate;
-    apb_next_immediate = 1'b0;
-    apb_requests.push_back(request);
-    ticket = ++apb_posted;
-    wait (apb_completed >= ticket);
-    rdata = apb_rdata[ticket];
-    slverr = apb_slverr[ticket];
-    apb_rdata.delete(ticket);
-    apb_slverr.delete(ticket);
-  endtask
-
-  // Start the next access in the cycle of the call
-  function automatic void apb_immediate();
-    apb_next_immediate = 1'b1;
-  endfunction
-
   task automatic read_reg(input logic [11:0] addr, output logic [31:0] data, output bit slverr);
-    apb_do(1'b0, addr, rng.next(), 4'h0, data, slverr);
+    env.apb_do(1'b0, addr, 32'h0, 4'h0, data, slverr);
   endtask
 
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data, output bit slverr);
     logic [31:0] unused;
-    apb_do(1'b1, addr, data, 4'hF, unused, slverr);
+    env.apb_do(1'b1, addr, data, 4'hF, unused, slverr);
   endtask
 
   task automatic write_reg_strb(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
                                 output bit slverr);
     logic [31:0] unused;
-    apb_do(1'b1, addr, data, strb, unused, slverr);
+    env.apb_do(1'b1, addr, data, strb, unused, slverr);
   endtask
 
   // Read and compare under a mask, with the expected error flag
@@ -591,7 +59,7 @@ module tb_top_regs;
     logic [31:0] data;
     bit slverr;
     read_reg(addr, data, slverr);
-    checks++;
+    env.checks++;
     if (slverr !== expect_slverr) begin
       fail($sformatf("%s: read of %h answered PSLVERR %0d, expected %0d", what, addr, slverr, expect_slverr));
     end else if ((data & mask) !== (expected & mask)) begin
@@ -603,7 +71,7 @@ module tb_top_regs;
                              input logic [3:0] strb, input bit expect_slverr);
     bit slverr;
     write_reg_strb(addr, data, strb, slverr);
-    checks++;
+    env.checks++;
     if (slverr !== expect_slverr) begin
       fail($sformatf("%s: write of %h to %h with strobes %b answered PSLVERR %0d, expected %0d", what, data, addr,
                      strb, slverr, expect_slverr));
@@ -623,17 +91,17 @@ module tb_top_regs;
   // Wait until (register & mask) == value, polling over at most cycles
   task automatic wait_reg(input string what, input logic [11:0] addr, input logic [31:0] mask,
                           input logic [31:0] value, input int cycles, output bit found);
-    longint unsigned start = cycle;
+    longint unsigned start = env.cycle;
     logic [31:0] data;
     bit slverr;
     found = 1'b0;
-    while (cycle - start < longint'(cycles)) begin
+    while (env.cycle - start < longint'(cycles)) begin
       read_reg(addr, data, slverr);
       if (!slverr && (data & mask) == (value & mask)) begin
         found = 1'b1;
         return;
       end
-      repeat (8) @(posedge clk);
+      repeat (8) @(posedge env.clk);
     end
     fail($sformatf("%s: register %h stayed %h, waited for %h under mask %h for %0d cycles", what, addr, data, value,
                    mask, cycles));
@@ -714,7 +182,7 @@ module tb_top_regs;
 
   // Every register at its reset value; reserved bits read zero
   task automatic check_reset_values(string label);
-    section = label;
+    env.section = label;
     foreach (registers[i]) begin
       check_reg($sformatf("%s reset value", registers[i].name), registers[i].addr, registers[i].reset);
     end
@@ -735,14 +203,14 @@ module tb_top_regs;
 
   function automatic jv_picture source_picture(jv_frame_cmd_t cmd);
     jv_picture picture = new(cmd.width, cmd.height, cmd.ten_bit);
-    picture.fill_random(rng);
+    picture.fill_random(env.rng);
     return picture;
   endfunction
 
   // Put a source picture for the command in memory
   function automatic void load_source(jv_frame_cmd_t cmd);
     jv_picture picture = source_picture(cmd);
-    mem.load_picture(picture, cmd.src_luma, cmd.src_chroma, cmd.src_luma_stride, cmd.src_chroma_stride);
+    env.mem.load_picture(picture, cmd.src_luma, cmd.src_chroma, cmd.src_luma_stride, cmd.src_chroma_stride);
   endfunction
 
   // Frame registers of a command, in register order
@@ -790,7 +258,7 @@ module tb_top_regs;
 
   // Walking ones and zeros through every RW register; reserved bits must read zero
   task automatic walk_rw();
-    section = "rw fields";
+    env.section = "rw fields";
     foreach (registers[i]) begin
       if (registers[i].access != RW) continue;
       for (int bit_index = 0; bit_index < 32; bit_index++) begin
@@ -808,7 +276,7 @@ module tb_top_regs;
   task automatic check_md_budget();
     int accepted [6] = '{1728, 2900, 2048, 1729, 2899, 2345};
     int refused [8] = '{1727, 2901, 0, 4095, 3000, 1, 1024, 2902};
-    section = "md budget";
+    env.section = "md budget";
     foreach (accepted[i]) begin
       check_write("MD_BUDGET in range", `JV_REG_MD_BUDGET, 32'(accepted[i]), 4'hF, 1'b0);
       check_reg("MD_BUDGET in range", `JV_REG_MD_BUDGET, 32'(accepted[i]));
@@ -823,7 +291,7 @@ module tb_top_regs;
 
   // CTRL: STATS_CLEAR and reserved bits read zero; ABORT is covered by the abort runs
   task automatic check_ctrl();
-    section = "ctrl";
+    env.section = "ctrl";
     check_write("CTRL.STATS_CLEAR", `JV_REG_CTRL, 32'h2, 4'hF, 1'b0);
     check_reg("CTRL after STATS_CLEAR", `JV_REG_CTRL, 32'h0);
     check_write("CTRL reserved bits", `JV_REG_CTRL, 32'hFFFF_FFFC, 4'hF, 1'b0);
@@ -838,7 +306,7 @@ module tb_top_regs;
     bit slverr;
     ok = 1'b0;
     abort_idle("raise ABORT_DONE", done);
-    se.inject_bits(7, 3, 32'd1234);
+    env.se.inject_bits(7, 3, 32'd1234);
     wait_reg("bit count error", `JV_REG_ERR_CAUSE, 32'h10, 32'h10, 2000, ok);
     read_reg(`JV_REG_IRQ_STATUS, value, slverr);
     ok = ok && done && value[2:1] == 2'b11;
@@ -846,7 +314,7 @@ module tb_top_regs;
 
   task automatic check_w1c();
     bit ok;
-    section = "w1c";
+    env.section = "w1c";
     raise_status_bits(ok);
     if (!ok) begin
       fail("ABORT_DONE and ERR_CAUSE[4] could not be raised, W1C behavior not checked");
@@ -858,9 +326,9 @@ module tb_top_regs;
     // Interrupt follows the enables
     foreach (irq_cases[i]) begin
       check_write("IRQ_ENABLE", `JV_REG_IRQ_ENABLE, 32'(irq_cases[i]), 4'hF, 1'b0);
-      @(posedge clk);
-      @(posedge clk);
-      expect_equal($sformatf("irq with IRQ_STATUS 110 and IRQ_ENABLE %03b", irq_cases[i]), 64'(irq),
+      @(posedge env.clk);
+      @(posedge env.clk);
+      expect_equal($sformatf("irq with IRQ_STATUS 110 and IRQ_ENABLE %03b", irq_cases[i]), 64'(env.irq),
                    64'((irq_cases[i] & 6) != 0));
       check_reg("IRQ_STATUS", `JV_REG_IRQ_STATUS, 32'h6);
     end
@@ -886,9 +354,9 @@ module tb_top_regs;
     check_reg("IRQ_STATUS after clearing ERR_CAUSE", `JV_REG_IRQ_STATUS, 32'h2);
     check_write("IRQ_STATUS clear ERROR", `JV_REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0);
     check_reg("IRQ_STATUS after clearing all", `JV_REG_IRQ_STATUS, 32'h0);
-    @(posedge clk);
-    @(posedge clk);
-    expect_equal("irq after clearing every status bit", 64'(irq), 0);
+    @(posedge env.clk);
+    @(posedge env.clk);
+    expect_equal("irq after clearing every status bit", 64'(env.irq), 0);
     check_write("IRQ_ENABLE off", `JV_REG_IRQ_ENABLE, 32'h0, 4'hF, 1'b0);
   endtask
 
@@ -896,7 +364,7 @@ module tb_top_regs;
 
   // RO registers ignore writes without an error; CMD reads zero
   task automatic check_ro();
-    section = "ro";
+    env.section = "ro";
     foreach (registers[i]) begin
       logic [31:0] earlier;
       bit slverr;
@@ -904,7 +372,7 @@ module tb_top_regs;
       read_reg(registers[i].addr, earlier, slverr);
       check_write({registers[i].name, " write"}, registers[i].addr, ~earlier, 4'hF, 1'b0);
       check_reg({registers[i].name, " after a write"}, registers[i].addr, earlier);
-      check_write({registers[i].name, " write"}, registers[i].addr, rng.next(), 4'hF, 1'b0);
+      check_write({registers[i].name, " write"}, registers[i].addr, env.rng.next(), 4'hF, 1'b0);
       check_reg({registers[i].name, " after a write"}, registers[i].addr, earlier);
     end
     check_reg("CMD reads zero", `JV_REG_CMD, 32'h0);
@@ -917,7 +385,7 @@ module tb_top_regs;
     foreach (registers[i]) begin
       logic [31:0] value;
       if (registers[i].access != RW) continue;
-      value = rng.next() & registers[i].mask;
+      value = env.rng.next() & registers[i].mask;
       check_write({registers[i].name, " fill"}, registers[i].addr, value, 4'hF, 1'b0);
       values[i] = value;
     end
@@ -935,13 +403,13 @@ module tb_top_regs;
   task automatic sweep_unmapped();
     logic [31:0] values [int];
     int unmapped = 0;
-    section = "unmapped";
+    env.section = "unmapped";
     fill_rw(values);
     for (int offset = 0; offset < 4096; offset += 4) begin
       if (find_register(12'(offset)) >= 0) continue;
       unmapped++;
       check_reg($sformatf("unmapped %03h", offset), 12'(offset), 32'h0, '1, 1'b1);
-      check_write($sformatf("unmapped %03h", offset), 12'(offset), rng.next() | 32'h1, 4'hF, 1'b1);
+      check_write($sformatf("unmapped %03h", offset), 12'(offset), env.rng.next() | 32'h1, 4'hF, 1'b1);
     end
     $display("unmapped: %0d word offsets read and written", unmapped);
     check_rw_kept("after writes to unmapped offsets", values);
@@ -950,7 +418,7 @@ module tb_top_regs;
   // Offsets that are not word-aligned are not in the register table either
   task automatic sweep_unaligned();
     logic [31:0] values [int];
-    section = "unaligned";
+    env.section = "unaligned";
     fill_rw(values);
     foreach (registers[i]) begin
       for (int low = 1; low < 4; low++) begin
@@ -966,7 +434,7 @@ module tb_top_regs;
   task automatic check_strobes();
     logic [31:0] values [int];
     logic [3:0] patterns [9] = '{4'h0, 4'h1, 4'h2, 4'h4, 4'h8, 4'h3, 4'hC, 4'h7, 4'hE};
-    section = "strobes";
+    env.section = "strobes";
     fill_rw(values);
     foreach (registers[i]) begin
       foreach (patterns[p]) begin
@@ -999,16 +467,16 @@ module tb_top_regs;
 
   // Abort with nothing running: only the abort record on m_done and ABORT_DONE
   task automatic abort_idle(input string what, output bit done);
-    longint unsigned records_before = se.record_count;
-    longint unsigned aborts_before = flt.abort_count;
-    longint unsigned done_before = flt.done_count;
+    longint unsigned records_before = env.se.record_count;
+    longint unsigned aborts_before = env.flt.abort_count;
+    longint unsigned done_before = env.flt.done_count;
     bit slverr;
     check_write({what, ": CTRL.ABORT"}, `JV_REG_CTRL, 32'h1, 4'hF, 1'b0);
     wait_reg(what, `JV_REG_IRQ_STATUS, 32'h4, 32'h4, 20000, done);
-    repeat (20) @(posedge clk);
-    expect_equal({what, ": abort records on m_done"}, flt.abort_count - aborts_before, 1);
-    expect_equal({what, ": CTU done records on m_done"}, flt.done_count - done_before, 0);
-    expect_equal({what, ": syntax records"}, se.record_count - records_before, 0);
+    repeat (20) @(posedge env.clk);
+    expect_equal({what, ": abort records on m_done"}, env.flt.abort_count - aborts_before, 1);
+    expect_equal({what, ": CTU done records on m_done"}, env.flt.done_count - done_before, 0);
+    expect_equal({what, ": syntax records"}, env.se.record_count - records_before, 0);
     check_reg({what, ": CTRL after the abort"}, `JV_REG_CTRL, 32'h0);
     check_reg({what, ": STATUS after the abort"}, `JV_REG_STATUS, 32'h0, 32'h0000_007F);
   endtask
@@ -1036,9 +504,9 @@ module tb_top_regs;
     logic [31:0] value;
     bit slverr;
     bit started;
-    section = "queue";
+    env.section = "queue";
     load_source(cmd);
-    flt.set_picture_size(128, 128);
+    env.flt.set_picture_size(128, 128);
 
     // The first command starts a picture; the next four fill the queue and the fifth is refused
     push(cmd, slverr);
@@ -1077,17 +545,17 @@ module tb_top_regs;
     bit started;
     int pops_wanted = jv_plusarg_int("pops", 3);
     longint unsigned start;
-    section = "push during pop";
+    env.section = "push during pop";
     load_source(cmd);
-    flt.set_picture_size(64, 64);
+    env.flt.set_picture_size(64, 64);
     push(cmd, slverr);
     wait_started("push-pop picture", 0, started);
     for (int i = 0; i < 4; i++) write_reg(`JV_REG_CMD, 32'h1, slverr);
     push_log.delete();
     tb_top_regs_pkg::pop_times.delete();
-    apb.set_idle(0, 0);
-    start = cycle;
-    while (tb_top_regs_pkg::pop_times.size() < pops_wanted && cycle - start < 400000) begin
+    env.apb.set_idle(0, 0);
+    start = env.cycle;
+    while (tb_top_regs_pkg::pop_times.size() < pops_wanted && env.cycle - start < 400000) begin
       write_reg(`JV_REG_CMD, 32'h1, slverr);
     end
     // Refill the entry of the last pop, which the loop may leave before its push is accepted
@@ -1095,10 +563,10 @@ module tb_top_regs;
       if (pushes_accepted_after(tb_top_regs_pkg::pop_times[$]) != 0) break;
       write_reg(`JV_REG_CMD, 32'h1, slverr);
     end
-    apb.set_idle(0, 3);
+    env.apb.set_idle(0, 3);
     if (tb_top_regs_pkg::pop_times.size() < pops_wanted) begin
       fail($sformatf("%0d pops in %0d cycles of pushes into a full queue: no picture completed, so no push could be timed against a pop",
-                     tb_top_regs_pkg::pop_times.size(), cycle - start));
+                     tb_top_regs_pkg::pop_times.size(), env.cycle - start));
       return;
     end
     check_push_log();
@@ -1126,12 +594,12 @@ module tb_top_regs;
         end
         if (push_log[i].at > pop && push_log[i].at <= next_pop && push_log[i].accepted) accepted++;
       end
-      checks++;
+      env.checks++;
       if (accepted != 1) fail($sformatf("%0d pushes accepted after the pop at %0t", accepted, pop));
     end
     $display("push during pop: %0d pops, %0d pushes in the cycle of a pop", tb_top_regs_pkg::pop_times.size(),
              same_cycle);
-    checks++;
+    env.checks++;
     if (same_cycle == 0) fail("no push landed in the cycle of a pop");
   endfunction
 
@@ -1142,10 +610,10 @@ module tb_top_regs;
 
   push_t push_log [$];
 
-  always @(posedge clk) begin
-    if (rst_n && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite && s_apb_paddr == `JV_REG_CMD &&
-        s_apb_pwdata[0] && s_apb_pstrb == 4'hF) begin
-      push_log.push_back('{$time, !s_apb_pslverr});
+  always @(posedge env.clk) begin
+    if (active && env.rst_n && env.s_apb_psel && env.s_apb_penable && env.s_apb_pready && env.s_apb_pwrite && env.s_apb_paddr == `JV_REG_CMD &&
+        env.s_apb_pwdata[0] && env.s_apb_pstrb == 4'hF) begin
+      push_log.push_back('{$time, !env.s_apb_pslverr});
     end
   end
 
@@ -1168,7 +636,7 @@ module tb_top_regs;
     status(earlier);
     push(cmd, slverr);
     status(later);
-    checks++;
+    env.checks++;
     if (slverr !== expect_refused) begin
       fail($sformatf("%s: push answered PSLVERR %0d, expected %0d", what, slverr, expect_refused));
     end
@@ -1200,10 +668,10 @@ module tb_top_regs;
     jv_frame_cmd_t base10 = legal_command(200, 64, 1'b1, 1'b0);
     jv_frame_cmd_t cmd;
     bit done;
-    section = "commands";
+    env.section = "commands";
     accepted_since_abort = 0;
     cases.delete();
-    flt.set_picture_size(128, 128);
+    env.flt.set_picture_size(128, 128);
 
     // Size
     cmd = base8; cmd.width = 8; add_case("width 8", cmd, 1'b1);
@@ -1288,24 +756,21 @@ module tb_top_regs;
   jv_frame_cmd_t watched;
   bit watch_reads;
   longint unsigned reads_outside;
-  longint unsigned reads_by_id [16];
-
-  always @(posedge clk) begin
-    if (rst_n && m_axi_arvalid && m_axi_arready) begin
-      reads_by_id[m_axi_arid]++;
-      if (watch_reads && (m_axi_arid != `JV_AXI_ID_SRC || !in_source(watched, 64'(m_axi_araddr)))) begin
+  always @(posedge env.clk) begin
+    if (active && env.rst_n && env.m_axi_arvalid && env.m_axi_arready) begin
+      if (watch_reads && (env.m_axi_arid != `JV_AXI_ID_SRC || !in_source(watched, 64'(env.m_axi_araddr)))) begin
         reads_outside++;
         if (reads_outside <= 3) begin
-          $display("note: read id %0d at %h outside the source planes of the running picture", m_axi_arid,
-                   m_axi_araddr);
+          $display("note: read id %0d at %h outside the source planes of the running picture", env.m_axi_arid,
+                   env.m_axi_araddr);
         end
       end
     end
   end
 
   function automatic int find_record(int kind, longint unsigned from);
-    foreach (se.records[i]) begin
-      if (se.records[i].index >= from && int'(se.records[i].kind) == kind) return i;
+    foreach (env.se.records[i]) begin
+      if (env.se.records[i].index >= from && int'(env.se.records[i].kind) == kind) return i;
     end
     return -1;
   endfunction
@@ -1320,7 +785,7 @@ module tb_top_regs;
       else $display("note: PIC_START of picture %0d not checked, the syntax port sent no record", index);
       return;
     end
-    data = se.records[position].data;
+    data = env.se.records[position].data;
     expect_equal("PIC_START width", 64'(data[11:0]), 64'(cmd.width));
     expect_equal("PIC_START height", 64'(data[23:12]), 64'(cmd.height));
     expect_equal("PIC_START bit depth", 64'(data[24]), 64'(cmd.ten_bit));
@@ -1338,11 +803,11 @@ module tb_top_regs;
     bit slverr;
     bit started;
     bit done;
-    longint unsigned from = se.record_count;
+    longint unsigned from = env.se.record_count;
     bit require_record = jv_plusarg_int("require_syntax", 0) != 0;
-    section = "picture start";
+    env.section = "picture start";
     load_source(cmd);
-    flt.set_picture_size(128, 128);
+    env.flt.set_picture_size(128, 128);
     watched = cmd;
     watch_reads = 1'b1;
 
@@ -1357,9 +822,9 @@ module tb_top_regs;
     expect_equal("STATUS.FORCED_INTRA for P after reset", 64'(value[3]), 1);
     expect_equal("STATUS queue level", 64'(queue_level(value)), 0);
     expect_equal("STATUS picture index", 64'(value[15:8]), 0);
-    repeat (3000) @(posedge clk);
-    if (reads_by_id[`JV_AXI_ID_SRC] == 0) fail("no source read after the picture started");
-    expect_equal("reference reads of a forced I picture", reads_by_id[`JV_AXI_ID_REF], 0);
+    repeat (3000) @(posedge env.clk);
+    if (env.reads_by_id[`JV_AXI_ID_SRC] == 0) fail("no source read after the picture started");
+    expect_equal("reference reads of a forced I picture", env.reads_by_id[`JV_AXI_ID_REF], 0);
     check_pic_start(cmd, 0, 1'b1, from, require_record);
 
     // LOAD statistics of the loaded CTUs
@@ -1371,14 +836,14 @@ module tb_top_regs;
     load_source(second);
     watched = second;
     watch_reads = 1'b1;
-    from = se.record_count;
+    from = env.se.record_count;
     push(second, slverr);
     wait_started("I after abort", 1, started);
     status(value);
     expect_equal("STATUS.FORCED_INTRA for I", 64'(value[3]), 0);
     expect_equal("STATUS.REF_VALID after abort", 64'(value[2]), 0);
     expect_equal("STATUS picture index", 64'(value[15:8]), 1);
-    repeat (2000) @(posedge clk);
+    repeat (2000) @(posedge env.clk);
     check_pic_start(second, 1, 1'b0, from, require_record);
     abort_and_wait("second picture abort", done);
     watch_reads = 1'b0;
@@ -1412,10 +877,10 @@ module tb_top_regs;
     bit started;
     bit dropped_done;
     int cycles = jv_plusarg_int("reset_cycles", 3);
-    section = "reset";
+    env.section = "reset";
     load_source(cmd);
-    flt.set_picture_size(256, 128);
-    mem.set_read_latency(100, 400);
+    env.flt.set_picture_size(256, 128);
+    env.mem.set_read_latency(100, 400);
 
     // Traffic and register state before the reset
     write_reg(`JV_REG_IRQ_ENABLE, 32'h7, slverr);
@@ -1425,36 +890,36 @@ module tb_top_regs;
     wait_started("picture before reset", 0, started);
     write_reg(`JV_REG_CMD, 32'h1, slverr);
     write_reg(`JV_REG_CMD, 32'h1, slverr);
-    se.inject_bits(9, 9, 32'd99);
-    while (reads_outstanding < 2) @(posedge clk);
+    env.se.inject_bits(9, 9, 32'd99);
+    while (env.reads_outstanding < 2) @(posedge env.clk);
 
     // Reset in the access phase of an APB write, with reads outstanding
     dropped_done = 1'b0;
     fork
       begin
-        apb_immediate();
+        env.apb_immediate();
         write_reg(`JV_REG_PIC_BITS, 32'h1234_5678, slverr);
         dropped_done = 1'b1;
       end
     join_none
-    @(posedge clk);
-    $display("reset: asserted at cycle %0d with %0d reads outstanding, APB psel %0d penable %0d", cycle,
-             reads_outstanding, s_apb_psel, s_apb_penable);
-    if (reads_outstanding == 0) fail("no read outstanding at the reset");
-    reset_pulse(cycles);
+    @(posedge env.clk);
+    $display("reset: asserted at cycle %0d with %0d reads outstanding, APB psel %0d penable %0d", env.cycle,
+             env.reads_outstanding, env.s_apb_psel, env.s_apb_penable);
+    if (env.reads_outstanding == 0) fail("no read outstanding at the reset");
+    env.reset_pulse(cycles);
     if (!dropped_done) fail("the APB access in flight at the reset never returned");
 
     // An access in the first cycle after reset
-    apb_immediate();
+    env.apb_immediate();
     read_reg(`JV_REG_ID, value, slverr);
     expect_equal("ID read in the first cycle after reset, PSLVERR", 64'(slverr), 0);
     expect_equal("ID read in the first cycle after reset", 64'(value), `JV_ID_VALUE);
-    $display("reset: first access after reset completed at cycle %0d", cycle);
+    $display("reset: first access after reset completed at cycle %0d", env.cycle);
     check_reset_values("after reset");
-    expect_equal("irq after reset", 64'(irq), 0);
+    expect_equal("irq after reset", 64'(env.irq), 0);
 
     // A command after the reset starts picture 0 again
-    mem.set_read_latency(8, 60);
+    env.mem.set_read_latency(8, 60);
     cmd = legal_command(128, 64, 1'b0, 1'b1);
     load_source(cmd);
     push(cmd, slverr);
@@ -1462,13 +927,6 @@ module tb_top_regs;
     wait_started("picture after reset", 0, started);
     status(value);
     expect_equal("FORCED_INTRA of a P command after reset", 64'(value[3]), 1);
-  endtask
-
-  // Hold rst_n low for cycles cycles and release it right after a rising edge
-  task automatic reset_pulse(int cycles);
-    rst_n <= 1'b0;
-    repeat (cycles) @(posedge clk);
-    rst_n <= 1'b1;
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -1486,7 +944,7 @@ module tb_top_regs;
     longint unsigned aborts_before;
     longint unsigned records_before;
     int index;
-    section = "abort";
+    env.section = "abort";
 
     // Abort with nothing running
     abort_idle("abort with nothing running", done);
@@ -1495,8 +953,8 @@ module tb_top_regs;
 
     // A running picture with reads outstanding, a queued command and the syntax sink stalled
     load_source(cmd);
-    flt.set_picture_size(256, 128);
-    mem.set_read_latency(300, 600);
+    env.flt.set_picture_size(256, 128);
+    env.mem.set_read_latency(300, 600);
     write_reg(`JV_REG_IRQ_ENABLE, 32'h4, slverr);
     push(cmd, slverr);
     wait_started("picture to abort", 0, started);
@@ -1504,12 +962,12 @@ module tb_top_regs;
     write_reg(`JV_REG_CMD, 32'h1, slverr);
     status(value);
     expect_equal("queue level before the abort", 64'(queue_level(value)), 2);
-    se.add_stall_at_cycle(se.cycle + 2, 6000);
-    while (reads_outstanding < 2) @(posedge clk);
-    aborts_before = flt.abort_count;
-    records_before = se.record_count;
-    $display("abort: CTRL.ABORT at cycle %0d with %0d reads outstanding and the syntax sink stalled", cycle,
-             reads_outstanding);
+    env.se.add_stall_at_cycle(env.se.cycle + 2, 6000);
+    while (env.reads_outstanding < 2) @(posedge env.clk);
+    aborts_before = env.flt.abort_count;
+    records_before = env.se.record_count;
+    $display("abort: CTRL.ABORT at cycle %0d with %0d reads outstanding and the syntax sink stalled", env.cycle,
+             env.reads_outstanding);
     write_reg(`JV_REG_CTRL, 32'h1, slverr);
     expect_equal("CTRL.ABORT write refused", 64'(slverr), 0);
 
@@ -1524,43 +982,43 @@ module tb_top_regs;
 
     // Completion
     wait_reg("abort done", `JV_REG_IRQ_STATUS, 32'h4, 32'h4, 200000, done);
-    $display("abort: ABORT_DONE seen at cycle %0d, %0d reads outstanding", cycle, reads_outstanding);
-    expect_equal("reads outstanding at ABORT_DONE", reads_outstanding, 0);
-    expect_equal("irq with ABORT_DONE enabled", 64'(irq), 1);
+    $display("abort: ABORT_DONE seen at cycle %0d, %0d reads outstanding", env.cycle, env.reads_outstanding);
+    expect_equal("reads outstanding at ABORT_DONE", env.reads_outstanding, 0);
+    expect_equal("irq with ABORT_DONE enabled", 64'(env.irq), 1);
     status(value);
     expect_equal("STATUS.ABORTING after the abort", 64'(value[1]), 0);
     expect_equal("STATUS.BUSY after the abort", 64'(value[0]), 0);
     expect_equal("STATUS.REF_VALID after the abort", 64'(value[2]), 0);
     expect_equal("queue level after the abort", 64'(queue_level(value)), 0);
     check_reg("CTRL.ABORT after the abort", `JV_REG_CTRL, 32'h0);
-    repeat (50) @(posedge clk);
-    expect_equal("abort records on m_done", flt.abort_count - aborts_before, 1);
+    repeat (50) @(posedge env.clk);
+    expect_equal("abort records on m_done", env.flt.abort_count - aborts_before, 1);
     check_abort_record(0);
     check_pic_end_abort(0, records_before);
 
     // A count for the aborted picture is dropped without error
-    se.inject_bits(0, 1, 32'd500);
-    repeat (200) @(posedge clk);
+    env.se.inject_bits(0, 1, 32'd500);
+    repeat (200) @(posedge env.clk);
     check_reg("ERR_CAUSE after a count of the aborted picture", `JV_REG_ERR_CAUSE, 32'h0);
 
     // A new command starts a picture
     write_reg(`JV_REG_IRQ_STATUS, 32'h4, slverr);
-    @(posedge clk);
-    expect_equal("irq after clearing ABORT_DONE", 64'(irq), 0);
-    mem.set_read_latency(8, 60);
+    @(posedge env.clk);
+    expect_equal("irq after clearing ABORT_DONE", 64'(env.irq), 0);
+    env.mem.set_read_latency(8, 60);
     load_source(next);
     index = 1;
     push(next, slverr);
     expect_equal("push after the abort refused", 64'(slverr), 0);
     wait_started("picture after the abort", index, started);
-    repeat (2000) @(posedge clk);
+    repeat (2000) @(posedge env.clk);
     if (!started) fail("no picture started after the abort");
   endtask
 
   // The last abort record on m_done carries the aborted picture and zero address fields
   function automatic void check_abort_record(int index);
-    for (int i = flt.done_log.size() - 1; i >= 0; i--) begin
-      logic [`JV_DONE_DATA_W-1:0] data = flt.done_log[i].data;
+    for (int i = env.flt.done_log.size() - 1; i >= 0; i--) begin
+      logic [`JV_DONE_DATA_W-1:0] data = env.flt.done_log[i].data;
       if (data[`JV_DONE_ABORT]) begin
         expect_equal("abort record picture index", 64'(data[`JV_DONE_PIC]), 64'(index));
         expect_equal("abort record address", 64'(data[`JV_DONE_ADDR]), 0);
@@ -1583,8 +1041,8 @@ module tb_top_regs;
       end
       return;
     end
-    expect_equal("PIC_END picture index", 64'(se.records[position].data[7:0]), 64'(index));
-    expect_equal("PIC_END abort flag", 64'(se.records[position].data[8]), 1);
+    expect_equal("PIC_END picture index", 64'(env.se.records[position].data[7:0]), 64'(index));
+    expect_equal("PIC_END abort flag", 64'(env.se.records[position].data[8]), 1);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -1599,33 +1057,33 @@ module tb_top_regs;
     bit slverr;
     bit found;
     bit started;
-    section = "read error";
+    env.section = "read error";
     load_source(cmd);
-    flt.set_picture_size(128, 128);
+    env.flt.set_picture_size(128, 128);
     low = cmd.src_luma + 64'(cmd.src_luma_stride) * 70;
-    mem.add_error_range(low, low + 255, JV_RESP_SLVERR, 1'b1, 1'b0);
-    mem.add_error_range(cmd.src_chroma + 64'(cmd.src_chroma_stride) * 40, cmd.src_chroma +
+    env.mem.add_error_range(low, low + 255, JV_RESP_SLVERR, 1'b1, 1'b0);
+    env.mem.add_error_range(cmd.src_chroma + 64'(cmd.src_chroma_stride) * 40, cmd.src_chroma +
                         64'(cmd.src_chroma_stride) * 40 + 31, JV_RESP_DECERR, 1'b1, 1'b0);
     write_reg(`JV_REG_IRQ_ENABLE, 32'h2, slverr);
     push(cmd, slverr);
     wait_started("picture with read errors", 0, started);
     wait_reg("read error", `JV_REG_ERR_CAUSE, 32'h1F, 32'h01, 100000, found);
-    if (mem.error_log.size() == 0) begin
+    if (env.mem.error_log.size() == 0) begin
       fail("the memory answered no read with an error");
       return;
     end
-    $display("read error: %0d bursts answered with an error, the first at %h", mem.error_log.size(),
-             mem.error_log[0].addr);
-    check_reg("ERR_ADDR_LO", `JV_REG_ERR_ADDR_LO, mem.error_log[0].addr[31:0]);
-    check_reg("ERR_ADDR_HI", `JV_REG_ERR_ADDR_HI, {24'h0, mem.error_log[0].addr[39:32]});
+    $display("read error: %0d bursts answered with an error, the first at %h", env.mem.error_log.size(),
+             env.mem.error_log[0].addr);
+    check_reg("ERR_ADDR_LO", `JV_REG_ERR_ADDR_LO, env.mem.error_log[0].addr[31:0]);
+    check_reg("ERR_ADDR_HI", `JV_REG_ERR_ADDR_HI, {24'h0, env.mem.error_log[0].addr[39:32]});
     check_reg("IRQ_STATUS.ERROR", `JV_REG_IRQ_STATUS, 32'h2);
-    expect_equal("irq with ERROR enabled", 64'(irq), 1);
+    expect_equal("irq with ERROR enabled", 64'(env.irq), 1);
     status(value);
     expect_equal("BUSY after a read error", 64'(value[0]), 1);
 
     // ERR_ADDR holds while ERR_CAUSE stays set
-    repeat (5000) @(posedge clk);
-    check_reg("ERR_ADDR_LO after later errors", `JV_REG_ERR_ADDR_LO, mem.error_log[0].addr[31:0]);
+    repeat (5000) @(posedge env.clk);
+    check_reg("ERR_ADDR_LO after later errors", `JV_REG_ERR_ADDR_LO, env.mem.error_log[0].addr[31:0]);
     check_write("ERR_CAUSE clear", `JV_REG_ERR_CAUSE, 32'h1F, 4'hF, 1'b0);
     check_reg("ERR_CAUSE after clearing", `JV_REG_ERR_CAUSE, 32'h0);
     check_write("IRQ_STATUS clear", `JV_REG_IRQ_STATUS, 32'h7, 4'hF, 1'b0);
@@ -1641,29 +1099,29 @@ module tb_top_regs;
     bit slverr;
     bit found;
     bit started;
-    section = "bit counts";
+    env.section = "bit counts";
     write_reg(`JV_REG_IRQ_ENABLE, 32'h2, slverr);
 
     // A count with no picture at all
-    se.inject_bits(0, 0, 32'd777);
+    env.se.inject_bits(0, 0, 32'd777);
     wait_reg("bit count with nothing running", `JV_REG_ERR_CAUSE, 32'h1F, 32'h10, 2000, found);
     check_reg("IRQ_STATUS.ERROR", `JV_REG_IRQ_STATUS, 32'h2);
-    expect_equal("irq with ERROR enabled", 64'(irq), 1);
+    expect_equal("irq with ERROR enabled", 64'(env.irq), 1);
     check_write("ERR_CAUSE clear", `JV_REG_ERR_CAUSE, 32'h10, 4'hF, 1'b0);
     check_write("IRQ_STATUS clear", `JV_REG_IRQ_STATUS, 32'h2, 4'hF, 1'b0);
-    @(posedge clk);
-    expect_equal("irq after clearing", 64'(irq), 0);
+    @(posedge env.clk);
+    expect_equal("irq after clearing", 64'(env.irq), 0);
 
     // A count while a picture is loading but no CTU packet has been sent
     load_source(cmd);
-    flt.set_picture_size(128, 64);
+    env.flt.set_picture_size(128, 64);
     push(cmd, slverr);
     wait_started("picture for bit counts", 0, started);
-    se.inject_bits(0, 0, 32'd888);
+    env.se.inject_bits(0, 0, 32'd888);
     wait_reg("bit count before any CTU packet", `JV_REG_ERR_CAUSE, 32'h1F, 32'h10, 2000, found);
     check_reg("IRQ_STATUS.ERROR", `JV_REG_IRQ_STATUS, 32'h2);
-    expect_equal("irq with ERROR enabled", 64'(irq), 1);
-    if (se.packets_done != 0) $display("note: %0d CTU packets were sent before the count", se.packets_done);
+    expect_equal("irq with ERROR enabled", 64'(env.irq), 1);
+    if (env.se.packets_done != 0) $display("note: %0d CTU packets were sent before the count", env.se.packets_done);
     check_write("ERR_CAUSE clear", `JV_REG_ERR_CAUSE, 32'h1F, 4'hF, 1'b0);
     check_write("IRQ_STATUS clear", `JV_REG_IRQ_STATUS, 32'h7, 4'hF, 1'b0);
     check_reg("ERR_CAUSE cleared", `JV_REG_ERR_CAUSE, 32'h0);
@@ -1673,30 +1131,20 @@ module tb_top_regs;
   // Main
   // ---------------------------------------------------------------------------------------------
 
-  initial begin
+  task automatic main();
     string scenario;
-    failures = 0;
-    checks = 0;
-    cycle = 0;
-    rng = new("tb");
-    section = "start";
-    irq_reads = 0;
-    ar_count = 0;
-    r_beats = 0;
-    aw_count = 0;
-    se_count = 0;
-    done_count = 0;
+    active = 1'b1;
+    env.report_limit = REPORT_LIMIT;
+    env.apb_progress = 1'b1;
+    env.watchdog.set_limit(3_000_000);
+    env.watchdog.set_idle_limit(100_000);
+    env.section = "start";
     next_base = PICTURE_BASE;
     scenario = jv_plusarg_string("scenario", "regs");
     reads_outside = 0;
     watch_reads = 1'b0;
-    foreach (reads_by_id[i]) reads_by_id[i] = 0;
     build_map();
-    rst_n = 1'b0;
-
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    env.power_up();
     $display("tb_top_regs: scenario %s, seed %0d", scenario, jv_plusarg_int("seed", 1));
 
     case (scenario)
@@ -1712,23 +1160,14 @@ module tb_top_regs;
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
-    repeat (10) @(posedge clk);
-    $display("checks: %0d register and port checks, %0d IRQ_STATUS reads compared with irq", checks, irq_reads);
-    if (checks == 0) fail("no check ran");
-    $display("ports: %0d AXI reads, %0d read beats, %0d AXI writes, %0d syntax records, %0d done records", ar_count,
-             r_beats, aw_count, se_count, done_count);
-    if (apb_check.failures != 0) fail($sformatf("%0d APB checker failures", apb_check.failures));
-    if (axi_check.failures != 0) fail($sformatf("%0d AXI checker failures", axi_check.failures));
-    if (se_check.failures + bits_check.failures + done_check.failures + ref_check.failures != 0) begin
-      fail("AXI4-Stream checker failures");
-    end
-    if (mem.legal_errors != 0) fail($sformatf("%0d illegal bursts seen by the memory", mem.legal_errors));
-    if (failures == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", failures);
-    $finish;
-  end
+    repeat (10) @(posedge env.clk);
+    $display("checks: %0d register and port checks, %0d IRQ_STATUS reads compared with irq", env.checks,
+             env.irq_reads);
+    env.finish();
+  endtask
 
 endmodule
+
 
 bind jv_ctl tb_top_regs_pop_probe pop_probe (
   .clk      (clk),

@@ -1,4 +1,5 @@
 -f rtl/jv_frame.f
+dv/tests/top/tb.vlt
 dv/bfm/jv_tb_pkg.sv
 dv/bfm/jv_watchdog.sv
 dv/bfm/jv_axi_mem.sv
@@ -9,5 +10,8 @@ dv/checkers/jv_apb_chk.sv
 dv/checkers/jv_axi4_chk.sv
 dv/checkers/jv_axis_chk.sv
 dv/checkers/jv_ctl_chk.sv
+dv/bfm/jv_top_env.sv
 dv/tests/top_regs/ctl_bind.sv
+dv/tests/top_intra/tb_top_intra.sv
 dv/tests/top_regs/tb_top_regs.sv
+dv/tests/top/tb_top.sv

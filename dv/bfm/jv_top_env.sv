@@ -1,0 +1,862 @@
+// Top-level test environment
+`include "jv_defs.vh"
+
+module jv_top_env;
+  import jv_tb_pkg::*;
+
+  localparam int RESET_CYCLES = 6;
+  localparam int UNIT_COLUMNS = `JV_MAX_WIDTH / 4;
+  localparam int UNIT_ROWS = `JV_MAX_HEIGHT / 4;
+
+  logic clk;
+  logic rst_n;
+  logic irq;
+
+  // APB4
+  logic                        s_apb_psel;
+  logic                        s_apb_penable;
+  logic                        s_apb_pwrite;
+  logic [`JV_APB_ADDR_W-1:0]   s_apb_paddr;
+  logic [31:0]                 s_apb_pwdata;
+  logic [3:0]                  s_apb_pstrb;
+  logic [2:0]                  s_apb_pprot;
+  logic [31:0]                 s_apb_prdata;
+  logic                        s_apb_pready;
+  logic                        s_apb_pslverr;
+
+  // AXI4 master
+  logic [`JV_AXI_ID_W-1:0]     m_axi_awid;
+  logic [`JV_ADDR_W-1:0]       m_axi_awaddr;
+  logic [`JV_AXI_LEN_W-1:0]    m_axi_awlen;
+  logic [2:0]                  m_axi_awsize;
+  logic [1:0]                  m_axi_awburst;
+  logic                        m_axi_awlock;
+  logic [3:0]                  m_axi_awcache;
+  logic [2:0]                  m_axi_awprot;
+  logic [3:0]                  m_axi_awqos;
+  logic                        m_axi_awvalid;
+  logic                        m_axi_awready;
+  logic [`JV_AXI_DATA_W-1:0]   m_axi_wdata;
+  logic [`JV_AXI_STRB_W-1:0]   m_axi_wstrb;
+  logic                        m_axi_wlast;
+  logic                        m_axi_wvalid;
+  logic                        m_axi_wready;
+  logic [`JV_AXI_ID_W-1:0]     m_axi_bid;
+  logic [1:0]                  m_axi_bresp;
+  logic                        m_axi_bvalid;
+  logic                        m_axi_bready;
+  logic [`JV_AXI_ID_W-1:0]     m_axi_arid;
+  logic [`JV_ADDR_W-1:0]       m_axi_araddr;
+  logic [`JV_AXI_LEN_W-1:0]    m_axi_arlen;
+  logic [2:0]                  m_axi_arsize;
+  logic [1:0]                  m_axi_arburst;
+  logic                        m_axi_arlock;
+  logic [3:0]                  m_axi_arcache;
+  logic [2:0]                  m_axi_arprot;
+  logic [3:0]                  m_axi_arqos;
+  logic                        m_axi_arvalid;
+  logic                        m_axi_arready;
+  logic [`JV_AXI_ID_W-1:0]     m_axi_rid;
+  logic [`JV_AXI_DATA_W-1:0]   m_axi_rdata;
+  logic [1:0]                  m_axi_rresp;
+  logic                        m_axi_rlast;
+  logic                        m_axi_rvalid;
+  logic                        m_axi_rready;
+
+  // AXI4-Stream ports
+  logic                        m_se_tvalid;
+  logic                        m_se_tready;
+  logic [`JV_SE_DATA_W-1:0]    m_se_tdata;
+  logic [`JV_SE_TYPE_W-1:0]    m_se_tuser;
+  logic                        m_se_tlast;
+  logic                        s_bits_tvalid;
+  logic                        s_bits_tready;
+  logic [`JV_BITS_DATA_W-1:0]  s_bits_tdata;
+  logic                        m_done_tvalid;
+  logic                        m_done_tready;
+  logic [`JV_DONE_DATA_W-1:0]  m_done_tdata;
+  logic                        s_ref_tvalid;
+  logic                        s_ref_tready;
+  logic [`JV_REF_DATA_W-1:0]   s_ref_tdata;
+
+  // ---------------------------------------------------------------------------------------------
+  // Design under test. JV_TOP_STREAM selects the stream build, which adds the source port.
+  // ---------------------------------------------------------------------------------------------
+
+`ifdef JV_TOP_STREAM
+  logic                        s_axis_tvalid;
+  logic                        s_axis_tready;
+  logic [`JV_AXIS_DATA_W-1:0]  s_axis_tdata;
+  logic [0:0]                  s_axis_tuser;
+  logic                        s_axis_tlast;
+
+  jv_stream dut (
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .s_axis_tdata (s_axis_tdata),
+    .s_axis_tuser (s_axis_tuser),
+    .s_axis_tlast (s_axis_tlast),
+`else
+  jv_frame dut (
+`endif
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .irq          (irq),
+    .s_apb_psel   (s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite (s_apb_pwrite),
+    .s_apb_paddr  (s_apb_paddr),
+    .s_apb_pwdata (s_apb_pwdata),
+    .s_apb_pstrb  (s_apb_pstrb),
+    .s_apb_pprot  (s_apb_pprot),
+    .s_apb_prdata (s_apb_prdata),
+    .s_apb_pready (s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awlock (m_axi_awlock),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot (m_axi_awprot),
+    .m_axi_awqos  (m_axi_awqos),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bresp  (m_axi_bresp),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arlock (m_axi_arlock),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot (m_axi_arprot),
+    .m_axi_arqos  (m_axi_arqos),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_se_tvalid  (m_se_tvalid),
+    .m_se_tready  (m_se_tready),
+    .m_se_tdata   (m_se_tdata),
+    .m_se_tuser   (m_se_tuser),
+    .m_se_tlast   (m_se_tlast),
+    .s_bits_tvalid(s_bits_tvalid),
+    .s_bits_tready(s_bits_tready),
+    .s_bits_tdata (s_bits_tdata),
+    .m_done_tvalid(m_done_tvalid),
+    .m_done_tready(m_done_tready),
+    .m_done_tdata (m_done_tdata),
+    .s_ref_tvalid (s_ref_tvalid),
+    .s_ref_tready (s_ref_tready),
+    .s_ref_tdata  (s_ref_tdata)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Bus-functional models
+  // ---------------------------------------------------------------------------------------------
+
+`ifdef JV_TOP_STREAM
+  jv_axis_source #(
+    .NAME("axis")
+  ) source (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_axis_tvalid(s_axis_tvalid),
+    .m_axis_tready(s_axis_tready),
+    .m_axis_tdata (s_axis_tdata),
+    .m_axis_tuser (s_axis_tuser),
+    .m_axis_tlast (s_axis_tlast)
+  );
+`endif
+
+  jv_apb_master #(
+    .NAME("apb")
+  ) apb (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .m_apb_psel   (s_apb_psel),
+    .m_apb_penable(s_apb_penable),
+    .m_apb_pwrite (s_apb_pwrite),
+    .m_apb_paddr  (s_apb_paddr),
+    .m_apb_pwdata (s_apb_pwdata),
+    .m_apb_pstrb  (s_apb_pstrb),
+    .m_apb_pprot  (s_apb_pprot),
+    .m_apb_prdata (s_apb_prdata),
+    .m_apb_pready (s_apb_pready),
+    .m_apb_pslverr(s_apb_pslverr)
+  );
+
+  jv_axi_mem #(
+    .NAME("mem")
+  ) mem (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axi_awid   (m_axi_awid),
+    .s_axi_awaddr (m_axi_awaddr),
+    .s_axi_awlen  (m_axi_awlen),
+    .s_axi_awsize (m_axi_awsize),
+    .s_axi_awburst(m_axi_awburst),
+    .s_axi_awlock (m_axi_awlock),
+    .s_axi_awcache(m_axi_awcache),
+    .s_axi_awprot (m_axi_awprot),
+    .s_axi_awqos  (m_axi_awqos),
+    .s_axi_awvalid(m_axi_awvalid),
+    .s_axi_awready(m_axi_awready),
+    .s_axi_wdata  (m_axi_wdata),
+    .s_axi_wstrb  (m_axi_wstrb),
+    .s_axi_wlast  (m_axi_wlast),
+    .s_axi_wvalid (m_axi_wvalid),
+    .s_axi_wready (m_axi_wready),
+    .s_axi_bid    (m_axi_bid),
+    .s_axi_bresp  (m_axi_bresp),
+    .s_axi_bvalid (m_axi_bvalid),
+    .s_axi_bready (m_axi_bready),
+    .s_axi_arid   (m_axi_arid),
+    .s_axi_araddr (m_axi_araddr),
+    .s_axi_arlen  (m_axi_arlen),
+    .s_axi_arsize (m_axi_arsize),
+    .s_axi_arburst(m_axi_arburst),
+    .s_axi_arlock (m_axi_arlock),
+    .s_axi_arcache(m_axi_arcache),
+    .s_axi_arprot (m_axi_arprot),
+    .s_axi_arqos  (m_axi_arqos),
+    .s_axi_arvalid(m_axi_arvalid),
+    .s_axi_arready(m_axi_arready),
+    .s_axi_rid    (m_axi_rid),
+    .s_axi_rdata  (m_axi_rdata),
+    .s_axi_rresp  (m_axi_rresp),
+    .s_axi_rlast  (m_axi_rlast),
+    .s_axi_rvalid (m_axi_rvalid),
+    .s_axi_rready (m_axi_rready)
+  );
+
+  jv_se_sink #(
+    .NAME("se")
+  ) se (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_se_tvalid  (m_se_tvalid),
+    .s_se_tready  (m_se_tready),
+    .s_se_tdata   (m_se_tdata),
+    .s_se_tuser   (m_se_tuser),
+    .s_se_tlast   (m_se_tlast),
+    .m_bits_tvalid(s_bits_tvalid),
+    .m_bits_tready(s_bits_tready),
+    .m_bits_tdata (s_bits_tdata)
+  );
+
+  jv_filter_model #(
+    .NAME("flt")
+  ) flt (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_done_tvalid(m_done_tvalid),
+    .s_done_tready(m_done_tready),
+    .s_done_tdata (m_done_tdata),
+    .m_ref_tvalid (s_ref_tvalid),
+    .m_ref_tready (s_ref_tready),
+    .m_ref_tdata  (s_ref_tdata)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Port checkers, clocked from the second cycle on so that power-up values are not checked
+  // ---------------------------------------------------------------------------------------------
+
+  logic check_on;
+  logic check_clk;
+  assign check_clk = clk & check_on;
+
+  jv_apb_chk #(
+    .ADDR_W      (`JV_APB_ADDR_W),
+    .ALWAYS_READY(1'b1)
+  ) apb_check (
+    .clk    (check_clk),
+    .rst_n  (rst_n),
+    .psel   (s_apb_psel),
+    .penable(s_apb_penable),
+    .pwrite (s_apb_pwrite),
+    .paddr  (s_apb_paddr),
+    .pwdata (s_apb_pwdata),
+    .pstrb  (s_apb_pstrb),
+    .pprot  (s_apb_pprot),
+    .prdata (s_apb_prdata),
+    .pready (s_apb_pready),
+    .pslverr(s_apb_pslverr)
+  );
+
+  jv_axi4_chk #(
+    .READY_ALWAYS(1'b1)
+  ) axi_check (
+    .clk    (check_clk),
+    .rst_n  (rst_n),
+    .awid   (m_axi_awid),
+    .awaddr (m_axi_awaddr),
+    .awlen  (m_axi_awlen),
+    .awsize (m_axi_awsize),
+    .awburst(m_axi_awburst),
+    .awlock (m_axi_awlock),
+    .awcache(m_axi_awcache),
+    .awprot (m_axi_awprot),
+    .awqos  (m_axi_awqos),
+    .awvalid(m_axi_awvalid),
+    .awready(m_axi_awready),
+    .wdata  (m_axi_wdata),
+    .wstrb  (m_axi_wstrb),
+    .wlast  (m_axi_wlast),
+    .wvalid (m_axi_wvalid),
+    .wready (m_axi_wready),
+    .bid    (m_axi_bid),
+    .bresp  (m_axi_bresp),
+    .bvalid (m_axi_bvalid),
+    .bready (m_axi_bready),
+    .arid   (m_axi_arid),
+    .araddr (m_axi_araddr),
+    .arlen  (m_axi_arlen),
+    .arsize (m_axi_arsize),
+    .arburst(m_axi_arburst),
+    .arlock (m_axi_arlock),
+    .arcache(m_axi_arcache),
+    .arprot (m_axi_arprot),
+    .arqos  (m_axi_arqos),
+    .arvalid(m_axi_arvalid),
+    .arready(m_axi_arready),
+    .rid    (m_axi_rid),
+    .rdata  (m_axi_rdata),
+    .rresp  (m_axi_rresp),
+    .rlast  (m_axi_rlast),
+    .rvalid (m_axi_rvalid),
+    .rready (m_axi_rready)
+  );
+
+  jv_axis_chk #(
+    .DATA_W(`JV_SE_DATA_W),
+    .USER_W(`JV_SE_TYPE_W)
+  ) se_check (
+    .clk   (check_clk),
+    .rst_n (rst_n),
+    .tvalid(m_se_tvalid),
+    .tready(m_se_tready),
+    .tdata (m_se_tdata),
+    .tuser (m_se_tuser),
+    .tlast (m_se_tlast)
+  );
+
+  jv_axis_chk #(
+    .DATA_W      (`JV_BITS_DATA_W),
+    .USER_W      (1),
+    .READY_ALWAYS(1'b1)
+  ) bits_check (
+    .clk   (check_clk),
+    .rst_n (rst_n),
+    .tvalid(s_bits_tvalid),
+    .tready(s_bits_tready),
+    .tdata (s_bits_tdata),
+    .tuser (1'b0),
+    .tlast (1'b0)
+  );
+
+  jv_axis_chk #(
+    .DATA_W(`JV_DONE_DATA_W),
+    .USER_W(1)
+  ) done_check (
+    .clk   (check_clk),
+    .rst_n (rst_n),
+    .tvalid(m_done_tvalid),
+    .tready(m_done_tready),
+    .tdata (m_done_tdata),
+    .tuser (1'b0),
+    .tlast (1'b0)
+  );
+
+  jv_axis_chk #(
+    .DATA_W      (`JV_REF_DATA_W),
+    .USER_W      (1),
+    .READY_ALWAYS(1'b1)
+  ) ref_check (
+    .clk   (check_clk),
+    .rst_n (rst_n),
+    .tvalid(s_ref_tvalid),
+    .tready(s_ref_tready),
+    .tdata (s_ref_tdata),
+    .tuser (1'b0),
+    .tlast (1'b0)
+  );
+
+`ifdef JV_TOP_STREAM
+  jv_axis_chk #(
+    .DATA_W(`JV_AXIS_DATA_W),
+    .USER_W(1)
+  ) axis_check (
+    .clk   (check_clk),
+    .rst_n (rst_n),
+    .tvalid(s_axis_tvalid),
+    .tready(s_axis_tready),
+    .tdata (s_axis_tdata),
+    .tuser (s_axis_tuser),
+    .tlast (s_axis_tlast)
+  );
+`endif
+
+  function automatic int port_checker_failures();
+    int total = se_check.failures + bits_check.failures + done_check.failures + ref_check.failures;
+`ifdef JV_TOP_STREAM
+    total += axis_check.failures;
+`endif
+    return total;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Clock, watchdog and failures
+  // ---------------------------------------------------------------------------------------------
+
+  // Count data transfers as progress. A test that polls registers for long may count APB accesses too.
+  logic progress;
+  bit apb_progress = 1'b0;
+
+  jv_watchdog #(
+    .NAME      ("watchdog"),
+    .LIMIT     (4_000_000),
+    .IDLE_LIMIT(60_000)
+  ) watchdog (
+    .clk     (clk),
+    .progress(progress)
+  );
+
+  assign progress = !rst_n || (apb_progress && s_apb_psel && s_apb_penable) || (m_axi_rvalid && m_axi_rready) ||
+                    (m_axi_bvalid && m_axi_bready) || (m_se_tvalid && m_se_tready) ||
+                    (m_done_tvalid && m_done_tready);
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Set at declaration, because a test may fail before any initial block of this module has run
+  int failures = 0;
+  int checks = 0;
+  int report_limit = 40;
+  longint unsigned cycle = 0;
+  string section = "setup";
+  jv_rng rng = new("tb");
+
+  always @(posedge clk) cycle++;
+
+  function automatic void fail(string text);
+    failures++;
+    if (failures <= report_limit) $display("ERROR at cycle %0d [%s]: %s", cycle, section, text);
+    if (failures == report_limit) $display("(further errors are counted, not printed)");
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------------------------
+
+  // Hold reset for the first cycles and start the port checkers after the first edge
+  task automatic power_up();
+    rst_n = 1'b0;
+    check_on = 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    check_on = 1'b1;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic assert_reset();
+    rst_n <= 1'b0;
+  endtask
+
+  task automatic release_reset();
+    rst_n <= 1'b1;
+  endtask
+
+  // Hold rst_n low for cycles cycles and release it right after a rising edge
+  task automatic reset_pulse(int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Every valid and ready output and irq low in every cycle of a reset
+  always @(posedge clk) begin
+    if (!rst_n && check_on) begin
+      automatic string high = "";
+      if (s_apb_pready) high = {high, " s_apb_pready"};
+      if (m_axi_awvalid) high = {high, " m_axi_awvalid"};
+      if (m_axi_wvalid) high = {high, " m_axi_wvalid"};
+      if (m_axi_arvalid) high = {high, " m_axi_arvalid"};
+      if (m_axi_rready) high = {high, " m_axi_rready"};
+      if (m_axi_bready) high = {high, " m_axi_bready"};
+      if (m_se_tvalid) high = {high, " m_se_tvalid"};
+      if (s_bits_tready) high = {high, " s_bits_tready"};
+      if (m_done_tvalid) high = {high, " m_done_tvalid"};
+      if (s_ref_tready) high = {high, " s_ref_tready"};
+`ifdef JV_TOP_STREAM
+      if (s_axis_tready) high = {high, " s_axis_tready"};
+`endif
+      if (irq) high = {high, " irq"};
+      if (high != "") fail($sformatf("high during reset:%s", high));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Interrupt monitors
+  // ---------------------------------------------------------------------------------------------
+
+  // Compare irq with every IRQ_STATUS read in the access cycle of the read, following the enables
+  // from the writes
+  longint unsigned irq_reads = 0;
+  logic [2:0] irq_enable_model;
+
+  always @(posedge clk) begin
+    if (rst_n && s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite &&
+        s_apb_paddr == `JV_REG_IRQ_STATUS && !s_apb_pslverr) begin
+      irq_reads++;
+      if (irq !== ((s_apb_prdata[2:0] & irq_enable_model) != 3'b0)) begin
+        fail($sformatf("irq %0d with IRQ_STATUS %b and IRQ_ENABLE %b", irq, s_apb_prdata[2:0], irq_enable_model));
+      end
+    end
+    if (rst_n && s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
+        s_apb_paddr == `JV_REG_IRQ_ENABLE && s_apb_pstrb == 4'hF && !s_apb_pslverr) begin
+      irq_enable_model <= s_apb_pwdata[2:0];
+    end
+    if (!rst_n) irq_enable_model <= 3'b0;
+  end
+
+  // Between reads, irq may fall only after a write of IRQ_STATUS or IRQ_ENABLE or a reset
+  logic irq_last;
+  int since_irq_write;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_irq_write <= 0;
+    end else begin
+      if (irq_last && !irq && since_irq_write > 2) begin
+        fail($sformatf("irq fell %0d cycles after the last write of IRQ_STATUS or IRQ_ENABLE", since_irq_write));
+      end
+      if (s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite &&
+          (s_apb_paddr == `JV_REG_IRQ_STATUS || s_apb_paddr == `JV_REG_IRQ_ENABLE)) begin
+        since_irq_write <= 0;
+      end else if (since_irq_write < 1000) begin
+        since_irq_write <= since_irq_write + 1;
+      end
+    end
+    irq_last <= rst_n ? irq : 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Port activity
+  // ---------------------------------------------------------------------------------------------
+
+  longint unsigned read_bursts = 0;
+  longint unsigned reads_outstanding = 0;
+  longint unsigned read_beats = 0;
+  longint unsigned write_bursts = 0;
+  longint unsigned se_count = 0;
+  longint unsigned done_count = 0;
+  longint unsigned reads_by_id [16] = '{default: 0};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_outstanding = 0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        read_bursts++;
+        reads_outstanding++;
+        reads_by_id[m_axi_arid]++;
+      end
+      if (m_axi_rvalid && m_axi_rready) begin
+        read_beats++;
+        if (m_axi_rlast) reads_outstanding--;
+      end
+      if (m_axi_awvalid && m_axi_awready) write_bursts++;
+      if (m_se_tvalid && m_se_tready) se_count++;
+      if (m_done_tvalid && m_done_tready) done_count++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Budget bound of every stage, on each CTU's count as the stage reports it
+  // ---------------------------------------------------------------------------------------------
+
+  int stage_reports [5] = '{default: 0};
+  int stage_worst [5] = '{default: 0};
+
+  function automatic string stage_name(int stage);
+    case (stage)
+      0: return "load";
+      1: return "search";
+      2: return "refine";
+      3: return "decide";
+      default: return "recon";
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int stage = 0; stage < 5; stage++) begin
+        if (dut.stat_valid[stage]) begin
+          automatic int count = int'(dut.stat_cycles[16 * stage +: 16]);
+          stage_reports[stage]++;
+          if (count > stage_worst[stage]) stage_worst[stage] = count;
+          if (count > `JV_STAGE_BOUND) begin
+            fail($sformatf("%s took %0d busy cycles on one CTU, above %0d", stage_name(stage), count,
+                           `JV_STAGE_BOUND));
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Invariants inside RECON: z-order availability of every TU's neighbors, and every TU's
+  // reconstruction against the model at the moment it is written into the neighbor store. A test
+  // turns them on and gives the expected reconstruction of each picture in the order RECON takes them.
+  // ---------------------------------------------------------------------------------------------
+
+  bit recon_check_on = 1'b0;
+  jv_picture recon_expected [$];
+  bit decoded [3][];
+  int recon_picture = -1;
+  int picture_width = 0;
+  int picture_height = 0;
+  longint unsigned tus_checked = 0;
+  longint unsigned tu_samples_checked = 0;
+  longint unsigned tu_mismatches = 0;
+  longint unsigned neighbor_units_checked = 0;
+  longint unsigned availability_errors = 0;
+
+  wire         rec_in_take = dut.decide_valid && dut.decide_ready;
+  wire         rec_in_first = dut.decide_desc[`JV_DESC_FIRST];
+  wire [2:0]   rec_job_pop = dut.u_rec.u_core.job_pop;
+  wire [164:0] rec_job_data = dut.u_rec.u_core.job_data;
+  wire [2:0]   rec_nb_wr_en = dut.u_rec.u_core.nb_wr_en;
+  wire [5:0]   rec_ctu_col = dut.u_rec.u_core.ctu_col;
+  wire [5:0]   rec_ctu_row = dut.u_rec.u_core.ctu_row;
+  wire [5:0]   rec_wr_x [3];
+  wire [5:0]   rec_wr_y [3];
+  wire [2:0]   rec_wr_log2 [3];
+  wire [4:0]   rec_wr_beat [3];
+  wire [319:0] rec_wr_data [3];
+
+  for (genvar comp = 0; comp < 3; comp++) begin : g_tap
+    assign rec_wr_x[comp] = dut.u_rec.u_core.nb_wr_x[comp];
+    assign rec_wr_y[comp] = dut.u_rec.u_core.nb_wr_y[comp];
+    assign rec_wr_log2[comp] = dut.u_rec.u_core.nb_wr_log2[comp];
+    assign rec_wr_beat[comp] = dut.u_rec.u_core.nb_wr_beat[comp];
+    assign rec_wr_data[comp] = dut.u_rec.u_core.nb_wr_data[comp];
+  end
+
+  initial begin
+    for (int comp = 0; comp < 3; comp++) decoded[comp] = new[UNIT_COLUMNS * UNIT_ROWS];
+  end
+
+  // Turn the RECON invariants on for pictures of one size
+  function automatic void check_recon_invariants(int width, int height);
+    recon_check_on = 1'b1;
+    picture_width = width;
+    picture_height = height;
+  endfunction
+
+  // Give the reconstruction of the next picture that RECON will take
+  function automatic void expect_recon(jv_picture picture);
+    recon_expected.push_back(picture);
+  endfunction
+
+  function automatic bit unit_decoded(int comp, int x, int y);
+    int plane_w = comp == 0 ? picture_width : picture_width / 2;
+    int plane_h = comp == 0 ? picture_height : picture_height / 2;
+    if (x < 0 || y < 0 || x >= plane_w || y >= plane_h) return 1'b0;
+    return decoded[comp][(y / 4) * UNIT_COLUMNS + x / 4];
+  endfunction
+
+  // Compare the availability that RECON gives a TU with the units a decoder holds at that point
+  function automatic void check_neighbors(int comp, logic [54:0] job);
+    int scale = comp == 0 ? 0 : 1;
+    int x = int'(job[5:0]) + (int'(rec_ctu_col) * 64 >> scale);
+    int y = int'(job[11:6]) + (int'(rec_ctu_row) * 64 >> scale);
+    int units = 1 << (int'(job[14:12]) - 1);
+    bit [15:0] left = job[37:22];
+    bit corner = job[38];
+    bit [15:0] top = job[54:39];
+    for (int k = 0; k < 16; k++) begin
+      bit want_left = k < units && unit_decoded(comp, x - 1, y + 4 * k);
+      bit want_top = k < units && unit_decoded(comp, x + 4 * k, y - 1);
+      neighbor_units_checked += 2;
+      if (left[k] != want_left || top[k] != want_top) begin
+        availability_errors++;
+        fail($sformatf("component %0d TU at (%0d, %0d) size %0d: %s unit %0d %s", comp, x, y, 1 << job[14:12],
+                       left[k] != want_left ? "left" : "above", k,
+                       (left[k] && !want_left) || (top[k] && !want_top) ? "used before a decoder holds it"
+                                                                        : "held by a decoder but unused"));
+      end
+    end
+    neighbor_units_checked++;
+    if (corner != unit_decoded(comp, x - 1, y - 1)) begin
+      availability_errors++;
+      fail($sformatf("component %0d TU at (%0d, %0d): corner availability %0d, a decoder holds it: %0d", comp, x,
+                     y, corner, !corner));
+    end
+  endfunction
+
+  // Compare one beat of a TU's reconstruction with the model, and mark its units decoded on the last beat
+  function automatic void check_tu_beat(int comp, int x0, int y0, int log2, int beat, logic [319:0] data);
+    int size = 1 << log2;
+    int rows = log2 == 2 ? 4 : 32 / size;
+    int scale = comp == 0 ? 0 : 1;
+    int x = x0 + (int'(rec_ctu_col) * 64 >> scale);
+    int y = y0 + (int'(rec_ctu_row) * 64 >> scale);
+    jv_picture expected;
+    if (recon_picture < 0 || recon_picture >= recon_expected.size()) begin
+      fail("a TU was reconstructed outside a known picture");
+      return;
+    end
+    expected = recon_expected[recon_picture];
+    for (int r = 0; r < rows; r++) begin
+      for (int c = 0; c < size; c++) begin
+        int sample_y = y + beat * rows + r;
+        int want = int'(expected.get(comp, x + c, sample_y));
+        int got = int'(data[10 * (size * r + c) +: 10]);
+        tu_samples_checked++;
+        if (got != want) begin
+          tu_mismatches++;
+          if (tu_mismatches <= 8) begin
+            fail($sformatf("picture %0d component %0d TU at (%0d, %0d) size %0d: sample (%0d, %0d) is %0d, expected %0d",
+                           recon_picture, comp, x, y, size, x + c, sample_y, got, want));
+          end
+        end
+      end
+    end
+    if ((beat + 1) * rows >= size) begin
+      tus_checked++;
+      for (int uy = y / 4; uy < (y + size) / 4; uy++) begin
+        for (int ux = x / 4; ux < (x + size) / 4; ux++) decoded[comp][uy * UNIT_COLUMNS + ux] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Take the writes of a cycle before the TUs issued in it, because the neighbor store forwards them
+  always @(posedge clk) begin
+    if (rst_n && recon_check_on) begin
+      if (rec_in_take && rec_in_first) begin
+        recon_picture++;
+        for (int comp = 0; comp < 3; comp++) begin
+          foreach (decoded[comp][i]) decoded[comp][i] = 1'b0;
+        end
+      end
+      for (int comp = 0; comp < 3; comp++) begin
+        if (rec_nb_wr_en[comp]) begin
+          check_tu_beat(comp, int'(rec_wr_x[comp]), int'(rec_wr_y[comp]), int'(rec_wr_log2[comp]),
+                        int'(rec_wr_beat[comp]), rec_wr_data[comp]);
+        end
+      end
+      for (int comp = 0; comp < 3; comp++) begin
+        if (rec_job_pop[comp]) check_neighbors(comp, rec_job_data[55 * comp +: 55]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // APB server. Every register access goes through this one process, because Verilator copies a
+  // model task into each of its callers, and the bus model copied into hundreds of calls takes many
+  // minutes to build.
+  // ---------------------------------------------------------------------------------------------
+
+  typedef struct {
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+    bit immediate;
+  } apb_request_t;
+
+  apb_request_t apb_requests [$];
+  logic [31:0] apb_rdata [longint unsigned];
+  bit apb_slverr [longint unsigned];
+  longint unsigned apb_posted = 0;
+  longint unsigned apb_taken = 0;
+  longint unsigned apb_completed = 0;
+  bit apb_next_immediate = 1'b0;
+
+  initial begin : apb_server
+    apb_request_t request;
+    logic [31:0] rdata;
+    bit slverr;
+    forever begin
+      wait (apb_posted != apb_taken);
+      request = apb_requests.pop_front();
+      apb_taken++;
+      if (request.immediate) apb.immediate();
+      apb.access(request.write, request.addr, request.data, request.strb, rdata, slverr);
+      apb_rdata[apb_taken] = rdata;
+      apb_slverr[apb_taken] = slverr;
+      apb_completed = apb_taken;
+    end
+  end
+
+  // Queue one access and wait for its answer. Reads drive random write data.
+  task automatic apb_do(input bit write, input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                        output logic [31:0] rdata, output bit slverr);
+    apb_request_t request;
+    longint unsigned ticket;
+    request.write = write;
+    request.addr = addr;
+    request.data = write ? data : rng.next();
+    request.strb = write ? strb : 4'h0;
+    request.immediate = apb_next_immediate;
+    apb_next_immediate = 1'b0;
+    apb_requests.push_back(request);
+    ticket = ++apb_posted;
+    wait (apb_completed >= ticket);
+    rdata = apb_rdata[ticket];
+    slverr = apb_slverr[ticket];
+    apb_rdata.delete(ticket);
+    apb_slverr.delete(ticket);
+  endtask
+
+  // Start the next access in the cycle of the call
+  function automatic void apb_immediate();
+    apb_next_immediate = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // End of a test
+  // ---------------------------------------------------------------------------------------------
+
+  // Collect the checkers' and models' counts, give the verdict and stop
+  task automatic finish();
+    repeat (10) @(posedge clk);
+    section = "end";
+    if (apb_check.failures != 0) fail($sformatf("%0d APB checker failures", apb_check.failures));
+    if (axi_check.failures != 0) fail($sformatf("%0d AXI checker failures", axi_check.failures));
+    if (port_checker_failures() != 0) fail("AXI4-Stream checker failures");
+    if (mem.legal_errors != 0) fail($sformatf("%0d illegal bursts seen by the memory", mem.legal_errors));
+    if (se.errors != 0) fail($sformatf("%0d framing errors seen by the syntax sink", se.errors));
+    if (flt.errors != 0) fail($sformatf("%0d order errors seen by the filter model", flt.errors));
+    if (recon_check_on) begin
+      $display("TU check: %0d TUs, %0d samples, %0d differing; availability of %0d neighbor units, %0d wrong",
+               tus_checked, tu_samples_checked, tu_mismatches, neighbor_units_checked, availability_errors);
+      if (tus_checked == 0 || neighbor_units_checked == 0) fail("the TU and availability monitors saw no TU");
+    end
+    $display("ports: %0d AXI reads, %0d read beats, %0d AXI writes, %0d syntax records, %0d done records, %0d IRQ_STATUS reads compared with irq",
+             read_bursts, read_beats, write_bursts, se_count, done_count, irq_reads);
+    if (checks == 0) fail("no check ran");
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", failures);
+    $finish;
+  endtask
+
+endmodule
