@@ -124,8 +124,8 @@ slot, fills that slot from memory, commits it to the ring and offers the descrip
 Sequence and schedule
 ~~~~~~~~~~~~~~~~~~~~~
 
-A CTU goes through the steps below. Every CTU fetches the same beats whatever its size, so the schedule does
-not depend on the picture edge.
+A CTU goes through the steps below. Only the beats that hold samples of the picture are fetched, so the
+fetch step shrinks with the part of the CTU inside the picture.
 
 .. list-table:: LOAD steps at 10 bits (8 bits in parentheses)
    :header-rows: 1
@@ -142,16 +142,19 @@ not depend on the picture edge.
    * - Fetch
      - 402 (202) beats, 400 (200) in column 0, plus 3
      - Luma above line (9 or 5 beats), CbCr above line (9 or 5), 64 luma lines (4 or 2 beats each), 32 CbCr
-       lines (4 or 2 beats each)
+       lines (4 or 2 beats each), for a full CTU
    * - Drain
      - 18
-     - Copy the 16 decimated rows into the slot, write the last above groups
+     - Copy the 16 decimated rows into the slot, write the above and left groups outside the picture
    * - Commit
      - 1
      - Commit the slot and load the output register
 
-A CTU therefore takes 430 busy cycles at 10 bits and 230 at 8 bits (424 and 224 in column 0), counted by a
-``jv_busy`` counter and reported on ``stat_valid``. Only the cycles in which a source beat arrives count during the
+A full CTU therefore takes 430 busy cycles at 10 bits and 230 at 8 bits (424 and 224 in column 0), counted by
+a ``jv_busy`` counter and reported on ``stat_valid``. A CTU of ``w`` by ``h`` samples inside the picture fetches
+``3 * h / 2`` lines of ``ceil(bytes * w / 32)`` beats and up to four above beats, so the 8x8 CTU at the right
+edge of a 200-sample picture takes 44 busy cycles at 10 bits. ``make test T=src`` checks every CTU against
+the schedule figure of the frame build. Only the cycles in which a source beat arrives count during the
 fetch, and the cycles spent waiting for a free slot or for ``out_ready`` do not count. Requests are issued at one
 burst every two cycles at most, ahead of the data.
 
@@ -161,11 +164,11 @@ Burst requests
 All lines are fetched as whole 32-byte beats, a CTU line being 4 beats at 10 bits and 2 at 8 bits. The above
 lines cover x = -1 to 127 for luma and x = -1 to 63 for CbCr, one beat to the left of the CTU and one CTU width
 to the right. A run of beats becomes one burst, split where it would cross a 4 KB boundary. The edge of the
-picture is handled in the addresses:
+picture limits what is read:
 
-* a line below the picture (``y`` at or past the CTU height of the descriptor) reads the last picture line again;
-* the above line of CTU row 0 reads line 0, and its left beat is not fetched in CTU column 0;
-* a beat right of the last beat that holds picture samples reads that last beat again, as a burst of one.
+* only the lines inside the picture are fetched, ``h`` luma and ``h / 2`` CbCr lines for a CTU of height ``h``;
+* a line ends at the last beat that holds picture samples, above lines included;
+* the above line of CTU row 0 reads line 0, and its left beat is not fetched in CTU column 0.
 
 Beats of one ID return in order, so the data side walks the same sequence of lines and beats and needs no
 burst information.
@@ -175,10 +178,18 @@ Edge padding
 
 Each beat is split into samples (16 of 10 bits, LSB-aligned in 16-bit words, or 32 of 8 bits), and the CbCr
 beats into Cb and Cr. A sample right of the picture width is replaced by the last sample of the picture line,
-which is at a fixed position of the last beat because the width is a multiple of 8. Together with the repeated
-lines and beats above, every position outside the picture holds the nearest sample inside it. In CTU column 0
-the above sample at x = -1 is the one at x = 0, and the left column is the CTU's own column 0. In other columns
-the left column is column 63 (CbCr column 31) of the previous CTU, kept in registers while that CTU loads.
+which is at a fixed position of the last beat because the width is a multiple of 8. In CTU column 0 the above
+sample at x = -1 is the one at x = 0, and the left column is the CTU's own column 0. In other columns the left
+column is column 63 (CbCr column 31) of the previous CTU, kept in registers while that CTU loads.
+
+The slot holds only the lines and beats that were fetched, yet every position outside the picture reads as the
+nearest sample inside it, as the microarchitecture specification requires:
+
+* the block read port repeats the last column and the last line inside the picture into the rest of a block,
+  from the width and height of the CTU that each slot keeps from its descriptor;
+* the drain step writes the above groups past the last fetched beat with the last above sample, and the left
+  groups below the picture with the left sample of the last line;
+* the drain step completes each decimated row as described under Decimation.
 
 Bank mapping
 ~~~~~~~~~~~~
@@ -337,7 +348,9 @@ Every slot has its own banks, and the stages work on different CTUs, so the four
 neighbor ports read different slots and never wait for each other. In the request cycle, each slot takes the
 bank addresses of the port that names it. One cycle later the banks deliver their words, and the port selects its
 slot, rotates the words into block rows and registers them, so ``rd_data`` and ``nb_data`` are valid two cycles
-after ``rd_en`` and ``nb_en`` and hold until the port's next read. When two ports name the same slot in one cycle,
+after ``rd_en`` and ``nb_en`` and hold until the port's next read. A block that reaches past the picture is read at
+the last block inside it, and the second cycle repeats its last column and line inside the picture before the
+register. When two ports name the same slot in one cycle,
 the lowest-numbered port is served and the other receives unspecified data. A port must read only a slot that
 its stage holds, and never the slot being loaded. The checker asserts both rules. Block positions outside a
 plane (``bx`` or ``by`` above 3 for Cb and Cr, above 1 for the decimated plane) return unspecified data.
@@ -347,9 +360,17 @@ Decimation
 
 While luma lines arrive, the sums of four adjacent samples are accumulated over four lines in 16 accumulators
 of 14 bits. After every fourth line the row of 16 means, ``(sum + 8) >> 4``, is written to a 16-row staging
-``jv_ram_1r1w``. The means are taken from the padded samples, so a CTU at the picture edge is decimated from its
-replicated samples. The drain step copies the 16 rows into the slot, because the bank writes of the arriving
-beats may use any bank in any cycle. The same rule holds at 8 and 10 bits.
+``jv_ram_1r1w``. The drain step copies the 16 rows into the slot, because the bank writes of the arriving beats
+may use any bank in any cycle. The same rule holds at 8 and 10 bits.
+
+The means of a CTU at the picture edge are those of its replicated samples. Because the width and height are
+multiples of 8, a 4x4 block is either inside the picture or wholly outside it, and the drain step forms the
+outside means without the missing lines:
+
+* right of the picture, ``(e0 + e1 + e2 + e3 + 2) >> 2`` of the last samples of the block's four lines;
+* below the picture, ``(b0 + b1 + b2 + b3 + 2) >> 2`` of the block's four samples of the last line, kept when
+  that line arrives;
+* below and right of the picture, the last sample of the last line.
 
 Abort
 ~~~~~

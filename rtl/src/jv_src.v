@@ -81,6 +81,7 @@ module jv_src (
   reg [1:0] luma_pad_reg;
   reg [1:0] chroma_pad_reg;
   reg [5:0] height_last_reg;
+  reg [5:0] width_last_reg;
   reg [9:0] outstanding_reg;
   reg out_valid_reg;
   reg [`JV_DESC_W-1:0] out_desc_reg;
@@ -115,6 +116,9 @@ module jv_src (
   wire [5:0] desc_row = desc_reg[`JV_DESC_ROW];
   wire [5:0] accept_col = ctu_desc[`JV_DESC_COL];
   wire [6:0] accept_height = ctu_desc[`JV_DESC_HEIGHT];
+  wire [6:0] accept_width = ctu_desc[`JV_DESC_WIDTH];
+  wire [5:0] accept_width_last = accept_width[5:0] - 6'd1;
+  wire [5:0] accept_height_last = accept_height[5:0] - 6'd1;
 
   wire accept = state_reg == STATE_IDLE && ctu_valid && ctu_ready;
   wire commit = state_reg == STATE_COMMIT && !aborting && (!out_valid_reg || out_ready);
@@ -130,7 +134,7 @@ module jv_src (
   wire [`JV_DIM_W-1:0] chroma_last = {1'b0, pic_width[`JV_DIM_W-1:1]} - 1'b1;
 
   // Leave the response flags unused, because data is used as returned and beats are counted
-  wire unused_inputs = &{1'b0, src_r_last, src_r_error, ring_count, accept_height[6],
+  wire unused_inputs = &{1'b0, src_r_last, src_r_error, ring_count, accept_height[6], accept_width[6],
                          width_last[2:0], chroma_last[11:4], chroma_last[1:0]};
 
   always @(posedge clk) begin
@@ -191,7 +195,8 @@ module jv_src (
       last_beat_reg   <= pic_ten_bit ? width_last[11:4] : {1'b0, width_last[11:5]};
       luma_pad_reg    <= pic_ten_bit ? {1'b0, width_last[3]} : width_last[4:3];
       chroma_pad_reg  <= pic_ten_bit ? {1'b0, chroma_last[2]} : chroma_last[3:2];
-      height_last_reg <= accept_height[5:0] - 6'd1;
+      height_last_reg <= accept_height_last;
+      width_last_reg  <= accept_width_last;
     end
   end
 
@@ -271,6 +276,7 @@ module jv_src (
       .first_col   (first_col_reg),
       .first_beat  (first_beat_reg),
       .last_beat   (last_beat_reg),
+      .height_last (height_last_reg),
       .luma_pad    (luma_pad_reg),
       .chroma_pad  (chroma_pad_reg),
       .active      (unpack_active),
@@ -290,6 +296,8 @@ module jv_src (
       .ten_bit     (ten_bit_reg),
       .first_col   (first_col_reg),
       .slot        (slot_reg),
+      .width_last  (width_last_reg),
+      .height_last (height_last_reg),
       .s2_valid    (s2_valid),
       .s2_region   (s2_region),
       .s2_line     (s2_line),
@@ -320,6 +328,10 @@ module jv_src (
       .wr_nb_we    (wr_nb_we),
       .wr_nb_addr  (wr_nb_addr),
       .wr_nb_data  (wr_nb_data),
+      .geom_we     (accept),
+      .geom_slot   (prod_slot),
+      .geom_width_last(accept_width_last),
+      .geom_height_last(accept_height_last),
       .rd_en       (rd_en),
       .rd_slot     (rd_slot),
       .rd_plane    (rd_plane),

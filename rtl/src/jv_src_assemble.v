@@ -9,6 +9,8 @@ module jv_src_assemble (
     input wire       ten_bit,
     input wire       first_col,
     input wire [2:0] slot,
+    input wire [5:0] width_last,
+    input wire [5:0] height_last,
 
     // Clamped beat
     input wire         s2_valid,
@@ -62,6 +64,12 @@ module jv_src_assemble (
   reg     [   SW-1:0] own_luma_reg     [ 0:6];
   reg     [   SW-1:0] own_cb_reg       [ 0:6];
   reg     [   SW-1:0] own_cr_reg       [ 0:6];
+  reg     [   SW-1:0] own_luma_last_reg;
+  reg     [   SW-1:0] own_cb_last_reg;
+  reg     [   SW-1:0] own_cr_last_reg;
+  reg     [      4:0] luma_above_next_reg;
+  reg     [      4:0] chroma_above_next_reg;
+  reg     [   SW-1:0] bottom_reg       [0:15];
   reg     [   SW-1:0] next_luma_reg    [0:63];
   reg     [   SW-1:0] next_cb_reg      [0:31];
   reg     [   SW-1:0] next_cr_reg      [0:31];
@@ -104,6 +112,28 @@ module jv_src_assemble (
   wire group_end = s2_line[2:0] == 3'd7;
   wire drain_row = drain_active_reg && drain_step_reg != 5'd0 && drain_step_reg <= 5'd16;
   wire [3:0] drain_index = drain_step_reg[3:0] - 4'd1;
+
+  // Complete a decimated row outside the picture. A 4x4 block right of the picture averages the edge
+  // samples of its four lines, one below it the bottom line, and one at the corner is the corner sample,
+  // which is what the mean of the replicated samples gives.
+  wire        drain_inside_row = drain_index <= height_last[5:2];
+  wire [11:0] edge_sum = {2'b00, next_luma_reg[{drain_index, 2'd0}]} + {2'b00, next_luma_reg[{drain_index, 2'd1}]}
+                       + {2'b00, next_luma_reg[{drain_index, 2'd2}]} + {2'b00, next_luma_reg[{drain_index, 2'd3}]};
+  wire [11:0] edge_round = edge_sum + 12'd2;
+  wire [SW-1:0] edge_mean = edge_round[11:2];
+  wire unused_geometry = &{1'b0, width_last[1:0], edge_round[1:0]};
+  wire [SW-1:0] corner = next_luma_reg[height_last];
+  reg [16*SW-1:0] dec_row;
+
+  always @(*) begin
+    for (m = 0; m < 16; m = m + 1) begin
+      if (m[3:0] <= width_last[5:2]) begin
+        dec_row[SW*m+:SW] = drain_inside_row ? dec_read_data[SW*m+:SW] : bottom_reg[m];
+      end else begin
+        dec_row[SW*m+:SW] = drain_inside_row ? edge_mean : corner;
+      end
+    end
+  end
 
   // Form the eight 8-sample words of a CTU line in raster order
   reg [7:0] word_en;
@@ -149,8 +179,8 @@ module jv_src_assemble (
       word_rotate  = drain_index[2:0];
       word_en[0]   = 1'b1;
       word_en[1]   = 1'b1;
-      word_data[0] = dec_read_data[0+:GW];
-      word_data[1] = dec_read_data[GW+:GW];
+      word_data[0] = dec_row[0+:GW];
+      word_data[1] = dec_row[GW+:GW];
       word_addr[0] = BASE_DEC + {6'd0, drain_index[3], 1'b0};
       word_addr[1] = BASE_DEC + {6'd0, drain_index[3], 1'b1};
     end
@@ -165,6 +195,8 @@ module jv_src_assemble (
   reg [SW-1:0] cb_in;
   reg [SW-1:0] cr_in;
   reg [4:0]    above_base;
+  reg [5:0]    left_row;
+  wire [4:0]   chroma_height_last = height_last[5:1];
 
   always @(*) begin
     group_valid = 4'd0;
@@ -238,44 +270,73 @@ module jv_src_assemble (
       for (m = 0; m < 4; m = m + 1) begin
         group_valid[m] = 1'b1;
         case (left_step_reg)
+          // Lines below the picture repeat its last line
           2'd0, 2'd1: begin
             group_line[m]  = LINE_LUMA_LEFT;
             group_index[m] = {2'b00, left_step_reg[0], m[1:0]};
             for (t = 0; t < 8; t = t + 1) begin
-              group_data[m][SW*t+:SW] = next_luma_reg[{left_step_reg[0], m[1:0], t[2:0]}];
+              left_row = {left_step_reg[0], m[1:0], t[2:0]};
+              group_data[m][SW*t+:SW] = next_luma_reg[(left_row > height_last) ? height_last : left_row];
             end
           end
           2'd2: begin
             group_line[m]  = LINE_CB_LEFT;
             group_index[m] = {3'b000, m[1:0]};
             for (t = 0; t < 8; t = t + 1) begin
-              group_data[m][SW*t+:SW] = next_cb_reg[{m[1:0], t[2:0]}];
+              left_row = {1'b0, m[1:0], t[2:0]};
+              group_data[m][SW*t+:SW] =
+                  next_cb_reg[(left_row[4:0] > chroma_height_last) ? chroma_height_last : left_row[4:0]];
             end
           end
           default: begin
             group_line[m]  = LINE_CR_LEFT;
             group_index[m] = {3'b000, m[1:0]};
             for (t = 0; t < 8; t = t + 1) begin
-              group_data[m][SW*t+:SW] = next_cr_reg[{m[1:0], t[2:0]}];
+              left_row = {1'b0, m[1:0], t[2:0]};
+              group_data[m][SW*t+:SW] =
+                  next_cr_reg[(left_row[4:0] > chroma_height_last) ? chroma_height_last : left_row[4:0]];
             end
           end
         endcase
       end
-    end else if (drain_active_reg && drain_step_reg == 5'd0) begin
-      // The last group of an above line repeats its last sample
-      group_valid[0] = 1'b1;
-      group_line[0]  = LINE_LUMA_ABOVE;
-      group_index[0] = 5'd16;
-      group_data[0]  = {8{carry_luma_reg}};
-      group_valid[2] = 1'b1;
-      group_line[2]  = LINE_CR_ABOVE;
-      group_index[2] = 5'd8;
-      group_data[2]  = {8{carry_cr_reg}};
-    end else if (drain_active_reg && drain_step_reg == 5'd1) begin
-      group_valid[0] = 1'b1;
-      group_line[0]  = LINE_CB_ABOVE;
-      group_index[0] = 5'd8;
-      group_data[0]  = {8{carry_cb_reg}};
+    end else if (drain_active_reg) begin
+      // Groups past the last beat of an above line repeat its last sample, four groups a step
+      for (m = 0; m < 4; m = m + 1) begin
+        if (drain_step_reg <= 5'd4) begin
+          group_line[m]  = LINE_LUMA_ABOVE;
+          group_index[m] = {drain_step_reg[2:0], m[1:0]};
+          group_valid[m] = group_index[m] >= luma_above_next_reg && group_index[m] <= 5'd16;
+          group_data[m]  = {8{carry_luma_reg}};
+        end else if (drain_step_reg <= 5'd7) begin
+          group_line[m]  = LINE_CB_ABOVE;
+          group_index[m] = {1'b0, drain_step_reg[1:0] - 2'd1, m[1:0]};
+          group_valid[m] = group_index[m] >= chroma_above_next_reg && group_index[m] <= 5'd8;
+          group_data[m]  = {8{carry_cb_reg}};
+        end else if (drain_step_reg <= 5'd10) begin
+          group_line[m]  = LINE_CR_ABOVE;
+          group_index[m] = {1'b0, drain_step_reg[1:0], m[1:0]};
+          group_valid[m] = group_index[m] >= chroma_above_next_reg && group_index[m] <= 5'd8;
+          group_data[m]  = {8{carry_cr_reg}};
+        end else if (drain_step_reg <= 5'd12) begin
+          // Column 0 repeats its own last line in the left groups below the picture
+          group_line[m]  = LINE_LUMA_LEFT;
+          group_index[m] = {2'b00, !drain_step_reg[0], m[1:0]};
+          group_valid[m] = first_col && group_index[m][2:0] > height_last[5:3];
+          group_data[m]  = {8{own_luma_last_reg}};
+        end else if (drain_step_reg <= 5'd14) begin
+          // A CbCr left group cut by the picture edge is completed from the lines held in own
+          group_line[m]  = drain_step_reg[0] ? LINE_CB_LEFT : LINE_CR_LEFT;
+          group_index[m] = {3'b000, m[1:0]};
+          group_valid[m] = first_col && {m[1:0], 3'b111} > chroma_height_last;
+          for (t = 0; t < 8; t = t + 1) begin
+            if (t < 7 && {m[1:0], t[2:0]} <= chroma_height_last) begin
+              group_data[m][SW*t+:SW] = drain_step_reg[0] ? own_cb_reg[t] : own_cr_reg[t];
+            end else begin
+              group_data[m][SW*t+:SW] = drain_step_reg[0] ? own_cb_last_reg : own_cr_last_reg;
+            end
+          end
+        end
+      end
     end
   end
 
@@ -360,12 +421,29 @@ module jv_src_assemble (
       own_cb_reg[s2_line[2:0]] <= sample[0];
       own_cr_reg[s2_line[2:0]] <= sample[16];
     end
+    if (beat_luma && first_step) begin
+      own_luma_last_reg <= sample[0];
+    end
+    if (beat_chroma && first_step) begin
+      own_cb_last_reg <= sample[0];
+      own_cr_last_reg <= sample[16];
+    end
     if (beat_luma && s2_line_last) begin
       next_luma_reg[s2_line] <= ten_bit ? sample[15] : sample[31];
     end
     if (beat_chroma && s2_line_last) begin
       next_cb_reg[s2_line[4:0]] <= ten_bit ? sample[7] : sample[15];
       next_cr_reg[s2_line[4:0]] <= ten_bit ? sample[23] : sample[31];
+    end
+  end
+
+  // Note the first above group that no beat has written
+  always @(posedge clk) begin
+    if (beat_above && s2_region == REGION_LUMA_ABOVE) begin
+      luma_above_next_reg <= ten_bit ? {above_base[3:0], 1'b0} + 5'd2 : {above_base[2:0], 2'b00} + 5'd4;
+    end
+    if (beat_above && s2_region == REGION_CHROMA_ABOVE) begin
+      chroma_above_next_reg <= ten_bit ? above_base + 5'd1 : {above_base[3:0], 1'b0} + 5'd2;
     end
   end
 
@@ -383,6 +461,22 @@ module jv_src_assemble (
       if (beat_luma && (ten_bit ? m[3:2] == column : {1'b0, m[3]} == column)) begin
         sum_reg[m] <= ((s2_line[1:0] == 2'd0) ? 14'd0 : sum_reg[m])
                     + {2'b00, ten_bit ? quad_sum[m%4] : quad_sum[m%8]};
+      end
+    end
+  end
+
+  // Keep the means of the bottom line's groups of four for the decimated rows below the picture
+  reg [11:0] bottom_round[0:15];
+  always @(*) begin
+    for (m = 0; m < 16; m = m + 1) begin
+      bottom_round[m] = (ten_bit ? quad_sum[m%4] : quad_sum[m%8]) + 12'd2;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (m = 0; m < 16; m = m + 1) begin
+      if (beat_luma && s2_line == height_last && (ten_bit ? m[3:2] == column : {1'b0, m[3]} == column)) begin
+        bottom_reg[m] <= bottom_round[m][11:2];
       end
     end
   end

@@ -54,20 +54,18 @@ module jv_src_fetch (
   wire [           7:0] above_last = first_beat + {line_beats[6:0], 1'b0} - 8'd1;
   wire [           7:0] body_last = first_beat + line_beats - 8'd1;
   wire                  above = !region_reg[1];
-  wire [           7:0] end_beat = above ? above_last : body_last;
+  wire [           7:0] line_last_beat = above ? above_last : body_last;
+  wire [           7:0] end_beat = (line_last_beat < last_beat) ? line_last_beat : last_beat;
 
   // Rows above the CTU, clamped to the first picture line
   wire [          11:0] luma_above_row = first_row ? 12'd0 : {row, 6'd0} - 12'd1;
   wire [          10:0] chroma_above_row = first_row ? 11'd0 : {row, 5'd0} - 11'd1;
 
-  // Build a burst from the current beat, clamped to the last beat inside the picture
+  // Build a burst from the current beat to the last beat of the line inside the picture
   wire                  at_luma = !region_reg[0];
   wire [`JV_ADDR_W-1:0] line_addr = at_luma ? luma_line_reg : chroma_line_reg;
-  wire                  in_picture = beat_reg <= last_beat;
-  wire [           7:0] fetch_beat = in_picture ? beat_reg : last_beat;
-  wire [`JV_ADDR_W-1:0] burst_addr = line_addr + {{(`JV_ADDR_W - 13) {1'b0}}, fetch_beat, 5'd0};
-  wire [           7:0] run_end = (end_beat < last_beat) ? end_beat : last_beat;
-  wire [           7:0] run_beats = in_picture ? run_end - beat_reg + 8'd1 : 8'd1;
+  wire [`JV_ADDR_W-1:0] burst_addr = line_addr + {{(`JV_ADDR_W - 13) {1'b0}}, beat_reg, 5'd0};
+  wire [           7:0] run_beats = end_beat - beat_reg + 8'd1;
   wire [           7:0] page_beats = 8'd128 - {1'b0, burst_addr[11:5]};
   wire [           7:0] burst_beats = (run_beats < page_beats) ? run_beats : page_beats;
 
@@ -75,7 +73,7 @@ module jv_src_fetch (
   wire                  issued = state_reg == STATE_ISSUE && ar_ready;
   wire [           7:0] next_beat = beat_reg + {3'd0, ar_beats_reg};
   wire                  line_done = next_beat > end_beat;
-  wire                  last_line = region_reg == REGION_CHROMA && line_reg == 6'd31;
+  wire                  last_line = region_reg == REGION_CHROMA && line_reg == {1'b0, height_last[5:1]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -116,7 +114,7 @@ module jv_src_fetch (
     end
   end
 
-  // Walk the lines: luma above, CbCr above, 64 luma lines, 32 CbCr lines
+  // Walk the lines inside the picture: luma above, CbCr above, luma lines, CbCr lines
   always @(posedge clk) begin
     if (state_reg == STATE_ADD) begin
       region_reg      <= REGION_LUMA_ABOVE;
@@ -144,24 +142,19 @@ module jv_src_fetch (
             end
           end
           REGION_LUMA: begin
-            beat_reg <= first_beat;
-            if (line_reg == 6'd63) begin
+            beat_reg      <= first_beat;
+            luma_line_reg <= luma_line_reg + {{(`JV_ADDR_W - `JV_STRIDE_W) {1'b0}}, luma_stride};
+            if (line_reg == height_last) begin
               region_reg <= REGION_CHROMA;
               line_reg   <= 6'd0;
             end else begin
               line_reg <= line_reg + 6'd1;
             end
-            // Repeat the last picture line below the picture
-            if (line_reg < height_last) begin
-              luma_line_reg <= luma_line_reg + {{(`JV_ADDR_W - `JV_STRIDE_W) {1'b0}}, luma_stride};
-            end
           end
           default: begin
-            beat_reg <= first_beat;
-            line_reg <= line_reg + 6'd1;
-            if (line_reg < {1'b0, height_last[5:1]}) begin
-              chroma_line_reg <= chroma_line_reg + {{(`JV_ADDR_W - `JV_STRIDE_W) {1'b0}}, chroma_stride};
-            end
+            beat_reg        <= first_beat;
+            line_reg        <= line_reg + 6'd1;
+            chroma_line_reg <= chroma_line_reg + {{(`JV_ADDR_W - `JV_STRIDE_W) {1'b0}}, chroma_stride};
           end
         endcase
       end

@@ -13,6 +13,7 @@ module jv_src_unpack (
     input  wire                      first_col,
     input  wire [               7:0] first_beat,
     input  wire [               7:0] last_beat,
+    input  wire [               5:0] height_last,
     input  wire [               1:0] luma_pad,
     input  wire [               1:0] chroma_pad,
     output wire                      active,
@@ -58,7 +59,9 @@ module jv_src_unpack (
   wire [               7:0] above_first = first_col ? first_beat : first_beat - 8'd1;
   wire [               7:0] above_last = first_beat + {line_beats[6:0], 1'b0} - 8'd1;
   wire [               7:0] body_last = first_beat + line_beats - 8'd1;
-  wire [               7:0] end_beat = region_reg[1] ? body_last : above_last;
+  wire [               7:0] line_last_beat = region_reg[1] ? body_last : above_last;
+  wire [               7:0] end_beat = (line_last_beat < last_beat) ? line_last_beat : last_beat;
+  wire                      last_line = region_reg == REGION_CHROMA && line_reg == {1'b0, height_last[5:1]};
   wire                      take = beat_valid && active_reg;
   wire                      line_last = beat_reg == end_beat;
   wire [               7:0] step = beat_reg - first_beat + 8'd1;
@@ -69,7 +72,7 @@ module jv_src_unpack (
       active_reg <= 1'b0;
     end else if (start) begin
       active_reg <= 1'b1;
-    end else if (take && line_last && region_reg == REGION_CHROMA && line_reg == 6'd31) begin
+    end else if (take && line_last && last_line) begin
       active_reg <= 1'b0;
     end
   end
@@ -94,7 +97,7 @@ module jv_src_unpack (
           end
           REGION_LUMA: begin
             beat_reg <= first_beat;
-            if (line_reg == 6'd63) begin
+            if (line_reg == height_last) begin
               region_reg <= REGION_CHROMA;
               line_reg   <= 6'd0;
             end else begin

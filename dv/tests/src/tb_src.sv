@@ -571,9 +571,32 @@ module tb_src;
         stat_count++;
         stat_total += stat_cycles;
         if (int'(stat_cycles) > stat_max) stat_max = int'(stat_cycles);
+        check_load_schedule(out_desc, int'(stat_cycles));
       end
     end
   end
+
+  // Busy cycles of a CTU against the frame build's LOAD schedule, (3 * h / 2) * ceil(bytes * w / 32) + 32
+  // with at most 64 cycles of fill and drain
+  int schedule_checked;
+  int cut_worst;
+  int cut_worst_figure;
+
+  function automatic void check_load_schedule(logic [`JV_DESC_W-1:0] desc, int cycles);
+    int width = int'(desc[`JV_DESC_WIDTH]);
+    int height = int'(desc[`JV_DESC_HEIGHT]);
+    int bytes = pic_ten_bit ? 2 : 1;
+    int figure = (3 * height / 2) * ((bytes * width + 31) / 32) + 32;
+    schedule_checked++;
+    if (cycles < figure || cycles > figure + 64) begin
+      fail($sformatf("CTU %0d (%0dx%0d at %0d bits) took %0d LOAD busy cycles, the schedule gives %0d plus at most 64",
+                     desc[`JV_DESC_ADDR], width, height, pic_ten_bit ? 10 : 8, cycles, figure));
+    end
+    if ((width < 64 || height < 64) && cycles > cut_worst) begin
+      cut_worst = cycles;
+      cut_worst_figure = figure;
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Read ports: every block and neighbor group of a slot, spread over the four ports
@@ -950,6 +973,25 @@ module tb_src;
     return beats;
   endfunction
 
+  // Beats that LOAD reads: the CTU lines and the above lines, each only as far as the picture reaches
+  function automatic longint unsigned expected_beats(layout_t layout);
+    longint unsigned beats = 0;
+    int bytes = layout.ten_bit ? 2 : 1;
+    int last_beat = (layout.width * bytes - 1) / 32;
+    for (int row = 0; row < jv_ctu_rows(layout.height); row++) begin
+      for (int col = 0; col < jv_ctu_columns(layout.width); col++) begin
+        int height = layout.height - 64 * row < 64 ? layout.height - 64 * row : 64;
+        int first = 2 * bytes * col;
+        int above_first = col == 0 ? first : first - 1;
+        int above_last = first + 4 * bytes - 1 < last_beat ? first + 4 * bytes - 1 : last_beat;
+        int body_last = first + 2 * bytes - 1 < last_beat ? first + 2 * bytes - 1 : last_beat;
+        beats += 64'(2 * (above_last - above_first + 1));
+        beats += 64'(height + height / 2) * 64'(body_last - first + 1);
+      end
+    end
+    return beats;
+  endfunction
+
   task automatic run_picture(layout_t layout, string content);
     longint unsigned beats_before = mem.rd_beats[1];
     longint unsigned start = cycle;
@@ -971,6 +1013,9 @@ module tb_src;
              outside_bursts - outside_before);
     if (beats > bound) begin
       fail($sformatf("%0d source beats for the picture, above the %0d of the traffic table", beats, bound));
+    end
+    if (beats != expected_beats(layout)) begin
+      fail($sformatf("%0d source beats for the picture, the lines inside it take %0d", beats, expected_beats(layout)));
     end
     if (outside_bursts != outside_before) begin
       fail($sformatf("%0d source bursts read outside the picture's planes", outside_bursts - outside_before));
@@ -1102,6 +1147,9 @@ module tb_src;
     released_count = 0;
     stat_count = 0;
     stat_max = 0;
+    schedule_checked = 0;
+    cut_worst = 0;
+    cut_worst_figure = 0;
     stat_total = 0;
     entry_ids = 0;
     block_reads = 0;
@@ -1166,6 +1214,9 @@ module tb_src;
     $display("LOAD busy cycles: %0d CTUs reported, max %0d, mean %0d (bound %0d)", stat_count, stat_max,
              stat_count == 0 ? 0 : int'(stat_total / longint'(stat_count)), `JV_STAGE_BOUND);
     if (stat_count < released_count) fail($sformatf("%0d busy reports for %0d CTUs", stat_count, released_count));
+    $display("LOAD schedule: %0d CTUs checked, worst CTU cut by the picture edge %0d busy cycles against %0d",
+             schedule_checked, cut_worst, cut_worst_figure);
+    if (schedule_checked != stat_count) fail("a busy report was not checked against the schedule");
     mem.print_counts();
     if (axi_check.failures != 0) fail($sformatf("%0d AXI protocol checker failures", axi_check.failures));
     if (mem.legal_errors != 0) fail($sformatf("%0d illegal bursts seen by the memory", mem.legal_errors));
