@@ -8,7 +8,7 @@ T ?=
 TOPS := $(sort $(basename $(notdir $(wildcard rtl/*.f))))
 SBY_FILES := $(sort $(wildcard dv/formal/*/*.sby))
 
-.PHONY: lint test elab formal mutants ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
+.PHONY: lint test test-long elab formal mutants ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 # Lint every build with Verilator -Wall and with slang as Verilog-2005, the builds in parallel
 lint:
@@ -34,7 +34,7 @@ test:
 	  echo "test: reference model unit tests started, log build/model_tests.log"; \
 	  (cd dv/model && python3 -m unittest discover -s tests -t .) > build/model_tests.log 2>&1 & model=$$!; \
 	fi; \
-	python3 dv/run_tests.py -j $(J) $(foreach name,$(T),--only $(name)) || rc=$$?; \
+	python3 dv/run_tests.py -j $(J) --summary build/test_summary.json $(foreach name,$(T),--only $(name)) || rc=$$?; \
 	if [ -n "$$model" ]; then \
 	  if wait $$model; then \
 	    echo "test: reference model unit tests passed: $$(grep -E '^Ran [0-9]+ tests' build/model_tests.log)"; \
@@ -43,6 +43,11 @@ test:
 	  fi; \
 	fi; \
 	exit $$rc
+
+# The long runs outside CI: the lines of each test's long_runs file
+test-long:
+	@mkdir -p build
+	python3 dv/run_tests.py -j $(J) --long --summary build/test_long_summary.json $(foreach name,$(T),--only $(name))
 
 # Elaborate every build in Yosys and reject latches, loops, undriven and multiply driven nets, the builds in
 # parallel
@@ -85,12 +90,17 @@ formal:
 mutants:
 	python3 dv/mutants/run.py -j $(J)
 
-# Run the CI checks in order, stopping at the first failure
+# Run the CI checks in order, stopping at the first failure, and report the time of each
 ci:
-	$(MAKE) lint
-	$(MAKE) test
-	$(MAKE) elab
-	$(MAKE) mutants
+	@start=$$SECONDS; times=""; \
+	for target in lint test elab mutants; do \
+	  began=$$SECONDS; \
+	  echo "ci: make $$target started"; \
+	  $(MAKE) --no-print-directory $$target J=$(J) || { echo "ci: make $$target FAILED after $$((SECONDS - began)) s"; exit 1; }; \
+	  times="$$times $$target $$((SECONDS - began)) s,"; \
+	  echo "ci: make $$target passed in $$((SECONDS - began)) s"; \
+	done; \
+	echo "ci: passed in $$((SECONDS - start)) s on $$(nproc) CPUs with J=$(J):$${times%,}"
 
 clean:
 	rm -rf build obj_dir

@@ -50,6 +50,31 @@ that changed. A run passes when the simulator exits with status 0,
 printed a line that starts with ``TEST PASSED`` and printed no line with ``TEST FAILED``, ``%Error`` or
 ``%Fatal``. Build folders are ``build/tests/<name>``, and each run's log is ``build/tests/<name>/<run>/sim.log``.
 
+Top-level environment
+~~~~~~~~~~~~~~~~~~~~~
+
+The top-level tests share one testbench build, ``dv/tests/top``. Its top module ``tb_top`` instantiates the
+environment ``jv_top_env`` (``dv/bfm/jv_top_env.sv``) and one module per test, and runs the test that the
+plusarg ``+test=<name>`` names. A test folder such as ``dv/tests/top_intra`` holds its runs, its ``gen.py`` and
+its test module, and a file ``build`` that names the folder whose testbench it runs on. The runner builds that
+testbench once for every test that names it and adds ``+test=<folder>`` to each of their runs.
+
+The environment contains the design, the models and checkers of the table above, the cycle watchdog and the
+checks that every top-level test needs:
+
+* every valid and ready output and ``irq`` low in every cycle of a reset;
+* ``irq`` equal to ``IRQ_STATUS`` under the enables at every read of ``IRQ_STATUS``, and falling only after a
+  write of ``IRQ_STATUS`` or ``IRQ_ENABLE`` or a reset;
+* the busy count of every stage at most 3,000 cycles on every CTU;
+* the RECON invariants below, once a test gives the expected reconstruction of its pictures.
+
+A test calls the environment by hierarchical name (``env.power_up()``, ``env.apb_do(...)``, ``env.mem``). Every
+register access goes through the environment's one APB process, because Verilator copies a model task into each
+of its callers. The test ends with ``env.finish()``, which adds the checkers' and models' counts and prints the
+verdict. The define ``JV_TOP_STREAM`` builds the environment around ``jv_stream`` with ``jv_axis_source`` on
+``s_axis_*`` and its checker. A test module keeps its own monitors quiet until its ``main`` task runs, because
+every test module of the build is present in every run.
+
 Seeds
 ~~~~~
 
@@ -541,8 +566,8 @@ properties are computed by helper logic and report one cycle after the transfer 
 Invariants in the top-level test
 --------------------------------
 
-``top_intra`` checks the three invariants of the requirements while the pictures run, from taps inside RECON and
-on the stage statistics of ``jv_frame``:
+The top-level environment checks the three invariants of the requirements while the pictures run, from taps
+inside RECON and on the stage statistics of ``jv_frame``, and ``top_intra`` turns the RECON checks on:
 
 .. list-table::
    :header-rows: 1

@@ -168,6 +168,7 @@ class Runner:
             with open(log, "a") as handle:
                 handle.write(f"{reused} generated files unchanged, their objects kept\n")
             shutil.rmtree(stage)
+            self.say(f"build {bench.name} verilated ({time.monotonic() - began:.1f} s, {reused} files unchanged)")
             self.share_runtime(obj, stamp, False)
             self.tokens.acquire(threads, 1 + bench.rank)
             try:
@@ -356,10 +357,10 @@ def judge(log, rc, timed_out):
     return True, ""
 
 
-def parse_runs(test):
-    runs_file = test.folder / "runs"
+def parse_runs(test, long):
+    runs_file = test.folder / ("long_runs" if long else "runs")
     if not runs_file.exists():
-        test.error = "no runs file"
+        test.error = "" if long else "no runs file"
         return
     seen = set()
     for number, raw in enumerate(runs_file.read_text().splitlines(), 1):
@@ -376,7 +377,7 @@ def parse_runs(test):
             return
         seen.add(fields[0])
         test.runs.append(Run(test, fields[0], fields[1:], xfail))
-    if not test.runs:
+    if not test.runs and not long:
         test.error = "runs file lists no run"
 
 
@@ -386,7 +387,7 @@ def build_name(folder):
     return link.read_text().strip() if link.is_file() else folder.name
 
 
-def discover(root, only, run_names):
+def discover(root, only, run_names, long):
     tests_root = root / "dv" / "tests"
     folders = sorted(path for path in tests_root.iterdir()
                      if path.is_dir() and path.name not in SKIP_FOLDERS
@@ -411,7 +412,9 @@ def discover(root, only, run_names):
         problems += [f"no test folder with a test.f named {name}" for name in sorted(only - names)]
         tests = [test for test in tests if test.name in only]
     for test in tests:
-        parse_runs(test)
+        parse_runs(test, long)
+    if long:
+        tests = [test for test in tests if test.runs or test.error]
         if run_names:
             test.runs = [run for run in test.runs if run.name in run_names]
     if run_names:
@@ -440,12 +443,14 @@ def main():
     parser.add_argument("--reuse", help="repository root whose test builds seed new build folders")
     parser.add_argument("--build-only", action="store_true", help="build the selected tests without running them")
     parser.add_argument("--summary", help="write the outcome of every run to this JSON file")
+    parser.add_argument("--long", action="store_true",
+                        help="run the lines of each test's long_runs file instead of its runs file")
     args = parser.parse_args()
 
     runner = Runner(args)
     signal.signal(signal.SIGTERM, runner.interrupt)
     signal.signal(signal.SIGINT, runner.interrupt)
-    tests, problems = discover(runner.root, split_names(args.only), split_names(args.run))
+    tests, problems = discover(runner.root, split_names(args.only), split_names(args.run), args.long)
     for problem in problems:
         print(f"error: {problem}", flush=True)
 
