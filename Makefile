@@ -4,6 +4,7 @@ SHELL := /bin/bash
 .SHELLFLAGS := -euo pipefail -c
 
 J ?= $(shell nproc)
+ELAB_J ?= $(J)
 T ?=
 TOPS := $(sort $(basename $(notdir $(wildcard rtl/*.f))))
 SBY_FILES := $(sort $(wildcard dv/formal/*/*.sby))
@@ -90,17 +91,28 @@ formal:
 mutants:
 	python3 dv/mutants/run.py -j $(J)
 
-# Run the CI checks in order, stopping at the first failure, and report the time of each
+# Run the CI checks and report the time of each. Lint goes first, as the quickest to fail. Elab runs at low
+# priority beside test, so that it takes the CPUs that the last long runs leave idle, and mutants go last,
+# because they start from the test builds.
 ci:
-	@start=$$SECONDS; times=""; \
-	for target in lint test elab mutants; do \
-	  began=$$SECONDS; \
-	  echo "ci: make $$target started"; \
-	  $(MAKE) --no-print-directory $$target J=$(J) || { echo "ci: make $$target FAILED after $$((SECONDS - began)) s"; exit 1; }; \
-	  times="$$times $$target $$((SECONDS - began)) s,"; \
-	  echo "ci: make $$target passed in $$((SECONDS - began)) s"; \
-	done; \
-	echo "ci: passed in $$((SECONDS - start)) s on $$(nproc) CPUs with J=$(J):$${times%,}"
+	@start=$$SECONDS; mkdir -p build; \
+	began=$$SECONDS; echo "ci: make lint started"; \
+	$(MAKE) --no-print-directory lint J=$(J) || { echo "ci: make lint FAILED after $$((SECONDS - began)) s"; exit 1; }; \
+	lint_time=$$((SECONDS - began)); echo "ci: make lint passed in $$lint_time s"; \
+	began=$$SECONDS; echo "ci: make test and make elab started"; \
+	( nice -n 10 $(MAKE) --no-print-directory elab J=$(ELAB_J); echo $$? > build/ci_elab.rc; \
+	  echo $$((SECONDS - began)) > build/ci_elab.seconds ) & elab_pid=$$!; \
+	test_rc=0; $(MAKE) --no-print-directory test J=$(J) || test_rc=$$?; \
+	test_time=$$((SECONDS - began)); wait $$elab_pid; \
+	elab_rc=$$(cat build/ci_elab.rc 2> /dev/null || echo 1); elab_time=$$(cat build/ci_elab.seconds 2> /dev/null || echo 0); \
+	if [ $$test_rc -ne 0 ]; then echo "ci: make test FAILED after $$test_time s"; exit 1; fi; \
+	echo "ci: make test passed in $$test_time s"; \
+	if [ "$$elab_rc" != "0" ]; then echo "ci: make elab FAILED after $$elab_time s"; exit 1; fi; \
+	echo "ci: make elab passed in $$elab_time s, beside make test"; \
+	began=$$SECONDS; echo "ci: make mutants started"; \
+	$(MAKE) --no-print-directory mutants J=$(J) || { echo "ci: make mutants FAILED after $$((SECONDS - began)) s"; exit 1; }; \
+	mutants_time=$$((SECONDS - began)); echo "ci: make mutants passed in $$mutants_time s"; \
+	echo "ci: passed in $$((SECONDS - start)) s on $$(nproc) CPUs with J=$(J): lint $$lint_time s, test $$test_time s, elab $$elab_time s beside test, mutants $$mutants_time s"
 
 clean:
 	rm -rf build obj_dir

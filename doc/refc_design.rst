@@ -225,12 +225,7 @@ reference rows and compares the bytes requested on ID 0 with the model.
 
 ``dv/tests/refc/long_runs`` lists two 3840x2160 runs that ``make test`` does not read, because they take about
 50 s (8 bits) and 150 s (10 bits). In every run the bytes requested on ID 0 equal the model's
-``window_fetch_bytes``. Run them with the model from the repository root, for example::
-
-   mkdir -p build/long && python3 dv/tests/refc/gen.py build/long +seed=11 +width=3840 +height=2160 +bits=10 +reads=0
-   cd build/long && ../tests/refc/obj/Vtb_refc +seed=11 +width=3840 +height=2160 +bits=10 +reads=0 +pace=0 ...
-
-with the remaining arguments of the line in ``long_runs``.
+``window_fetch_bytes``. ``make test-long T=refc`` runs them.
 
 .. list-table:: Measured results
    :header-rows: 1

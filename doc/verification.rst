@@ -50,6 +50,9 @@ that changed. A run passes when the simulator exits with status 0,
 printed a line that starts with ``TEST PASSED`` and printed no line with ``TEST FAILED``, ``%Error`` or
 ``%Fatal``. Build folders are ``build/tests/<name>``, and each run's log is ``build/tests/<name>/<run>/sim.log``.
 
+A test folder may also hold a file ``long_runs`` in the format of ``runs``, for runs too long for CI. ``make
+test-long`` runs them, on the same builds, and ``make test-long T=<name>`` runs those of one testbench.
+
 Top-level environment
 ~~~~~~~~~~~~~~~~~~~~~
 

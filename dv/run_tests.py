@@ -20,6 +20,7 @@ SKIP_FOLDERS = {"cases", "fixtures"}
 FAIL_PATTERN = re.compile(r"TEST FAILED|%Error|%Fatal")
 TAIL_LINES = 30
 BUILD_TOKENS = 4
+RUN_PRIORITY = 1000
 
 
 class Run:
@@ -32,6 +33,7 @@ class Run:
         self.reason = ""
         self.seconds = 0.0
         self.log = None
+        self.rank = 0
 
     @property
     def label(self):
@@ -253,7 +255,7 @@ class Runner:
         env = dict(os.environ)
         env["PYTHONPATH"] = os.pathsep.join(filter(None, [str(self.root / "dv" / "model"),
                                                           env.get("PYTHONPATH")]))
-        self.tokens.acquire(1)
+        self.tokens.acquire(1, RUN_PRIORITY + run.rank)
         self.say(f"run {run.label} started (seed {seed})")
         began = time.monotonic()
         timed_out = False
@@ -340,6 +342,15 @@ def source_size(root, file_list, depth=0):
             path = root / word
             total += path.stat().st_size if path.is_file() else 0
     return total
+
+
+# Seconds of each run in the summary of the last make test, when there is one
+def previous_seconds(path):
+    try:
+        records = json.loads(path.read_text())
+        return {f"{record['test']}/{record['run']}": float(record["seconds"]) for record in records if record["run"]}
+    except (OSError, ValueError, KeyError, TypeError):
+        return {}
 
 
 def judge(log, rc, timed_out):
@@ -462,11 +473,18 @@ def main():
     total = sum(len(test.runs) for test in tests)
     runner.say(f"{len(tests)} tests, {total} runs, {runner.jobs} jobs, root {runner.root}")
 
-    # Build the largest testbenches first, and run a built test ahead of any build still waiting
+    # Build the largest testbenches first and every testbench ahead of any run, because a build unlocks
+    # the most work. Then start the runs that took longest the last time, so that no long run is left to
+    # the end, and the runs of the larger testbenches first when there is no last time.
     builds = {test.build.name: test.build for test in tests}.values()
     ranked = sorted(builds, key=lambda build: -source_size(runner.root, build.folder / "test.f"))
     for rank, build in enumerate(ranked):
         build.rank = rank
+    last = previous_seconds(runner.root / "build" / ("test_long_summary.json" if args.long else "test_summary.json"))
+    order = sorted((run for build in ranked for test in build.tests for run in test.runs),
+                   key=lambda run: -last.get(run.label, 0.0))
+    for rank, run in enumerate(order):
+        run.rank = rank
     threads = [threading.Thread(target=runner.build_thread, args=(build,)) for build in ranked]
     for thread in threads:
         thread.start()
