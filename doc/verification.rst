@@ -671,7 +671,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - passed
    * - Source load
      - ``src``: 10 runs
-     - Every slot block, plane, decimated block and neighbor group against the testbench's picture model, partial CTUs, 8 and 10 bits, errors, abort, slow memory
+     - Every slot block, plane, decimated block and neighbor group against the testbench's picture model, partial CTUs, 8 and 10 bits, errors, abort, slow memory, the source beats of each picture and the LOAD schedule figure of each CTU
      - passed
    * - Slot ownership
      - ``make formal`` (``ring``)

@@ -1,6 +1,12 @@
 // Top-level test environment
 `include "jv_defs.vh"
 
+// Hierarchy of the pipeline under the design instance, for the stage statistics and the RECON taps. A
+// build whose pipeline sits one level down sets it with +define+JV_TOP_CORE=dut.<instance>.
+`ifndef JV_TOP_CORE
+`define JV_TOP_CORE dut
+`endif
+
 module jv_top_env;
   import jv_tb_pkg::*;
 
@@ -608,8 +614,8 @@ module jv_top_env;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int stage = 0; stage < 5; stage++) begin
-        if (dut.stat_valid[stage]) begin
-          automatic int count = int'(dut.stat_cycles[16 * stage +: 16]);
+        if (`JV_TOP_CORE.stat_valid[stage]) begin
+          automatic int count = int'(`JV_TOP_CORE.stat_cycles[16 * stage +: 16]);
           stage_reports[stage]++;
           if (count > stage_worst[stage]) stage_worst[stage] = count;
           if (count > `JV_STAGE_BOUND) begin
@@ -639,13 +645,13 @@ module jv_top_env;
   longint unsigned neighbor_units_checked = 0;
   longint unsigned availability_errors = 0;
 
-  wire         rec_in_take = dut.decide_valid && dut.decide_ready;
-  wire         rec_in_first = dut.decide_desc[`JV_DESC_FIRST];
-  wire [2:0]   rec_job_pop = dut.u_rec.u_core.job_pop;
-  wire [164:0] rec_job_data = dut.u_rec.u_core.job_data;
-  wire [2:0]   rec_nb_wr_en = dut.u_rec.u_core.nb_wr_en;
-  wire [5:0]   rec_ctu_col = dut.u_rec.u_core.ctu_col;
-  wire [5:0]   rec_ctu_row = dut.u_rec.u_core.ctu_row;
+  wire         rec_in_take = `JV_TOP_CORE.decide_valid && `JV_TOP_CORE.decide_ready;
+  wire         rec_in_first = `JV_TOP_CORE.decide_desc[`JV_DESC_FIRST];
+  wire [2:0]   rec_job_pop = `JV_TOP_CORE.u_rec.u_core.job_pop;
+  wire [164:0] rec_job_data = `JV_TOP_CORE.u_rec.u_core.job_data;
+  wire [2:0]   rec_nb_wr_en = `JV_TOP_CORE.u_rec.u_core.nb_wr_en;
+  wire [5:0]   rec_ctu_col = `JV_TOP_CORE.u_rec.u_core.ctu_col;
+  wire [5:0]   rec_ctu_row = `JV_TOP_CORE.u_rec.u_core.ctu_row;
   wire [5:0]   rec_wr_x [3];
   wire [5:0]   rec_wr_y [3];
   wire [2:0]   rec_wr_log2 [3];
@@ -653,11 +659,11 @@ module jv_top_env;
   wire [319:0] rec_wr_data [3];
 
   for (genvar comp = 0; comp < 3; comp++) begin : g_tap
-    assign rec_wr_x[comp] = dut.u_rec.u_core.nb_wr_x[comp];
-    assign rec_wr_y[comp] = dut.u_rec.u_core.nb_wr_y[comp];
-    assign rec_wr_log2[comp] = dut.u_rec.u_core.nb_wr_log2[comp];
-    assign rec_wr_beat[comp] = dut.u_rec.u_core.nb_wr_beat[comp];
-    assign rec_wr_data[comp] = dut.u_rec.u_core.nb_wr_data[comp];
+    assign rec_wr_x[comp] = `JV_TOP_CORE.u_rec.u_core.nb_wr_x[comp];
+    assign rec_wr_y[comp] = `JV_TOP_CORE.u_rec.u_core.nb_wr_y[comp];
+    assign rec_wr_log2[comp] = `JV_TOP_CORE.u_rec.u_core.nb_wr_log2[comp];
+    assign rec_wr_beat[comp] = `JV_TOP_CORE.u_rec.u_core.nb_wr_beat[comp];
+    assign rec_wr_data[comp] = `JV_TOP_CORE.u_rec.u_core.nb_wr_data[comp];
   end
 
   initial begin
