@@ -75,7 +75,8 @@ A test calls the environment by hierarchical name (``env.power_up()``, ``env.apb
 register access goes through the environment's one APB process, because Verilator copies a model task into each
 of its callers. The test ends with ``env.finish()``, which adds the checkers' and models' counts and prints the
 verdict. The define ``JV_TOP_STREAM`` builds the environment around ``jv_stream`` with ``jv_axis_source`` on
-``s_axis_*`` and its checker. A test module keeps its own monitors quiet until its ``main`` task runs, because
+``s_axis_*`` and its checker, and ``JV_TOP_CORE`` gives the path of the pipeline below the design instance
+(``dut`` by default) for the taps of the statistics and of RECON. A test module keeps its own monitors quiet until its ``main`` task runs, because
 every test module of the build is present in every run.
 
 Seeds
