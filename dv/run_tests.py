@@ -20,6 +20,7 @@ SKIP_FOLDERS = {"cases", "fixtures"}
 FAIL_PATTERN = re.compile(r"TEST FAILED|%Error|%Fatal")
 TAIL_LINES = 30
 BUILD_TOKENS = 4
+RUN_PRIORITY = 1000
 
 
 class Run:
@@ -32,6 +33,7 @@ class Run:
         self.reason = ""
         self.seconds = 0.0
         self.log = None
+        self.rank = 0
 
     @property
     def label(self):
@@ -39,10 +41,21 @@ class Run:
 
 
 class Test:
+    def __init__(self, name, folder, build):
+        self.name = name
+        self.folder = folder
+        self.build = build
+        self.runs = []
+        self.error = ""
+
+
+# One testbench binary, which several tests may share. A test folder with a file named "build" runs on
+# the testbench of the folder named in it, and tells the testbench which test to run by +test=<folder>.
+class Build:
     def __init__(self, name, folder):
         self.name = name
         self.folder = folder
-        self.runs = []
+        self.tests = []
         self.error = ""
         self.rank = 0
 
@@ -121,8 +134,8 @@ class Runner:
         print(f"\ninterrupted by signal {number}", flush=True)
         os._exit(1)
 
-    def build(self, test):
-        folder = self.root / "build" / "tests" / test.name
+    def build(self, bench):
+        folder = self.root / "build" / "tests" / bench.name
         obj = folder / "obj"
         stage = folder / "verilated"
         folder.mkdir(parents=True, exist_ok=True)
@@ -133,17 +146,17 @@ class Runner:
             "--cc", "--exe", "--main", "--timing", "--assert",
             "--x-assign", "unique", "--x-initial", "unique",
             "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
-            "--top-module", f"tb_{test.name}",
-            "+incdir+rtl/include", f"+incdir+dv/tests/{test.name}", "+incdir+dv/bfm",
-            "-f", f"dv/tests/{test.name}/test.f",
+            "--top-module", f"tb_{bench.name}",
+            "+incdir+rtl/include", f"+incdir+dv/tests/{bench.name}", "+incdir+dv/bfm",
+            "-f", f"dv/tests/{bench.name}/test.f",
             "--output-groups", str(BUILD_TOKENS),
         ]
         make_options = [f"OPT_FAST={self.opt}"]
         stamp = "\n".join([self.version, *options, *make_options]) + "\n"
 
         # Verilate on one CPU slot, since Verilator runs mostly on one thread, then compile on several
-        self.tokens.acquire(1, 1 + test.rank)
-        self.say(f"build {test.name} started")
+        self.tokens.acquire(1, 1 + bench.rank)
+        self.say(f"build {bench.name} started")
         began = time.monotonic()
         try:
             if stage.exists():
@@ -153,15 +166,16 @@ class Runner:
         finally:
             self.tokens.release(1)
         if rc == 0:
-            reused = self.prepare_objects(test, obj, stage, stamp)
+            reused = self.prepare_objects(bench, obj, stage, stamp)
             with open(log, "a") as handle:
                 handle.write(f"{reused} generated files unchanged, their objects kept\n")
             shutil.rmtree(stage)
+            self.say(f"build {bench.name} verilated ({time.monotonic() - began:.1f} s, {reused} files unchanged)")
             self.share_runtime(obj, stamp, False)
-            self.tokens.acquire(threads, 1 + test.rank)
+            self.tokens.acquire(threads, 1 + bench.rank)
             try:
                 remaining = self.build_timeout - (time.monotonic() - began)
-                rc, timed_out = self.execute(["make", "-C", str(obj), "-f", f"Vtb_{test.name}.mk",
+                rc, timed_out = self.execute(["make", "-C", str(obj), "-f", f"Vtb_{bench.name}.mk",
                                               "-j", str(threads), *make_options],
                                              self.root, log, remaining)
             finally:
@@ -169,24 +183,24 @@ class Runner:
             if rc == 0:
                 self.share_runtime(obj, stamp, True)
         seconds = time.monotonic() - began
-        binary = obj / f"Vtb_{test.name}"
+        binary = obj / f"Vtb_{bench.name}"
         if rc == 0 and binary.exists():
-            self.say(f"build {test.name} done ({seconds:.1f} s)")
+            self.say(f"build {bench.name} done ({seconds:.1f} s)")
             return binary
-        test.error = "build time-out" if timed_out else "build failed"
-        self.say(f"build {test.name} FAILED ({seconds:.1f} s), log {log}")
+        bench.error = "build time-out" if timed_out else "build failed"
+        self.say(f"build {bench.name} FAILED ({seconds:.1f} s), log {log}")
         self.print_tail(log)
         return None
 
     # Keep the objects of generated files that did not change, so that make compiles only the others.
     # A folder built with other options is dropped. A new folder starts from the same test's objects
     # under --reuse, which is how a mutant avoids recompiling the whole testbench.
-    def prepare_objects(self, test, obj, stage, stamp):
+    def prepare_objects(self, bench, obj, stage, stamp):
         stamp_file = obj / "build.stamp"
         if obj.exists() and (not stamp_file.exists() or stamp_file.read_text() != stamp):
             shutil.rmtree(obj)
         if not obj.exists():
-            seed = self.reuse / "build" / "tests" / test.name / "obj" if self.reuse else None
+            seed = self.reuse / "build" / "tests" / bench.name / "obj" if self.reuse else None
             if seed and (seed / "build.stamp").exists() and (seed / "build.stamp").read_text() == stamp:
                 shutil.copytree(seed, obj, symlinks=True)
             else:
@@ -241,13 +255,16 @@ class Runner:
         env = dict(os.environ)
         env["PYTHONPATH"] = os.pathsep.join(filter(None, [str(self.root / "dv" / "model"),
                                                           env.get("PYTHONPATH")]))
-        self.tokens.acquire(1)
+        self.tokens.acquire(1, RUN_PRIORITY + run.rank)
         self.say(f"run {run.label} started (seed {seed})")
         began = time.monotonic()
         timed_out = False
         rc = 0
         try:
             generator = run.test.folder / "gen.py"
+            plusargs = list(run.plusargs)
+            if run.test.build.name != run.test.name:
+                plusargs.append(f"+test={run.test.name}")
             if generator.exists():
                 rc, timed_out = self.execute(
                     [sys.executable, f"dv/tests/{run.test.name}/gen.py", str(folder), *run.plusargs],
@@ -255,7 +272,7 @@ class Runner:
             if rc == 0 and not timed_out:
                 remaining = self.timeout - (time.monotonic() - began)
                 rc, timed_out = self.execute(
-                    [str(binary), *run.plusargs, "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                    [str(binary), *plusargs, "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
                     folder, run.log, remaining, env)
         finally:
             self.tokens.release(1)
@@ -280,16 +297,17 @@ class Runner:
                 print("    " + line)
             print("----", flush=True)
 
-    def test_thread(self, test):
-        binary = self.build(test)
+    def build_thread(self, build):
+        binary = self.build(build)
+        runs = [run for test in build.tests for run in test.runs]
         if binary is None:
-            for run in test.runs:
+            for run in runs:
                 run.status = "build-error"
-                run.reason = test.error
+                run.reason = build.error
             return
         if self.build_only:
             return
-        threads = [threading.Thread(target=self.simulate, args=(run, binary)) for run in test.runs]
+        threads = [threading.Thread(target=self.simulate, args=(run, binary)) for run in runs]
         for thread in threads:
             thread.start()
         for thread in threads:
@@ -326,6 +344,15 @@ def source_size(root, file_list, depth=0):
     return total
 
 
+# Seconds of each run in the summary of the last make test, when there is one
+def previous_seconds(path):
+    try:
+        records = json.loads(path.read_text())
+        return {f"{record['test']}/{record['run']}": float(record["seconds"]) for record in records if record["run"]}
+    except (OSError, ValueError, KeyError, TypeError):
+        return {}
+
+
 def judge(log, rc, timed_out):
     if timed_out:
         return False, "wall-clock time-out"
@@ -341,10 +368,10 @@ def judge(log, rc, timed_out):
     return True, ""
 
 
-def parse_runs(test):
-    runs_file = test.folder / "runs"
+def parse_runs(test, long):
+    runs_file = test.folder / ("long_runs" if long else "runs")
     if not runs_file.exists():
-        test.error = "no runs file"
+        test.error = "" if long else "no runs file"
         return
     seen = set()
     for number, raw in enumerate(runs_file.read_text().splitlines(), 1):
@@ -361,29 +388,52 @@ def parse_runs(test):
             return
         seen.add(fields[0])
         test.runs.append(Run(test, fields[0], fields[1:], xfail))
-    if not test.runs:
+    if not test.runs and not long:
         test.error = "runs file lists no run"
 
 
-def discover(root, only, run_names):
+# The folder whose testbench a test folder runs on: its own, or the one its build file names
+def build_name(folder):
+    link = folder / "build"
+    return link.read_text().strip() if link.is_file() else folder.name
+
+
+def discover(root, only, run_names, long):
     tests_root = root / "dv" / "tests"
     folders = sorted(path for path in tests_root.iterdir()
-                     if path.is_dir() and path.name not in SKIP_FOLDERS and (path / "test.f").exists()) \
+                     if path.is_dir() and path.name not in SKIP_FOLDERS
+                     and ((path / "test.f").exists() or (path / "build").exists())) \
         if tests_root.is_dir() else []
-    tests = [Test(path.name, path) for path in folders]
+    builds = {}
+    tests = []
     problems = []
+    for path in folders:
+        name = build_name(path)
+        if not (tests_root / name / "test.f").is_file():
+            problems.append(f"{path.name}: no test.f in the build folder {name}")
+            continue
+        builds.setdefault(name, Build(name, tests_root / name))
+        tests.append(Test(path.name, path, builds[name]))
+
+    # A folder that only builds the testbench of other tests has no runs file
+    shared = {test.build.name for test in tests if test.build.name != test.name}
+    tests = [test for test in tests if not (test.name in shared and not (test.folder / "runs").exists())]
     if only:
         names = {test.name for test in tests}
         problems += [f"no test folder with a test.f named {name}" for name in sorted(only - names)]
         tests = [test for test in tests if test.name in only]
     for test in tests:
-        parse_runs(test)
+        parse_runs(test, long)
+    if long:
+        tests = [test for test in tests if test.runs or test.error]
         if run_names:
             test.runs = [run for run in test.runs if run.name in run_names]
     if run_names:
         tests = [test for test in tests if test.runs or test.error]
         found = {run.name for test in tests for run in test.runs}
         problems += [f"no run named {name} in the selected tests" for name in sorted(run_names - found)]
+    for test in tests:
+        test.build.tests.append(test)
     return tests, problems
 
 
@@ -404,12 +454,14 @@ def main():
     parser.add_argument("--reuse", help="repository root whose test builds seed new build folders")
     parser.add_argument("--build-only", action="store_true", help="build the selected tests without running them")
     parser.add_argument("--summary", help="write the outcome of every run to this JSON file")
+    parser.add_argument("--long", action="store_true",
+                        help="run the lines of each test's long_runs file instead of its runs file")
     args = parser.parse_args()
 
     runner = Runner(args)
     signal.signal(signal.SIGTERM, runner.interrupt)
     signal.signal(signal.SIGINT, runner.interrupt)
-    tests, problems = discover(runner.root, split_names(args.only), split_names(args.run))
+    tests, problems = discover(runner.root, split_names(args.only), split_names(args.run), args.long)
     for problem in problems:
         print(f"error: {problem}", flush=True)
 
@@ -421,11 +473,19 @@ def main():
     total = sum(len(test.runs) for test in tests)
     runner.say(f"{len(tests)} tests, {total} runs, {runner.jobs} jobs, root {runner.root}")
 
-    # Build the largest testbenches first, and run a built test ahead of any build still waiting
-    ranked = sorted(tests, key=lambda test: -source_size(runner.root, test.folder / "test.f"))
-    for rank, test in enumerate(ranked):
-        test.rank = rank
-    threads = [threading.Thread(target=runner.test_thread, args=(test,)) for test in ranked]
+    # Build the largest testbenches first and every testbench ahead of any run, because a build unlocks
+    # the most work. Then start the runs that took longest the last time, so that no long run is left to
+    # the end, and the runs of the larger testbenches first when there is no last time.
+    builds = {test.build.name: test.build for test in tests}.values()
+    ranked = sorted(builds, key=lambda build: -source_size(runner.root, build.folder / "test.f"))
+    for rank, build in enumerate(ranked):
+        build.rank = rank
+    last = previous_seconds(runner.root / "build" / ("test_long_summary.json" if args.long else "test_summary.json"))
+    order = sorted((run for build in ranked for test in build.tests for run in test.runs),
+                   key=lambda run: -last.get(run.label, 0.0))
+    for rank, run in enumerate(order):
+        run.rank = rank
+    threads = [threading.Thread(target=runner.build_thread, args=(build,)) for build in ranked]
     for thread in threads:
         thread.start()
     for thread in threads:
@@ -447,8 +507,8 @@ def main():
         Path(args.summary).write_text(json.dumps(records, indent=1) + "\n")
 
     if args.build_only:
-        failed = [test.name for test in tests if test.error] + [test.name for test in broken]
-        print(f"{sum(not test.error for test in tests)} built, {len(failed)} failed"
+        failed = [build.name for build in builds if build.error] + [test.name for test in broken]
+        print(f"{sum(not build.error for build in builds)} built, {len(failed)} failed"
               + (f": {' '.join(failed)}" if failed else ""), flush=True)
         return 0 if not failed and not problems and tests else 1
 
