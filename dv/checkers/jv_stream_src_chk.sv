@@ -120,6 +120,32 @@ module jv_stream_src_chk (
   a_budget :
   assert property (@(posedge clk) disable iff (!rst_n) stat_valid |-> stat_cycles <= `JV_STAGE_BOUND)
   else $error("jv_stream_src: LOAD took %0d busy cycles", stat_cycles);
+
+  // Hold each CTU to the schedule figure of its 8x8 blocks, plus 64 cycles of fill and drain
+  reg  [ 6:0] load_width_reg;
+  reg  [ 6:0] load_height_reg;
+  wire [12:0] load_blocks = {10'd0, load_width_reg[6:3]} * {10'd0, load_height_reg[6:3]};
+  wire [15:0] load_figure = 16'd3 * {3'd0, load_blocks} + 16'd32;
+  wire [15:0] load_limit = load_figure + 16'd64;
+
+  always @(posedge clk) begin
+    if (ctu_valid && ctu_ready) begin
+      load_width_reg  <= ctu_desc[`JV_DESC_WIDTH];
+      load_height_reg <= ctu_desc[`JV_DESC_HEIGHT];
+    end
+  end
+
+  a_load_figure :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_valid |-> stat_cycles <= load_limit)
+  else
+    $error(
+        "jv_stream_src: LOAD took %0d busy cycles on a %0dx%0d CTU, figure %0d",
+        stat_cycles,
+        load_width_reg,
+        load_height_reg,
+        load_figure
+    );
+
   a_abort_ready :
   assert property (@(posedge clk) disable iff (!rst_n) aborting |-> !ctu_ready)
   else $error("jv_stream_src: CTU accepted during abort");

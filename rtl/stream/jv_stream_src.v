@@ -340,27 +340,38 @@ module jv_stream_src #(
       .done          (load_done)
   );
 
+  // A size of 64 wraps to 0 in six bits, so its last column or line is 63
+  wire [6:0] accept_width = ctu_desc[`JV_DESC_WIDTH];
+  wire [6:0] accept_height = ctu_desc[`JV_DESC_HEIGHT];
+  wire [5:0] accept_width_last = accept_width[5:0] - 6'd1;
+  wire [5:0] accept_height_last = accept_height[5:0] - 6'd1;
+
+  // The slot keeps the CTU size, so its read ports repeat the edge into the part that is not loaded
   jv_src_store u_store (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .wr_slot     (wr_slot),
-      .wr_main_we  (wr_main_we),
-      .wr_main_addr(wr_main_addr),
-      .wr_main_data(wr_main_data),
-      .wr_nb_we    (wr_nb_we),
-      .wr_nb_addr  (wr_nb_addr),
-      .wr_nb_data  (wr_nb_data),
-      .rd_en       (rd_en),
-      .rd_slot     (rd_slot),
-      .rd_plane    (rd_plane),
-      .rd_block_x  (rd_block_x),
-      .rd_block_y  (rd_block_y),
-      .rd_data     (rd_data),
-      .nb_en       (nb_en),
-      .nb_slot     (nb_slot),
-      .nb_line     (nb_line),
-      .nb_group    (nb_group),
-      .nb_data     (nb_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .geom_we         (accept),
+      .geom_slot       (prod_slot),
+      .geom_width_last (accept_width_last),
+      .geom_height_last(accept_height_last),
+      .wr_slot         (wr_slot),
+      .wr_main_we      (wr_main_we),
+      .wr_main_addr    (wr_main_addr),
+      .wr_main_data    (wr_main_data),
+      .wr_nb_we        (wr_nb_we),
+      .wr_nb_addr      (wr_nb_addr),
+      .wr_nb_data      (wr_nb_data),
+      .rd_en           (rd_en),
+      .rd_slot         (rd_slot),
+      .rd_plane        (rd_plane),
+      .rd_block_x      (rd_block_x),
+      .rd_block_y      (rd_block_y),
+      .rd_data         (rd_data),
+      .nb_en           (nb_en),
+      .nb_slot         (nb_slot),
+      .nb_line         (nb_line),
+      .nb_group        (nb_group),
+      .nb_data         (nb_data)
   );
 
   // Busy cycles exclude waits for the row to land and for the output slot
@@ -378,7 +389,7 @@ module jv_stream_src #(
 
   // Leave the observation nets to the bound checker
   wire unused = &{1'b0, ring_count, pair_count, half_state0, half_state1, fifo_count, load_waiting, rs_half,
-                  read_half, read_pair};
+                  read_half, read_pair, accept_width[6], accept_height[6]};
 
   assign ctu_ready = state_reg == STATE_IDLE && prod_ready && !aborting;
   assign out_valid = out_valid_reg;

@@ -86,8 +86,9 @@ module jv_stream_src_load #(
   localparam [2:0] STATE_ABOVE = 3'd3;
   localparam [2:0] STATE_TAIL = 3'd4;
 
-  localparam [6:0] MAIN_LAST = 7'd95;
+  localparam [6:0] CHROMA_FIRST = 7'd64;
   localparam [6:0] ABOVE_LAST = 7'd9;
+  localparam [6:0] FILL_FIRST = 7'd2;
   localparam [3:0] TAIL_LAST = 4'd8;
 
   integer i;
@@ -124,6 +125,16 @@ module jv_stream_src_load #(
   wire issue = read_phase && (state_reg == STATE_MAIN || state_reg == STATE_ABOVE) && !aborting;
   wire above_issue = issue && state_reg == STATE_ABOVE;
 
+  // Read only the bands and word pairs inside the picture, the edge pair of a band first
+  wire chroma_step = step_reg[6];
+  wire [3:0] band = chroma_step ? {1'b0, step_reg[4:2]} : step_reg[5:2];
+  wire [1:0] luma_index_last = last_word[2] ? 2'd3 : last_word[1:0];
+  wire [1:0] index_last = chroma_step ? chroma_last_word : luma_index_last;
+  wire [3:0] band_last = chroma_step ? {1'b0, chroma_last_line[4:2]} : luma_last_line[5:2];
+  wire band_end = step_reg[1:0] == index_last;
+  wire part_end = band == band_last;
+  wire [1:0] pair_word = (chroma_step ? chroma_last_word : last_word[1:0]) - step_reg[1:0];
+
   // Sequence the CTU
   always @(posedge clk) begin
     if (!rst_n || aborting) begin
@@ -144,11 +155,15 @@ module jv_stream_src_load #(
           end
         end
         STATE_MAIN: begin
-          if (issue) begin
-            step_reg <= (step_reg == MAIN_LAST) ? 7'd0 : step_reg + 7'd1;
-            if (step_reg == MAIN_LAST) begin
-              state_reg <= STATE_ABOVE;
-            end
+          if (issue && !band_end) begin
+            step_reg <= step_reg + 7'd1;
+          end else if (issue && !part_end) begin
+            step_reg <= {step_reg[6], step_reg[5:2] + 4'd1, 2'b00};
+          end else if (issue && !chroma_step) begin
+            step_reg <= CHROMA_FIRST;
+          end else if (issue) begin
+            step_reg  <= 7'd0;
+            state_reg <= STATE_ABOVE;
           end
         end
         STATE_ABOVE: begin
@@ -189,10 +204,6 @@ module jv_stream_src_load #(
     end
   end
 
-  // Address the four lines and two words of a main read, or the words of an above entry
-  wire chroma_step = step_reg[6];
-  wire [3:0] band = chroma_step ? {1'b0, step_reg[4:2]} : step_reg[5:2];
-  wire [1:0] pair_word = step_reg[1:0] + (chroma_step ? chroma_last_word : last_word[1:0]);
   wire [5:0] first_line = {band, 2'b00};
   wire lane_a_on = chroma_step ? pair_word <= chroma_last_word : {1'b0, pair_word} <= last_word;
   wire lane_b_on = chroma_step ? pair_word <= chroma_last_word : {1'b1, pair_word} <= last_word;
@@ -209,14 +220,10 @@ module jv_stream_src_load #(
   reg [7:0] lane_on;
   reg [7:0] store_line[0:3];
   reg [ROW_ADDR_W-1:0] lane_addr[0:7];
-  reg [5:0] next_line;
-  reg [5:0] line_last;
 
   always @(*) begin
-    line_last = chroma_step ? chroma_last_line : luma_last_line;
     for (i = 0; i < 4; i = i + 1) begin
-      next_line = first_line + i[5:0];
-      lane_line[i] = next_line > line_last ? line_last : next_line;
+      lane_line[i]  = first_line + i[5:0];
       store_line[i] = {2'b00, lane_line[i]} + (chroma_step ? 8'd64 : 8'd0) + (half_reg ? 8'd96 : 8'd0);
     end
     for (l = 0; l < 8; l = l + 1) begin
@@ -260,7 +267,7 @@ module jv_stream_src_load #(
   reg main1_reg;
   reg chroma1_reg;
   reg ring1_reg;
-  reg [1:0] index1_reg;
+  reg band_end1_reg;
   reg [1:0] word1_reg;
   reg [3:0] band1_reg;
   reg on_a1_reg;
@@ -273,7 +280,7 @@ module jv_stream_src_load #(
   reg valid2_reg;
   reg main2_reg;
   reg chroma2_reg;
-  reg [1:0] index2_reg;
+  reg band_end2_reg;
   reg [1:0] word2_reg;
   reg [3:0] band2_reg;
   reg on_a2_reg;
@@ -297,7 +304,7 @@ module jv_stream_src_load #(
     main1_reg         <= state_reg == STATE_MAIN;
     chroma1_reg       <= state_reg == STATE_MAIN ? chroma_step : above_chroma;
     ring1_reg         <= from_ring;
-    index1_reg        <= step_reg[1:0];
+    band_end1_reg     <= band_end;
     word1_reg         <= pair_word;
     band1_reg         <= band;
     on_a1_reg         <= lane_a_on;
@@ -311,7 +318,7 @@ module jv_stream_src_load #(
 
     main2_reg         <= main1_reg;
     chroma2_reg       <= chroma1_reg;
-    index2_reg        <= index1_reg;
+    band_end2_reg     <= band_end1_reg;
     word2_reg         <= word1_reg;
     band2_reg         <= band1_reg;
     on_a2_reg         <= on_a1_reg;
@@ -423,10 +430,31 @@ module jv_stream_src_load #(
     round_b_high = sum_b_high + 14'd8;
   end
 
+  // Decimate the band's last line alone, the rows below the picture repeating it
+  reg [11:0] line_a_low;
+  reg [11:0] line_a_high;
+  reg [11:0] line_b_low;
+  reg [11:0] line_b_high;
+
+  always @(*) begin
+    line_a_low  = 12'd2;
+    line_a_high = 12'd2;
+    line_b_low  = 12'd2;
+    line_b_high = 12'd2;
+    for (t = 0; t < 4; t = t + 1) begin
+      line_a_low  = line_a_low + {2'd0, word_a[3][SW*t+:SW]};
+      line_a_high = line_a_high + {2'd0, word_a[3][SW*(t+4)+:SW]};
+      line_b_low  = line_b_low + {2'd0, word_b[3][SW*t+:SW]};
+      line_b_high = line_b_high + {2'd0, word_b[3][SW*(t+4)+:SW]};
+    end
+  end
+
   wire unused_round = ^{round_a_low[3:0], round_a_high[3:0], round_b_low[3:0], round_b_high[3:0],
+                        line_a_low[1:0], line_a_high[1:0], line_b_low[1:0], line_b_high[1:0],
                         picture_last[2:0], picture_chroma_last[2:0], width_minus[3:0], start_width[6]};
 
   reg [GW-1:0] decimated_reg[0:1];
+  reg [GW-1:0] line_mean_reg[0:1];
   reg decimated_ready_reg;
   reg [3:0] decimated_row_reg;
   wire luma_data = main_data && !chroma2_reg;
@@ -435,7 +463,56 @@ module jv_stream_src_load #(
     if (luma_data) begin
       decimated_reg[0][SW*(2*word2_reg)+:2*SW] <= {round_a_high[13:4], round_a_low[13:4]};
       decimated_reg[1][SW*(2*word2_reg)+:2*SW] <= {round_b_high[13:4], round_b_low[13:4]};
+      line_mean_reg[0][SW*(2*word2_reg)+:2*SW] <= {line_a_high[11:2], line_a_low[11:2]};
+      line_mean_reg[1][SW*(2*word2_reg)+:2*SW] <= {line_b_high[11:2], line_b_low[11:2]};
       decimated_row_reg                        <= band2_reg;
+    end
+  end
+
+  // Fill the means of word pairs right of a narrow CTU, which are not read, from the edge samples
+  reg [11:0] edge_sum;
+  reg [SW-1:0] edge_mean;
+  reg [GW-1:0] decimated_row[0:1];
+  reg [GW-1:0] line_row[0:1];
+
+  always @(*) begin
+    edge_sum = 12'd2;
+    for (i = 0; i < 4; i = i + 1) begin
+      edge_sum = edge_sum + {2'd0, held_a_reg[i]};
+    end
+    edge_mean = edge_sum[11:2];
+    for (i = 0; i < 2; i = i + 1) begin
+      for (t = 0; t < 4; t = t + 1) begin
+        if ({1'b0, t[1:0]} > last_word) begin
+          decimated_row[i][SW*(2*t)+:2*SW] = {edge_mean, edge_mean};
+          line_row[i][SW*(2*t)+:2*SW]      = {held_a_reg[3], held_a_reg[3]};
+        end else begin
+          decimated_row[i][SW*(2*t)+:2*SW] = decimated_reg[i][SW*(2*t)+:2*SW];
+          line_row[i][SW*(2*t)+:2*SW]      = line_mean_reg[i][SW*(2*t)+:2*SW];
+        end
+      end
+    end
+  end
+
+  // Keep the last band's line means for the rows below the picture
+  reg [GW-1:0] below_reg[0:1];
+  reg [4:0] fill_row_reg;
+  wire fill_active = !fill_row_reg[4] && (state_reg == STATE_TAIL || (state_reg == STATE_ABOVE && step_reg >= FILL_FIRST));
+
+  always @(posedge clk) begin
+    if (decimated_ready_reg) begin
+      below_reg[0] <= line_row[0];
+      below_reg[1] <= line_row[1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_row_reg <= 5'h10;
+    end else if (state_reg == STATE_WAIT) begin
+      fill_row_reg <= {1'b0, luma_last_line[5:2]} + 5'd1;
+    end else if (fill_active) begin
+      fill_row_reg <= fill_row_reg + 5'd1;
     end
   end
 
@@ -443,7 +520,7 @@ module jv_stream_src_load #(
     if (!rst_n || aborting) begin
       decimated_ready_reg <= 1'b0;
     end else begin
-      decimated_ready_reg <= luma_data && index2_reg == 2'd3;
+      decimated_ready_reg <= luma_data && band_end2_reg;
     end
   end
 
@@ -581,12 +658,14 @@ module jv_stream_src_load #(
   reg [  2:0] group;
   reg [  1:0] group_bank;
   reg [  1:0] tail_step;
+  reg [  5:0] left_line;
 
   always @(*) begin
     nb_we_next   = 4'd0;
     nb_addr_next = 16'd0;
     nb_data_next = 320'd0;
     tail_step    = 2'd0;
+    left_line    = 6'd0;
     if (above_data && above_index2_reg != 3'd0 && !chroma2_reg) begin
       for (i = 0; i < 4; i = i + 1) begin
         nb_we_next[i]          = 1'b1;
@@ -623,19 +702,25 @@ module jv_stream_src_load #(
           2'd0, 2'd1: begin
             nb_addr_next[4*i+:4] = 4'd5 + {3'd0, tail_step[0]};
             for (t = 0; t < 8; t = t + 1) begin
-              nb_data_next[GW*i+SW*t+:SW] = left_luma_reg[{tail_step[0], i[1:0], t[2:0]}];
+              left_line = {tail_step[0], i[1:0], t[2:0]};
+              left_line = (left_line > luma_last_line) ? luma_last_line : left_line;
+              nb_data_next[GW*i+SW*t+:SW] = left_luma_reg[left_line];
             end
           end
           2'd2: begin
             nb_addr_next[4*i+:4] = 4'd10;
             for (t = 0; t < 8; t = t + 1) begin
-              nb_data_next[GW*i+SW*t+:SW] = left_cb_reg[{i[1:0], t[2:0]}];
+              left_line = {1'b0, i[1:0], t[2:0]};
+              left_line = (left_line > chroma_last_line) ? chroma_last_line : left_line;
+              nb_data_next[GW*i+SW*t+:SW] = left_cb_reg[left_line[4:0]];
             end
           end
           default: begin
             nb_addr_next[4*(i^2)+:4] = 4'd14;
             for (t = 0; t < 8; t = t + 1) begin
-              nb_data_next[GW*(i^2)+SW*t+:SW] = left_cr_reg[{i[1:0], t[2:0]}];
+              left_line = {1'b0, i[1:0], t[2:0]};
+              left_line = (left_line > chroma_last_line) ? chroma_last_line : left_line;
+              nb_data_next[GW*(i^2)+SW*t+:SW] = left_cr_reg[left_line[4:0]];
             end
           end
         endcase
@@ -666,16 +751,18 @@ module jv_stream_src_load #(
   reg [ 63:0] decimated_addr;
   reg [639:0] decimated_data;
   reg [  2:0] decimated_bank;
+  reg [  3:0] decimated_line;
 
   always @(*) begin
     decimated_we   = 8'd0;
     decimated_addr = 64'd0;
     decimated_data = 640'd0;
+    decimated_line = fill_active ? fill_row_reg[3:0] : decimated_row_reg;
     for (i = 0; i < 2; i = i + 1) begin
-      decimated_bank                        = decimated_row_reg[2:0] + i[2:0];
-      decimated_we[decimated_bank]          = decimated_ready_reg;
-      decimated_addr[8*decimated_bank+:8]   = 8'd128 + {6'd0, decimated_row_reg[3], i[0]};
-      decimated_data[GW*decimated_bank+:GW] = decimated_reg[i];
+      decimated_bank                        = decimated_line[2:0] + i[2:0];
+      decimated_we[decimated_bank]          = decimated_ready_reg || fill_active;
+      decimated_addr[8*decimated_bank+:8]   = 8'd128 + {6'd0, decimated_line[3], i[0]};
+      decimated_data[GW*decimated_bank+:GW] = fill_active ? below_reg[i] : decimated_row[i];
     end
   end
 

@@ -262,7 +262,10 @@ module tb_stream;
       ctu_valid <= 1'b0;
       ctu_desc  <= '0;
     end else begin
-      if (ctu_valid && ctu_ready && !aborting) sent.push_back(desc_queue.pop_front());
+      if (ctu_valid && ctu_ready && !aborting) begin
+        stat_sizes.push_back(256 * int'(ctu_desc[`JV_DESC_WIDTH]) + int'(ctu_desc[`JV_DESC_HEIGHT]));
+        sent.push_back(desc_queue.pop_front());
+      end
       if (aborting) begin
         ctu_valid <= 1'b0;
       end else if (!ctu_valid || ctu_ready) begin
@@ -312,7 +315,9 @@ module tb_stream;
   int released_count;
   int stat_count;
   int stat_max;
-  int stat_full_max;
+  int stat_fill_max;
+  int stat_sizes[$];
+  bit size_reported[int];
   longint unsigned block_reads;
   longint unsigned neighbor_reads;
   int pictures_loaded[MAX_PICTURES];
@@ -406,6 +411,7 @@ module tb_stream;
 
   always @(posedge clk) begin
     if (!rst_n || aborting) begin
+      stat_sizes.delete();
       out_ready <= 1'b0;
       src_release <= 1'b0;
       rd_en <= '0;
@@ -438,6 +444,21 @@ module tb_stream;
       if (stat_valid) begin
         stat_count++;
         if (int'(stat_cycles) > stat_max) stat_max = int'(stat_cycles);
+        if (stat_sizes.size() == 0) begin
+          fail("busy report with no CTU accepted");
+        end else begin
+          automatic int size = stat_sizes.pop_front();
+          automatic int figure = 3 * ((size / 256) / 8) * ((size % 256) / 8) + 32;
+          if (int'(stat_cycles) - figure > stat_fill_max) stat_fill_max = int'(stat_cycles) - figure;
+          if (int'(stat_cycles) > figure + 64) begin
+            fail($sformatf("LOAD took %0d busy cycles on a %0dx%0d CTU, figure %0d plus 64", stat_cycles, size / 256,
+                           size % 256, figure));
+          end
+          if (!size_reported.exists(size)) begin
+            size_reported[size] = 1'b1;
+            $display("LOAD busy cycles of a %0dx%0d CTU: %0d, figure %0d", size / 256, size % 256, stat_cycles, figure);
+          end
+        end
       end
 
       // Read the oldest CTU that is not yet read
@@ -716,7 +737,8 @@ module tb_stream;
     $display("source: %0d beats, %0d stall cycles, %0d cycles with s_axis_tready low, %0d row-end stalls",
              source.beats_sent, source.stall_cycles, ready_low_cycles, stalls);
     $display("errors: %0d line length, %0d early start", line_errors, sof_errors);
-    $display("LOAD busy cycles: %0d CTUs reported, max %0d (bound %0d)", stat_count, stat_max, `JV_STAGE_BOUND);
+    $display("LOAD busy cycles: %0d CTUs reported, max %0d (bound %0d), at most %0d over the figure", stat_count,
+             stat_max, `JV_STAGE_BOUND, stat_fill_max);
     if (stat_count < released_count) fail($sformatf("%0d busy reports for %0d CTUs", stat_count, released_count));
     if (released_count == 0) fail("no CTU was loaded");
     if (axis_check.failures != 0) fail($sformatf("%0d stream protocol failures", axis_check.failures));
