@@ -137,8 +137,8 @@ line pulses ``err_sof`` and is held. The line in progress is padded as a short l
 picture is replayed from the ring: a luma line repeats the last luma line received and a CbCr line the last CbCr
 line. The replay reads the ring in odd cycles, where LOAD never reads it. Every row of the cut picture is then
 complete, the descriptors of ``jv_ctl`` find their rows, and the held beat starts the next picture. If the cut
-comes before the picture's first CbCr line, no CbCr line exists to repeat and the chroma of the picture is
-unspecified.
+comes before the picture's first CbCr line, there is no CbCr line to repeat, so the replayed CbCr lines take the
+mid-level value (128 at 8 bits, 512 at 10 bits) in place of the ring entry.
 
 While ``aborting`` is high every beat is taken and dropped, the FIFO is cleared, both halves are freed, and
 the pair ring and the source slot ring are flushed. After the abort, beats are dropped until a ``tuser[0]``
@@ -248,7 +248,6 @@ Known limitations
   blocks.
 * ``s_axis_tready`` is low while a short line or a cut picture is padded, as the table above lists, and not only
   while the store is full.
-* A picture cut before its first CbCr line has unspecified chroma.
 * Synthesis has not been run.
 
 RAMs

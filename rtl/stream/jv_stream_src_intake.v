@@ -118,6 +118,7 @@ module jv_stream_src_intake #(
   reg [32*SW-1:0] entry_reg;
   reg [1:0] luma_source_reg;
   reg [1:0] chroma_source_reg;
+  reg chroma_seen_reg;
   reg replay_read_reg;
   reg replay_have_reg;
   reg [32*SW-1:0] replay_entry_reg;
@@ -159,9 +160,14 @@ module jv_stream_src_intake #(
   wire [SW-1:0] replay_cr0 = replay_entry_reg[SW*(16+2*replay_index)+:SW];
   wire [SW-1:0] replay_cr1 = replay_entry_reg[SW*(16+2*replay_index+1)+:SW];
 
+  // A picture cut before its first CbCr line has no chroma to repeat, so its Cb and Cr lines take mid-level
+  wire [SW-1:0] chroma_middle = ten_bit ? 10'd512 : 10'd128;
+
   reg [4*SW-1:0] synthetic_samples;
   always @(*) begin
-    if (state_reg == STATE_REPEAT) begin
+    if (state_reg == STATE_REPEAT && chroma && !chroma_seen_reg) begin
+      synthetic_samples = {4{chroma_middle}};
+    end else if (state_reg == STATE_REPEAT) begin
       synthetic_samples = chroma ? {replay_cr1, replay_cb1, replay_cr0, replay_cb0} :
           {replay_y3, replay_y2, replay_y1, replay_y0};
     end else begin
@@ -401,6 +407,15 @@ module jv_stream_src_intake #(
       if (beat_use && line_end && chroma) begin
         chroma_source_reg <= pair_slot;
       end
+    end
+  end
+
+  // Note whether the picture has a CbCr line yet
+  always @(posedge clk) begin
+    if (!rst_n || aborting || (axis_use && starting)) begin
+      chroma_seen_reg <= 1'b0;
+    end else if (beat_use && line_end && chroma) begin
+      chroma_seen_reg <= 1'b1;
     end
   end
 

@@ -38,7 +38,7 @@ def stream_lines(height):
     return order
 
 
-def apply_fault(planes, kind, line, beats):
+def apply_fault(planes, kind, line, beats, bits):
     """The picture as the unit must hold it after a short line or an early start of frame."""
     y, cb, cr = (plane.copy() for plane in planes)
     height, width = y.shape
@@ -52,15 +52,19 @@ def apply_fault(planes, kind, line, beats):
             cb[row, 2 * count:] = cb[row, 2 * count - 1]
             cr[row, 2 * count:] = cr[row, 2 * count - 1]
     elif kind == "sof":
-        # Lines from the cut on repeat the last luma and CbCr line that arrived
+        # Lines from the cut on repeat the last luma and CbCr line that arrived. Without a CbCr line, the
+        # chroma of the picture is mid-level
         last_y = max(row for plane, row in order[:line] if plane == "y")
-        last_c = max(row for plane, row in order[:line] if plane == "c")
+        chroma_rows = [row for plane, row in order[:line] if plane == "c"]
         for plane, row in order[line:]:
             if plane == "y":
                 y[row] = y[last_y]
+            elif chroma_rows:
+                cb[row] = cb[chroma_rows[-1]]
+                cr[row] = cr[chroma_rows[-1]]
             else:
-                cb[row] = cb[last_c]
-                cr[row] = cr[last_c]
+                cb[row] = 1 << (bits - 1)
+                cr[row] = 1 << (bits - 1)
     return y, cb, cr
 
 
@@ -125,7 +129,7 @@ def main():
 
             planes = (y, cb, cr)
             if index == fault_picture and fault in ("short", "sof"):
-                planes = apply_fault(planes, fault, fault_line, fault_beats)
+                planes = apply_fault(planes, fault, fault_line, fault_beats, bits)
             columns = -(-width // CTU)
             rows = -(-height // CTU)
             expected = []
