@@ -751,18 +751,29 @@ module jv_stream_src_load #(
   reg [ 63:0] decimated_addr;
   reg [639:0] decimated_data;
   reg [  2:0] decimated_bank;
-  reg [  3:0] decimated_line;
 
   always @(*) begin
     decimated_we   = 8'd0;
     decimated_addr = 64'd0;
     decimated_data = 640'd0;
-    decimated_line = fill_active ? fill_row_reg[3:0] : decimated_row_reg;
     for (i = 0; i < 2; i = i + 1) begin
-      decimated_bank                        = decimated_line[2:0] + i[2:0];
-      decimated_we[decimated_bank]          = decimated_ready_reg || fill_active;
-      decimated_addr[8*decimated_bank+:8]   = 8'd128 + {6'd0, decimated_line[3], i[0]};
-      decimated_data[GW*decimated_bank+:GW] = fill_active ? below_reg[i] : decimated_row[i];
+      decimated_bank                        = decimated_row_reg[2:0] + i[2:0];
+      decimated_we[decimated_bank]          = decimated_ready_reg;
+      decimated_addr[8*decimated_bank+:8]   = 8'd128 + {6'd0, decimated_row_reg[3], i[0]};
+      decimated_data[GW*decimated_bank+:GW] = decimated_row[i];
+    end
+
+    // Rows below the picture, written after the last band
+    if (fill_active) begin
+      decimated_we   = 8'd0;
+      decimated_addr = 64'd0;
+      decimated_data = 640'd0;
+      for (i = 0; i < 2; i = i + 1) begin
+        decimated_bank                        = fill_row_reg[2:0] + i[2:0];
+        decimated_we[decimated_bank]          = 1'b1;
+        decimated_addr[8*decimated_bank+:8]   = 8'd128 + {6'd0, fill_row_reg[3], i[0]};
+        decimated_data[GW*decimated_bank+:GW] = below_reg[i];
+      end
     end
   end
 

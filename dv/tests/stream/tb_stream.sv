@@ -561,7 +561,13 @@ module tb_stream;
   int line_errors;
   int sof_errors;
   longint unsigned ready_low_cycles;
+  longint unsigned ready_room_cycles;
+  bit ready_check;
   bit reset_before;
+
+  // The store is full when the beat in hand opens a row and the next half or above-line pair is held
+  wire store_full = dut.u_intake.row_start && !dut.u_intake.row_open_reg
+                    && !(dut.u_intake.half_free && dut.pair_ready);
 
   longint unsigned reset_end;
   bit beat_after_reset;
@@ -581,6 +587,10 @@ module tb_stream;
       if (err_line) line_errors++;
       if (err_sof) sof_errors++;
       if (!s_axis_tready) ready_low_cycles++;
+      if (ready_check && !aborting && !s_axis_tready && !store_full) begin
+        if (ready_room_cycles == 0) $display("s_axis_tready low with room in the store at cycle %0d", cycle);
+        ready_room_cycles++;
+      end
       if (!reset_before && !s_axis_tready) fail("s_axis_tready low in the first cycle after reset");
     end
     reset_before = rst_n;
@@ -675,6 +685,7 @@ module tb_stream;
     read_gap = jv_plusarg_int("read_gap", 0);
     desc_gap = jv_plusarg_int("desc_gap", 0);
     row_stall = jv_plusarg_int("row_stall", 0);
+    ready_check = jv_plusarg_int("ready_check", 0) != 0;
     scenario = jv_plusarg_string("scenario", "normal");
     fault = jv_plusarg_string("fault", "none");
     fault_picture = jv_plusarg_int("fault_picture", -1);
@@ -737,6 +748,11 @@ module tb_stream;
     $display("source: %0d beats, %0d stall cycles, %0d cycles with s_axis_tready low, %0d row-end stalls",
              source.beats_sent, source.stall_cycles, ready_low_cycles, stalls);
     $display("errors: %0d line length, %0d early start", line_errors, sof_errors);
+    if (ready_check) begin
+      $display("ready: %0d cycles with s_axis_tready low while the store had room", ready_room_cycles);
+      if (ready_room_cycles != 0) fail($sformatf("s_axis_tready low for %0d cycles with room in the store",
+                                                 ready_room_cycles));
+    end
     $display("LOAD busy cycles: %0d CTUs reported, max %0d (bound %0d), at most %0d over the figure", stat_count,
              stat_max, `JV_STAGE_BOUND, stat_fill_max);
     if (stat_count < released_count) fail($sformatf("%0d busy reports for %0d CTUs", stat_count, released_count));
