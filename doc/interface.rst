@@ -828,17 +828,15 @@ first beat of a picture and ``tlast`` on the last beat of every line.
 
 A CTU row starts loading when the CbCr line that follows its last luma line has been completely received. A line
 shorter than the width is padded by repeating its last sample, and the samples beyond the width of a longer line
-are dropped; both set ERR_CAUSE[2]. A ``tuser[0]`` before the picture's last line pads the rest of the current
-picture by repeating its last line, sets ERR_CAUSE[3] and starts the new picture. A luma line repeats the last
-luma line and a CbCr line the last CbCr line, and when the cut comes before the picture's first CbCr line, every
-Cb and Cr sample of the picture is 128 at 8 bits and 512 at 10 bits. After an abort the input is
-discarded until the next ``tuser[0]``.
+are dropped; both set ERR_CAUSE[2]. A ``tuser[0]`` before the picture's last line sets ERR_CAUSE[3] and starts the
+new picture, and the rest of the cut picture is padded. Each missing luma line repeats the last luma line received
+and each missing CbCr line the last CbCr line received. When the cut comes before the picture's first CbCr line,
+every Cb and Cr sample of the picture is 128 at 8 bits and 512 at 10 bits. After an abort the input is discarded
+until the next ``tuser[0]``.
 
-``s_axis_tready`` is low while the first beat of a CTU row finds both row-store halves still held by rows that
-are not yet loaded. It is also low for one cycle per missing beat while a short line is padded, and from an
-early ``tuser[0]`` until the rest of the cut picture is padded, the ``tuser[0]`` beat being taken after that. A
-short line therefore never takes longer than the full line would. During an abort ``s_axis_tready`` is high and
-every beat is dropped.
+``s_axis_tready`` is low only while the store is full or the logic is in reset. The store is full while the first
+beat of a CTU row, a ``tuser[0]`` beat included, finds both row-store halves still held by rows that are not yet
+loaded. During an abort ``s_axis_tready`` is high and every beat is dropped.
 
 Errors
 ------
@@ -861,9 +859,8 @@ Errors
    * - Stream line shorter or longer than the width (``jv_stream``)
      - The line is padded or cut as described under Stream input, ERR_CAUSE[2] is set and the picture completes
    * - Start of frame before the picture's last line (``jv_stream``)
-     - The rest of the picture repeats its last luma and CbCr lines, ERR_CAUSE[3] is set and the new picture
-       starts. A picture cut before its first CbCr line has Cb and Cr samples of 128 at 8 bits and 512 at
-       10 bits
+     - The rest of the picture is padded as described under Stream input, ERR_CAUSE[3] is set and the new
+       picture starts
 
 Abort
 -----

@@ -111,15 +111,15 @@ A row therefore starts loading only after its last CbCr line, which for the pict
 picture's last line, has been written. The last row of a picture has no pair, because no row of that picture
 reads it. Row 0 takes its above line from line 0 of its own half.
 
-``s_axis_tready`` is low while reset is asserted and in the cases below. It is high during an abort.
+``s_axis_tready`` is low while reset is asserted and while the first beat of a row finds no free half or no free
+pair, which lasts until LOAD frees a half. It is high during an abort. The intake also holds it low in the cases
+below, which the interface specification does not allow (see Known limitations).
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Duration
-   * - The first beat of a row finds no free half or no free pair (the store is full)
-     - Until LOAD frees a half
    * - A short line is padded
      - One cycle a missing beat, so a short line never takes longer than the full line would
    * - A start of frame arrives before the picture's last line
@@ -148,7 +148,8 @@ LOAD
 ----
 
 LOAD accepts a descriptor when it is idle and a source slot is free, waits until the CTU's row is complete and,
-for rows below the first, until the pair above is committed, and then runs a fixed schedule.
+for rows below the first, until the pair above is committed, and then runs a schedule set by the size of the
+CTU inside the picture, ``w`` by ``h`` samples.
 
 .. list-table::
    :header-rows: 1
@@ -158,16 +159,17 @@ for rows below the first, until the pair above is committed, and then runs a fix
      - Work
    * - Accept
      - 1
-     - Latch the descriptor and the slot. Copy the left column kept from the previous CTU
+     - Latch the descriptor and the slot, and give the slot the CTU size. Copy the left column kept from the
+       previous CTU
    * - Block reads
-     - 192
-     - 96 reads in even cycles. A luma read takes words ``s`` and ``s + 4`` of four lines, and a CbCr read the
-       Cb and Cr words ``s`` of four CbCr lines. Each read writes eight slot words. Every fourth luma read
-       completes two decimated words, written in the next odd cycle
+     - ``2 * (luma + chroma)``
+     - One read in each even cycle, band by band. A luma read takes words ``s`` and ``s + 4`` of a band of four
+       lines, and a CbCr read the Cb and Cr words ``s`` of four CbCr lines. Each read writes eight slot words.
+       The last read of a luma band completes its two decimated words, written in the next odd cycle
    * - Above lines
      - 20
      - Five luma and five CbCr ring entries in even cycles, the first being the entry left of the CTU, each
-       forming four neighbor groups
+       forming four neighbor groups. The decimated rows below the picture are written in the same cycles
    * - Tail
      - 9
      - Drain the pipeline, write the left columns and the last group of each above line
@@ -175,15 +177,28 @@ for rows below the first, until the pair above is committed, and then runs a fix
      - 1
      - Commit the slot and offer the CTU on ``out_*``
 
-A CTU takes 223 busy cycles whatever its size. Waits for the row, the pair and ``out_ready`` are not counted.
+Only the bands and word pairs that hold picture samples are read: ``luma = (h / 4) * min(4, w / 8)`` and
+``chroma = (h / 8) * ceil(w / 16)``. A CTU therefore takes ``31 + 2 * (luma + chroma)`` busy cycles, 223 for a
+full CTU and 37 for an 8x8 CTU. Waits for the row, the pair and ``out_ready`` are not counted. The checker holds
+every CTU to the encoding specification's ``3 * n8 + 32`` plus 64 cycles of fill and drain. The closest case is
+a CTU 32 samples wide and 64 lines high, which takes 191 cycles against 192, because its reads of words ``s + 4``
+carry no picture samples.
 
-The edges are handled in the addresses and in the data path. A line below the picture (past the CTU height)
-reads the CTU's last line again. A word right of the picture is not read. It is filled with the last sample of
-its line, taken from the read that holds the line's last word, which is the first read of each band of four
-lines. Above entries past the picture's last sample repeat that sample. In CTU column 0 the left column is the
-CTU's own column 0 and the above sample at x = -1 is the one at x = 0. In other columns the left column is the
-last column of the previous CTU, kept in registers while that CTU loads. Decimated samples are computed from
-the padded words, as the model does.
+The slot keeps the CTU size, and its block read ports repeat the last column and line inside the picture into the
+rest of each block, as in the frame build (Source load and AXI master design, Read ports). The words that LOAD
+does not write are therefore never seen, and both builds present the same blocks. Within a band, the first read
+takes the pair that holds the line's last word, and the words right of the picture are filled with the last
+sample of their line. The remaining edges are written as follows:
+
+* the decimated samples of a word pair right of a narrow CTU, which is not read, are the rounded mean of the
+  four lines' last samples;
+* the decimated rows below the picture repeat the rounded means of the last line, taken from the last band;
+* the left column below the picture repeats the column's last sample inside it;
+* above entries past the picture's last sample repeat that sample.
+
+The decimated samples equal the means of the padded block, as the model computes them. In CTU column 0 the left
+column is the CTU's own column 0 and the above sample at x = -1 is the one at x = 0. In other columns the left
+column is the last column of the previous CTU, kept in registers while that CTU loads.
 
 Proofs and assertions
 ---------------------
@@ -213,8 +228,13 @@ widths that are not multiples of 64, 48-line and 56-line last rows, a back-to-ba
 before the CbCr line that ends each row, blanking, a slow consumer that fills the store, a 12,000-cycle consumer
 stall mid-row with a back-to-back source, a short luma line and a short CbCr line, a long line, a start of frame
 in mid-picture and at a row boundary, an abort mid-picture followed by a clean picture, and a reset mid-picture.
-The testbench checks that ``s_axis_tready`` is high in the first cycle after every reset, and in run
-``reset_quick_s18`` the next picture's first beat is taken in the second cycle after the reset.
+Run ``cut_kinds_s19`` loads CTUs of every width and height from 8 to 64 inside the picture, and the testbench
+checks each CTU's busy cycles against the LOAD figure. Runs ``early_sof_luma_s20`` and ``early_sof_first_s21``
+cut a picture after two luma lines and after one. The testbench checks that ``s_axis_tready`` is high in the
+first cycle after every reset, and in run ``reset_quick_s18`` the next picture's first beat is taken in the second
+cycle after the reset. With ``+ready_check=1`` it also counts the cycles in which ``s_axis_tready`` is low while
+the beat in hand does not open a row into a held half. Runs ``ready_short_s22`` and ``ready_sof_s23`` set it with
+a back-to-back source and a short line or an early start of frame, and are listed as known failing.
 ``dv/tests/stream/long_runs`` lists two 3840-wide pictures, of three rows at 10 bits and two rows at 8 bits, that
 ``make test`` does not read because each takes about a minute. Run them with the test's binary from a folder of
 their own, for example::
@@ -231,8 +251,11 @@ with the remaining arguments of the line in ``long_runs``.
      - Requirement
      - Measured
    * - LOAD busy cycles, every CTU of every run (``make test T=stream``)
-     - 3,000 (schedule ``3 * n8 + 32``, 224 for a full CTU)
-     - 223
+     - ``3 * n8 + 32`` plus 64, and 3,000
+     - 223 at most, 63 over the schedule figure at most (32x64 CTU, run ``cut_kinds_s19``)
+   * - LOAD busy cycles of an 8x8 CTU (run ``cut_kinds_s19``)
+     - 99
+     - 37
    * - Cycles with ``s_axis_tready`` low, back-to-back source and a ready consumer (run ``back_to_back_s4``)
      - 0
      - 0
@@ -243,11 +266,9 @@ with the remaining arguments of the line in ``long_runs``.
 Known limitations
 -----------------
 
-* LOAD reads a full CTU whatever the CTU's size inside the picture, so a CTU cut by the picture edge takes 223
-  busy cycles, more than the encoding specification's ``3 * n8 + 32`` plus 64 for CTUs of fewer than 43 8x8
-  blocks.
-* ``s_axis_tready`` is low while a short line or a cut picture is padded, as the table above lists, and not only
-  while the store is full.
+* ``s_axis_tready`` is low while a short line or a cut picture is padded, as listed under Intake, and not only
+  while the store is full as the interface specification requires. Runs ``ready_short_s22`` (30 cycles) and
+  ``ready_sof_s23`` (11,265 cycles) fail on it.
 * Synthesis has not been run.
 
 RAMs
