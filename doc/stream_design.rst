@@ -236,13 +236,7 @@ cycle after the reset. With ``+ready_check=1`` it also counts the cycles in whic
 the beat in hand does not open a row into a held half. Runs ``ready_short_s22`` and ``ready_sof_s23`` set it with
 a back-to-back source and a short line or an early start of frame, and are listed as known failing.
 ``dv/tests/stream/long_runs`` lists two 3840-wide pictures, of three rows at 10 bits and two rows at 8 bits, that
-``make test`` does not read because each takes about a minute. Run them with the test's binary from a folder of
-their own, for example::
-
-   mkdir -p build/long && cd build/long && python3 ../../dv/tests/stream/gen.py . +seed=21 +pictures=3840x192x10
-   ../tests/stream/obj/Vtb_stream +seed=21 +pictures=3840x192x10
-
-with the remaining arguments of the line in ``long_runs``.
+``make test`` does not read because of their length. You run them with ``make test-long T=stream``.
 
 .. list-table:: Measured results
    :header-rows: 1
