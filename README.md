@@ -78,7 +78,9 @@ reconstruction in RECON, rate control, and the stream build `jv_stream`.
 
 ## Running the checks
 
-The test command is `make ci`, which runs `make lint`, `make test`, `make elab` and `make mutants` in that order.
+The test command is `make ci`, which runs `make lint`, then `make test` with `make elab` beside it at low
+priority, then `make mutants`, and prints the time of each. The top-level tests share one testbench build,
+`dv/tests/top`.
 `.ci/run` installs what the checks use (ffmpeg from Debian, NumPy and SciPy from PyPI) and then runs `make ci`.
 
 | Target | What it runs |
@@ -86,6 +88,7 @@ The test command is `make ci`, which runs `make lint`, `make test`, `make elab` 
 | `make lint` | Verilator `-Wall` and slang (Verilog-2005, warnings as errors) on every file list `rtl/<top>.f` |
 | `make test` | The reference model's unit tests beside every testbench in `dv/tests/` on its fixed seeds, with assertions on and random initial state. Testbenches compile at -O0 and recompile only changed generated files. `make test T=name` runs one |
 | `make elab` | Yosys reads each file list and fails on a latch, a combinational loop, an undriven or a multiply driven net. Lint and elab run the builds in parallel |
+| `make test-long` | The runs of each test's `long_runs` file, outside CI |
 | `make formal` | The SymbiYosys proofs in `dv/formal/` (outside CI) |
 | `make synth` | Synthesis and pre-placement timing of each unit with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc` (outside CI, `TOP=<unit>` for one) |
 | `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs its test, built from the unmutated test's objects, and counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent` |
@@ -110,7 +113,8 @@ slow corner for setup and fast corner for hold).
 | Transform engine latency, last input beat to first output beat, engine idle (`xfm`) | | 16 cycles |
 | 4x4 path latency, one block per cycle (`x4`) | 8 cycles, so 10 from neighbors ready | 8 cycles |
 | Quantizer latency and estimates (`quant`) | estimates within 4 cycles of the last beat | 6 cycles, estimates 4 cycles after |
-| LOAD busy cycles per CTU, frame build (`src`) | 3,000 | 230 at 8 bits, 430 at 10 bits |
+| LOAD busy cycles per CTU, frame build (`src`) | 3,000 | 230 at 8 bits, 430 at 10 bits for a full CTU; every CTU within its schedule figure plus 64 |
+| LOAD busy cycles of the 8x8 CTU of a 200x72 picture at 10 bits (`top_intra`, run `width200_10b_q37`) | schedule 44 | 44 |
 | SEARCH busy cycles, full CTU (`ipre`) | 3,000 (schedule 1,728) | 1,759 |
 | DECIDE busy cycles, worst CTU at budget 2,900 (`md`) | 3,000 | 2,877 |
 | RECON busy cycles, noise at QP 0 with every TU 4x4 (`rec`) | 3,000 (schedule 2,560) | 2,585 |
@@ -128,7 +132,7 @@ slow corner for setup and fast corner for hold).
 | Transpose mapping conflict-free and a permutation (`make formal`, `tpm`) | proof | pass, bounded at depth 3 with every index free |
 | Ring slot ownership (`make formal`, `ring`) | proof | pass, k-induction |
 | Row half and above-line pair ownership of the stream source (`make formal`, `stream`) | proof | pass, k-induction at depth 12 |
-| LOAD busy cycles per CTU, stream build (`stream`) | 3,000 (schedule 224) | 223 on every CTU |
+| LOAD busy cycles per CTU, stream build (`stream`) | `3 * n8 + 32` plus 64, and 3,000 | 223 on a full CTU, 37 on an 8x8 CTU, at most 63 over the figure (32x64 CTU) |
 | Reference reads per P picture, 3840x2160 and 1920x1080 at 8 and 10 bits (model test `test_read_ratio`) | under 2.6 times the reference | 2.547 and 2.501 |
 | Reference reads of `jv_refc` on a 1920x1080 picture at 10 bits (`refc`, run `fast_1080p_s9`) | under 2.6 times the reference | 2.501, equal to the model's bytes |
 | Largest window grant wait once the pipeline is full, 576-cycle read latency (`refc`, run `period_576_s10`) | | 2 cycles, RECON period 3,006 cycles for 3,000 of work |
@@ -174,16 +178,15 @@ Features not built yet:
   decision"). The candidate set of mode decision or the window port has to change before the service is built.
 - Rate control is not built: every CTU takes the slice QP.
 - The stream build's top level `jv_stream` is not built. Its source `jv_stream_src` passes its own testbench
-  and proof. Its 3840-wide runs (`dv/tests/stream/long_runs`, about a minute each) are outside `make test` and are
-  run by hand as `doc/stream_design.rst` describes. `jv_stream_src` has not been synthesized.
+  and proof. The top-level environment has a define that selects the stream build, not yet used.
 - `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
 - Every unit now passes the flow's memory check, but `make synth` has no figures yet for `jv_recw` (stopped after
   2,402 s), `jv_ipre` (stopped after 1,205 s) and `jv_fme`, on a machine shared with other builds. `jv_xfm`
   took 2,052 s of synthesis alone. `jv_md`, `jv_rec_core`, `jv_rec` and the connected `jv_frame`, which contain
   it, have not been run. Their timing is unknown. The `jv_xfm` figures are those of engine A, because engine B's
   direct 8x8 path (parameter `DIRECT_8X8`) is built only inside `jv_rec_core`, so that path has not been timed.
-- The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) are outside `make test`
-  and are run by hand as `doc/refc_design.rst` describes.
+- The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) and the stream source's
+  3840-wide runs are outside `make test` and run by `make test-long`.
 - The `top_p` period runs (`dv/tests/top_p/long_runs`, 42 CTUs each) are outside `make test`.
   After `make test T=top_p` has built the testbench, run one from the repository root with the arguments of its
   line (`ARGS`) as `mkdir -p build/long && python3 dv/tests/top_p/gen.py build/long ARGS` and then
@@ -208,23 +211,14 @@ Missed targets:
   (28.9 1D points per cycle, `make test T=xfm`, run `direct_size8_back_to_back`), because every block stays
   direct and each forward one closes the input for two cycles. Streams of 4x4 pairs and random mixes keep 32.
   RECON never sends such a stream, because each component has one TU in flight. Engine A has no direct path.
-- LOAD fetches every beat of a full CTU whatever the CTU's size inside the picture, so a CTU cut by the picture
-  edge takes the full 430 busy cycles at 10 bits (230 at 8 bits) and reads repeated lines and beats. The encoding
-  specification's frame-build schedule, `(3 * h / 2) * ceil(bytes * w / 32) + 32`, gives 44 for the 8x8 CTU of
-  `top_intra/width200_10b_q37`. Full CTUs and full-width CTUs of 56 lines meet it within the 64 cycles of fill
-  and drain.
-
-- The stream build's LOAD reads a full CTU whatever its size inside the picture, so every CTU takes 223 busy
-  cycles (`make test T=stream`). A CTU of fewer than 43 8x8 blocks exceeds the encoding specification's
-  `3 * n8 + 32` plus 64 cycles of fill and drain.
 - `jv_stream_src` holds `s_axis_tready` low while it pads a short line (one cycle a missing beat) or the rest of
-  a picture cut by an early start of frame, not only while the row store is full. A picture cut before its
-  first CbCr line has unspecified chroma.
+  a picture cut by an early start of frame, not only while the row store is full as the interface specification
+  requires. Padding on the read side, from each line's length and the above-line ring, would remove it.
 
 Known failing runs:
 
-- `top_intra`: `width200_10b_q37` exceeds LOAD's schedule on its 8x8 CTU, the LOAD issue above. Its records,
-  reconstruction, side data, done records, invariants and registers all match the model.
+- `stream`: `ready_short_s22` and `ready_sof_s23` check `s_axis_tready` against the store-full rule and fail on
+  the padding stalls above. Every slot they load matches the model.
 - `fme`: `narrow40_s16`, `narrow40x48_s20`, `short24_s17`, `small24_s18` and `tiny16_s19` exceed the jv_fme
   term of DECIDE's schedule on narrow and short CTUs, as above. Every word they compare before the checker
   stops them matches the model.
