@@ -100,6 +100,10 @@ module jv_ctl #(
     input  wire                       s_bits_tvalid,
     output wire                       s_bits_tready,
     input  wire [`JV_BITS_DATA_W-1:0] s_bits_tdata,
+    output wire                       rc_count_valid,
+    output wire [               31:0] rc_count_bits,
+    output wire [ `JV_CTU_ADDR_W-1:0] rc_count_addr,
+    output wire [`JV_PIC_INDEX_W-1:0] rc_count_pic,
 
     // Reference progress
     input  wire                      s_ref_tvalid,
@@ -529,6 +533,10 @@ module jv_ctl #(
       .aborted_valid(aborted_valid),
       .aborted_pic  (aborted_pic),
       .purge        (abort_done),
+      .matched_valid(rc_count_valid),
+      .matched_bits (rc_count_bits),
+      .matched_addr (rc_count_addr),
+      .matched_pic  (rc_count_pic),
       .error        (bits_err)
   );
 

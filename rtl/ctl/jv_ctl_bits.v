@@ -25,6 +25,12 @@ module jv_ctl_bits #(
     input wire [`JV_PIC_INDEX_W-1:0] aborted_pic,
     input wire                       purge,
 
+    // Matched counts for rate control
+    output wire                       matched_valid,
+    output wire [               31:0] matched_bits,
+    output wire [ `JV_CTU_ADDR_W-1:0] matched_addr,
+    output wire [`JV_PIC_INDEX_W-1:0] matched_pic,
+
     output wire error
 );
 
@@ -41,6 +47,10 @@ module jv_ctl_bits #(
   reg [LEVEL_W-1:0] level_reg;
   reg ready_reg;
   reg error_reg;
+  reg matched_valid_reg;
+  reg [31:0] matched_bits_reg;
+  reg [AW-1:0] matched_addr_reg;
+  reg [PW-1:0] matched_pic_reg;
 
   wire [POINTER_W-1:0] last = tail_reg - 1'b1;
   wire any = level_reg != {LEVEL_W{1'b0}};
@@ -53,8 +63,7 @@ module jv_ctl_bits #(
   wire count_aborted = aborted_valid && count_pic == aborted_pic;
   wire head_hit      = count_fire && !count_aborted && any &&
                        run_pic_reg[head_reg] == count_pic && run_first_reg[head_reg] == count_addr;
-  // Leave the count value to rate control
-  wire unused_count = &{1'b0, s_bits_tdata[63:56], s_bits_tdata[`JV_BITS_COUNT]};
+  wire unused_count = &{1'b0, s_bits_tdata[63:56]};
 
   wire count_error = count_fire && !count_aborted && !head_hit;
 
@@ -75,14 +84,16 @@ module jv_ctl_bits #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_reg  <= {POINTER_W{1'b0}};
-      tail_reg  <= {POINTER_W{1'b0}};
+      head_reg <= {POINTER_W{1'b0}};
+      tail_reg <= {POINTER_W{1'b0}};
       level_reg <= {LEVEL_W{1'b0}};
       ready_reg <= 1'b0;
       error_reg <= 1'b0;
+      matched_valid_reg <= 1'b0;
     end else begin
       ready_reg <= 1'b1;
       error_reg <= count_error;
+      matched_valid_reg <= head_hit;
 
       if (pop) begin
         head_reg <= head_reg + 1'b1;
@@ -117,6 +128,19 @@ module jv_ctl_bits #(
     end
   end
 
+  // Pass every matched count on to rate control
+  always @(posedge clk) begin
+    if (head_hit) begin
+      matched_bits_reg <= s_bits_tdata[`JV_BITS_COUNT];
+      matched_addr_reg <= count_addr;
+      matched_pic_reg  <= count_pic;
+    end
+  end
+
+  assign matched_valid = matched_valid_reg;
+  assign matched_bits  = matched_bits_reg;
+  assign matched_addr  = matched_addr_reg;
+  assign matched_pic   = matched_pic_reg;
   assign s_bits_tready = ready_reg && rst_n;
   assign error         = error_reg;
 
