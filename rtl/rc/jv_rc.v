@@ -25,6 +25,27 @@ module jv_rc (
     input wire [                5:0] pic_refresh_column,
     input wire [                3:0] pic_refresh_width,
     input wire [                7:0] pic_intra_distance,
+    input wire [       `JV_QP_W-1:0] pic_qp_min,
+    input wire [       `JV_QP_W-1:0] pic_qp_max,
+    input wire [                3:0] pic_qp_step,
+    input wire                       pic_rate_control,
+    input wire [               31:0] pic_bits,
+
+    // CTUs from LOAD and on to SEARCH
+    input  wire                  qp_in_valid,
+    output wire                  qp_in_ready,
+    input  wire [`JV_DESC_W-1:0] qp_in_desc,
+    output wire                  qp_out_valid,
+    input  wire                  qp_out_ready,
+    output wire [`JV_DESC_W-1:0] qp_out_desc,
+
+    // Rate estimates and bit counts
+    input wire                       rctu_valid,
+    input wire [     `JV_RCTU_W-1:0] rctu_value,
+    input wire                       count_valid,
+    input wire [               31:0] count_bits,
+    input wire [ `JV_CTU_ADDR_W-1:0] count_addr,
+    input wire [`JV_PIC_INDEX_W-1:0] count_pic,
 
     // Records from RECON
     input  wire                     se_valid,
@@ -195,5 +216,34 @@ module jv_rc (
   assign m_se_tuser     = out_type_reg;
   assign m_se_tlast     = out_last_reg;
   assign idle           = !out_valid_reg && fifo_empty && !start_pending_reg && !end_pending_reg;
+
+  // Choose the QP of every CTU before SEARCH
+  jv_rc_qp u_qp (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .abort           (abort),
+      .pic_start       (pic_start),
+      .pic_width       (pic_width),
+      .pic_height      (pic_height),
+      .pic_index       (pic_index),
+      .pic_qp          (pic_qp),
+      .pic_qp_min      (pic_qp_min),
+      .pic_qp_max      (pic_qp_max),
+      .pic_qp_step     (pic_qp_step),
+      .pic_rate_control(pic_rate_control),
+      .pic_bits        (pic_bits),
+      .in_valid        (qp_in_valid),
+      .in_ready        (qp_in_ready),
+      .in_desc         (qp_in_desc),
+      .out_valid       (qp_out_valid),
+      .out_ready       (qp_out_ready),
+      .out_desc        (qp_out_desc),
+      .rctu_valid      (rctu_valid),
+      .rctu_value      (rctu_value),
+      .count_valid     (count_valid),
+      .count_bits      (count_bits),
+      .count_addr      (count_addr),
+      .count_pic       (count_pic)
+  );
 
 endmodule

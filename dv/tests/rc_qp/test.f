@@ -1,0 +1,11 @@
++incdir+rtl/include
+rtl/common/jv_ram_1r1w.v
+rtl/rc/jv_rc_fifo.v
+rtl/rc/jv_rc_qp.v
+rtl/rc/jv_rc.v
+rtl/ctl/jv_ctl_bits.v
+dv/bfm/jv_tb_pkg.sv
+dv/bfm/jv_watchdog.sv
+dv/checkers/jv_rc_chk.sv
+dv/checkers/jv_rc_qp_chk.sv
+dv/tests/rc_qp/tb_rc_qp.sv
