@@ -86,6 +86,7 @@ rtl/recw/jv_recw_beat.v
 rtl/recw/jv_recw_side.v
 rtl/recw/jv_recw.v
 rtl/rc/jv_rc_fifo.v
+rtl/rc/jv_rc_qp.v
 rtl/rc/jv_rc.v
 rtl/ctl/jv_ctl_regs.v
 rtl/ctl/jv_ctl_check.v

@@ -146,7 +146,10 @@ module jv_frame (
   wire                       src_r_last;
   wire                       src_r_error;
 
-  // LOAD to SEARCH
+  // LOAD to rate control to SEARCH
+  wire                       loaded_valid;
+  wire                       loaded_ready;
+  wire [     `JV_DESC_W-1:0] loaded_desc;
   wire                       load_valid;
   wire                       load_ready;
   wire [     `JV_DESC_W-1:0] load_desc;
@@ -236,6 +239,10 @@ module jv_frame (
   wire [`JV_DONE_DATA_W-1:0] rec_done_data;
   wire                       se_abort_valid;
   wire                       se_abort_ready;
+  wire                       rc_count_valid;
+  wire [               31:0] rc_count_bits;
+  wire [ `JV_CTU_ADDR_W-1:0] rc_count_addr;
+  wire [`JV_PIC_INDEX_W-1:0] rc_count_pic;
 
   // Reconstruction and side-data writes
   wire                       rec_aw_valid;
@@ -295,11 +302,10 @@ module jv_frame (
   assign src_nb_group[19:15]  = 5'd0;
 
   // Collect the outputs that no unit consumes yet
-  wire unused_outputs = &{1'b0, pic_qp_min, pic_qp_max, pic_qp_step, pic_rate_control, pic_bits,
-                          pic_ref_complete, pic_ref_luma, pic_ref_chroma, pic_ref_luma_stride,
+  wire unused_outputs = &{1'b0, pic_ref_complete, pic_ref_luma, pic_ref_chroma, pic_ref_luma_stride,
                           pic_ref_chroma_stride, ref_ar_ready, ref_r_valid, ref_r_data, ref_r_last,
                           ref_r_error, ref_rows, ref_last, src_cons_valid, src_cons_slot,
-                          src_rd_data[1279:640], src_nb_data[319:240], src_nb_data[159:80], rctu_value};
+                          src_rd_data[1279:640], src_nb_data[319:240], src_nb_data[159:80]};
 
   jv_ctl #(
       .STREAM_BUILD(0)
@@ -379,6 +385,10 @@ module jv_frame (
       .s_bits_tvalid        (s_bits_tvalid),
       .s_bits_tready        (s_bits_tready),
       .s_bits_tdata         (s_bits_tdata),
+      .rc_count_valid       (rc_count_valid),
+      .rc_count_bits        (rc_count_bits),
+      .rc_count_addr        (rc_count_addr),
+      .rc_count_pic         (rc_count_pic),
       .s_ref_tvalid         (s_ref_tvalid),
       .s_ref_tready         (s_ref_tready),
       .s_ref_tdata          (s_ref_tdata),
@@ -483,9 +493,9 @@ module jv_frame (
       .ctu_valid            (ctu_valid),
       .ctu_ready            (ctu_ready),
       .ctu_desc             (ctu_desc),
-      .out_valid            (load_valid),
-      .out_ready            (load_ready),
-      .out_desc             (load_desc),
+      .out_valid            (loaded_valid),
+      .out_ready            (loaded_ready),
+      .out_desc             (loaded_desc),
       .out_slot             (load_src_slot),
       .src_release          (src_release),
       .src_cons_valid       (src_cons_valid),
@@ -722,6 +732,23 @@ module jv_frame (
       .pic_refresh_column   (pic_refresh_column),
       .pic_refresh_width    (pic_refresh_width),
       .pic_intra_distance   (pic_intra_distance),
+      .pic_qp_min           (pic_qp_min),
+      .pic_qp_max           (pic_qp_max),
+      .pic_qp_step          (pic_qp_step),
+      .pic_rate_control     (pic_rate_control),
+      .pic_bits             (pic_bits),
+      .qp_in_valid          (loaded_valid),
+      .qp_in_ready          (loaded_ready),
+      .qp_in_desc           (loaded_desc),
+      .qp_out_valid         (load_valid),
+      .qp_out_ready         (load_ready),
+      .qp_out_desc          (load_desc),
+      .rctu_valid           (rctu_valid),
+      .rctu_value           (rctu_value),
+      .count_valid          (rc_count_valid),
+      .count_bits           (rc_count_bits),
+      .count_addr           (rc_count_addr),
+      .count_pic            (rc_count_pic),
       .se_valid             (se_valid),
       .se_ready             (se_ready),
       .se_data              (se_data),
