@@ -40,14 +40,18 @@ module jv_rc_fifo #(
   wire [COUNT_W-1:0] written = ram_count_reg - {{(COUNT_W - 1) {1'b0}}, write_valid_reg};
   wire fetch = written != {COUNT_W{1'b0}} && ({1'b0, kept} + {2'd0, read_pending_reg}) < 3'd2;
 
-  // Register the record before the RAM write. The port would otherwise drive the macro inputs with no logic
-  // in between and miss their hold time at the fast corner. A record is fetched only once it is written.
+  // Register the record before the RAM write, so that no port drives the macro inputs directly. A record is
+  // fetched only once it is written.
   always @(posedge clk) begin
     if (do_push) begin
       write_address_reg <= write_ptr_reg;
       write_data_reg    <= push_data;
     end
   end
+
+  // Gate the write data with its enable. The gate keeps the data pins still between writes and puts one cell
+  // between the register and the macro, whose hold time at the fast corner exceeds a flop's clock-to-output.
+  wire [WIDTH-1:0] write_data = write_data_reg & {WIDTH{write_valid_reg}};
 
   jv_ram_1r1w #(
       .WIDTH(WIDTH),
@@ -56,7 +60,7 @@ module jv_rc_fifo #(
       .clk  (clk),
       .we   (write_valid_reg),
       .waddr(write_address_reg),
-      .wdata(write_data_reg),
+      .wdata(write_data),
       .re   (fetch),
       .raddr(read_ptr_reg),
       .rdata(ram_data)
