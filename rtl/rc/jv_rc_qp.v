@@ -57,10 +57,11 @@ module jv_rc_qp (
   localparam [3:0] STATE_DIVIDE = 4'd2;
   localparam [3:0] STATE_TARGET = 4'd3;
   localparam [3:0] STATE_COUNT = 4'd4;
-  localparam [3:0] STATE_RATE = 4'd5;
-  localparam [3:0] STATE_OFFSET = 4'd6;
-  localparam [3:0] STATE_QP = 4'd7;
-  localparam [3:0] STATE_HOLD = 4'd8;
+  localparam [3:0] STATE_BASE = 4'd5;
+  localparam [3:0] STATE_RATE = 4'd6;
+  localparam [3:0] STATE_OFFSET = 4'd7;
+  localparam [3:0] STATE_QP = 4'd8;
+  localparam [3:0] STATE_HOLD = 4'd9;
 
   reg [3:0] state_reg;
   reg rate_on_reg;
@@ -79,6 +80,8 @@ module jv_rc_qp (
   reg [6:0] multiplier_reg;
   reg [TARGET_W-1:0] target_sum_reg;
   reg [SPENT_W-1:0] spent_reg;
+  reg signed [ERROR_W-1:0] base_reg;
+  reg signed [ERROR_W-1:0] base_negated_reg;
   reg signed [ERROR_W-1:0] error_reg;
   reg signed [ERROR_W-1:0] error_negated_reg;
   reg signed [4:0] offset_reg;
@@ -156,8 +159,8 @@ module jv_rc_qp (
   wire target_active = ctu_reg >= RATE_LAG;
   wire target_next = ctu_reg >= RATE_LAG - 1'b1;
 
-  // Wait for the count of CTU n - 8 and the estimate of CTU n - 3. An estimate is used in the cycle it
-  // arrives, which keeps a CTU that only waits for DECIDE from losing a cycle.
+  // Wait for the count of CTU n - 8 and the estimate of CTU n - 3. Use an estimate in the cycle it arrives,
+  // to shorten the wait of a CTU that waits only for DECIDE.
   wire [2:0] newest_slot = ctu_reg[2:0] - RATE_LAG[2:0];
   wire rate_bypass = rate_take && rates_reg[2:0] == newest_slot;
   wire [ADDR_W:0] counts_ahead = {1'b0, counts_reg} + COUNT_LAG - 1'b1;
@@ -175,11 +178,16 @@ module jv_rc_qp (
   wire [SPENT_W-1:0] entering_rate = target_active ? {{(SPENT_W - `JV_RCTU_W) {1'b0}}, newest_rate} :
       {SPENT_W{1'b0}};
   wire [SPENT_W-1:0] target = {{(SPENT_W - TARGET_W + 8) {1'b0}}, target_sum_reg[TARGET_W-1:8]};
-  wire [SPENT_W-1:0] spent_next = spent_reg + entering_rate;
-  wire signed [ERROR_W-1:0] spent_signed = {1'b0, spent_next};
+  wire signed [ERROR_W-1:0] spent_signed = {1'b0, spent_reg};
   wire signed [ERROR_W-1:0] target_signed = {1'b0, target};
-  wire signed [ERROR_W-1:0] error_next = spent_signed - target_signed;
-  wire signed [ERROR_W-1:0] error_negated_next = target_signed - spent_signed;
+  wire signed [ERROR_W-1:0] entering_signed = {1'b0, entering_rate};
+
+  // Compare with T(n - 3) ahead of the estimate, so one adder follows its arrival
+  wire signed [ERROR_W-1:0] base_next = spent_signed - target_signed;
+  wire signed [ERROR_W-1:0] base_negated_next = target_signed - spent_signed;
+  wire [SPENT_W-1:0] spent_next = spent_reg + entering_rate;
+  wire signed [ERROR_W-1:0] error_next = base_reg + entering_signed;
+  wire signed [ERROR_W-1:0] error_negated_next = base_negated_reg - entering_signed;
 
   // Scale the error and limit it to 12 steps
   wire error_negative = error_reg < 0;
@@ -240,9 +248,10 @@ module jv_rc_qp (
         end
         STATE_COUNT: begin
           if (count_ready) begin
-            state_reg <= STATE_RATE;
+            state_reg <= STATE_BASE;
           end
         end
+        STATE_BASE:   state_reg <= STATE_RATE;
         STATE_RATE: begin
           if (rate_ready) begin
             state_reg <= STATE_OFFSET;
@@ -306,7 +315,12 @@ module jv_rc_qp (
       spent_reg <= spent_reg + leaving_count - leaving_rate;
     end
 
-    // Add CTU n - 3 and compare with the target
+    if (state_reg == STATE_BASE) begin
+      base_reg         <= base_next;
+      base_negated_reg <= base_negated_next;
+    end
+
+    // Add CTU n - 3
     if (state_reg == STATE_RATE && rate_ready) begin
       spent_reg         <= spent_next;
       error_reg         <= error_next;
