@@ -66,6 +66,15 @@ def random_picture(rng, width, height, bitdepth, rc):
             "step": int(rng.integers(1, 5)), "bits": budget, "rates": rates, "counts": counts}
 
 
+def tiny_picture(rng, width, height, bitdepth):
+    """A budget under 32 bits, where s is 0 and every bit of the target T(k) moves the offset."""
+    ctus = len(blocks_of(width, height))
+    rates = [int(rng.integers(0, 4)) for _ in range(ctus)]
+    counts = [int(rng.integers(0, 4)) for _ in range(ctus)]
+    return {"width": width, "height": height, "bitdepth": bitdepth, "rc": True, "qp": int(rng.integers(15, 35)),
+            "qmin": 0, "qmax": 51, "step": 4, "bits": int(rng.integers(8, 32)), "rates": rates, "counts": counts}
+
+
 def limit_picture(rng, width, height, bitdepth, upward):
     """A budget far below or far above the spending, so that the offset saturates and QP runs into a limit."""
     ctus = len(blocks_of(width, height))
@@ -140,6 +149,8 @@ def main():
     elif mode == "limits":
         pictures = [limit_picture(rng, width, height, bitdepth, True),
                     limit_picture(rng, width, height, bitdepth, False)]
+    elif mode == "tiny":
+        pictures = [tiny_picture(rng, width, height, bitdepth) for _ in range(count)]
     elif mode == "changing":
         pictures = [changing_picture(rng, width, height, bitdepth) for _ in range(count)]
     elif mode == "inverted":

@@ -156,7 +156,7 @@ module tb_rc_qp
 
   jv_watchdog #(
       .NAME ("watchdog"),
-      .LIMIT(3_000_000)
+      .LIMIT(1_000_000)
   ) u_watchdog (
       .clk     (clk),
       .progress(1'b1)
