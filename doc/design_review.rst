@@ -135,8 +135,9 @@ marked "Not yet run", with the run that is planned for it.
      - Medium: the output cannot be checked against the model
      - The QP of CTU ``n`` depends on the input, the bit counts of CTUs up to exactly ``n - 8`` and mode
        decision's estimates up to ``n - 3``. The pipeline waits when either is late.
-     - Not yet run. Planned: one clip with rate control on, run with two different bit-count latencies of the
-       sink model, both compared with the model
+     - Unit level: ``rc_qp/latency_s2`` runs each picture under count latencies of 10 to 60 and 800 to 2,500
+       cycles, and the QPs match each other and the model. ``rc_qp/late_count_s3`` holds one count back by
+       4,000 cycles, so CTUs wait before SEARCH, and still matches the model. Not yet run at the top level
 
    * - The window's bank phase lets port ``p`` read row ``k`` only where ``(k + win_phase) mod 4 = p``, so a
        port reading ascending rows one a cycle never meets its phase again, and 80 ascending rows take about

@@ -503,7 +503,10 @@ Stage handshakes
      - descriptor, source slot, decision slot
 
 Each is ``*_valid``, ``*_ready`` and the payload signals. Until REFINE exists, SEARCH connects to DECIDE
-directly. RECON frees the source slot through ``jv_src``'s ``src_release`` and the decision slot through
+directly. The descriptor from LOAD to SEARCH passes through ``jv_rc``, which holds the CTU until its QP is chosen
+and writes that QP into the descriptor. ``jv_rc`` takes ``R_ctu`` from ``jv_md`` and the bit counts that
+``jv_ctl`` has matched to their CTU packets (``rc_count_valid``, ``rc_count_bits``, ``rc_count_addr``,
+``rc_count_pic``). RECON frees the source slot through ``jv_src``'s ``src_release`` and the decision slot through
 ``dec_release``. DECIDE frees the intra-candidate slot.
 
 Reconstruction output

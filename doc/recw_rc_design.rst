@@ -1,11 +1,12 @@
-Recon-out writer and syntax packer
-==================================
+Recon-out writer, syntax packer and rate control
+================================================
 
 ``jv_recw`` owns the recon-out ring of two slots between RECON and memory. RECON fills a slot through the
 write port of the microarchitecture document and commits it with the CTU's descriptor. The writer then sends the
 CTU's reconstruction on the ``rec_`` client and its side data on the ``side_`` client of ``jv_axi``, waits for
-every write response, hands the done record to ``jv_ctl`` and frees the slot. ``jv_rc`` is, for now, the syntax
-packer. It queues RECON's records, frames each picture with PIC_START and PIC_END and drives ``m_se_*``.
+every write response, hands the done record to ``jv_ctl`` and frees the slot. ``jv_rc`` holds two parts. The
+syntax packer queues RECON's records, frames each picture with PIC_START and PIC_END and drives ``m_se_*``. Rate
+control chooses the QP of every CTU and hands the CTU from LOAD to SEARCH once that QP is known.
 
 Slot store
 ----------
@@ -131,8 +132,89 @@ yet is kept, so that the abort PIC_END never arrives without its picture start. 
 register, the FIFO and both pending flags are empty. The abort PIC_END counts the complete CTU packets sent,
 so a packet cut short by the abort is not counted.
 
-The QP of every CTU is the slice QP that ``jv_ctl`` puts in the descriptor. Rate control is not built yet, so
-``jv_rc`` has no QP path and no bit-count inputs.
+Rate control
+------------
+
+``jv_rc_qp`` carries out the rule of the encoding specification's rate-control section. It sits on the
+handshake from LOAD to SEARCH. With RATE_CONTROL off it passes every descriptor through unchanged, so each CTU
+keeps the slice QP that ``jv_ctl`` wrote into it. With RATE_CONTROL on, it holds CTU ``n`` until ``QP_n`` is
+ready and then passes the descriptor with its QP field replaced. Every later stage reads the QP from the
+descriptor, so the lambdas of SEARCH, REFINE and DECIDE and the quantizer and syntax of RECON all follow
+``QP_n``. LOAD keeps the slice QP, which it does not use. A CTU that waits here is not counted as busy by LOAD,
+which has finished it, nor by SEARCH, which has not taken it.
+
+At the picture start the unit multiplies out ``N8 = (W / 8) * (H / 8)``, finds ``s`` with a priority encoder and
+divides ``F * 256`` by ``N8`` one quotient bit a cycle (40 cycles), which ends long before LOAD has read the first
+CTU. For each CTU it then works through these steps, one state each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Work
+     - Waits for
+   * - Target
+     - Adds ``b * n8(n - 3)`` to the running product ``b * C8(n - 3)``, one bit of ``n8`` a cycle (up to 7
+       cycles), and takes ``T(n - 3)`` as the product shifted right by 8
+     -
+   * - Count
+     - Adds the count of CTU ``n - 8`` to ``Spent`` and removes that CTU's estimate
+     - The count of CTU ``n - 8``
+   * - Base
+     - Forms ``Spent - T(n - 3)`` and its negation
+     -
+   * - Rate
+     - Adds the estimate of CTU ``n - 3`` to ``Spent`` and to both differences, which gives ``e`` and ``-e``
+     - The estimate of CTU ``n - 3``, taken in the cycle it arrives
+   * - Offset
+     - Shifts ``|e|`` right by ``s`` and limits it to 12
+     -
+   * - QP
+     - Moves from ``QP_(n-1)`` by at most the step and clips to the limits, the minimum first as Clip3 does
+     -
+   * - Hold
+     - Offers ``QP_n`` to the CTU at the gate and moves on to ``n + 1`` when SEARCH takes it
+     - CTU ``n`` and SEARCH
+
+In steady state every input is in before the CTU reaches the gate. When the estimate comes last, the QP is
+ready three cycles after ``rctu_valid``. The unit stops after the CTU with the last flag and starts again at the
+next ``pic_start``. Empty terms of the sums (CTUs below 0) are zero, so the first three CTUs take
+``Clip3(qmin, qmax, Qs)``.
+
+Counts and estimates are kept in two stores of eight entries, indexed by the CTU address modulo 8. An entry is
+overwritten only by the value of the CTU eight later, which arrives after that CTU has passed the gate, so the
+old value has been read by then. The bit counts come from ``jv_ctl``, which matches every count on ``s_bits_*``
+against the CTU packets sent and passes on only the ones that match (``rc_count_*``). Rate control takes a
+matched count when its picture index is that of the running picture, so late counts of an earlier or aborted
+picture are ignored, and a stray count never reaches it. Estimates come from ``jv_md`` in CTU order and carry no
+address.
+
+The sums are kept at 48 bits and ``e`` at 49 bits, which holds 2,040 CTUs of 32-bit counts. ``T`` needs 32 bits
+because ``b * N8`` never exceeds ``F * 256``.
+
+On ``abort`` the unit returns to idle and keeps the gate shut until the next picture starts.
+
+.. list-table:: Rate-control ports of ``jv_rc``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``pic_qp_min``, ``pic_qp_max``, ``pic_qp_step``, ``pic_rate_control``, ``pic_bits``
+     - in
+     - RC_LIMITS as clipped by ``jv_ctl``, the RATE_CONTROL flag and PIC_BITS of the running picture
+   * - ``qp_in_valid``, ``qp_in_ready``, ``qp_in_desc``
+     - in, out, in
+     - Descriptor from LOAD
+   * - ``qp_out_valid``, ``qp_out_ready``, ``qp_out_desc``
+     - out, in, out
+     - Descriptor to SEARCH, with ``QP_n`` when rate control is on. The source slot number passes beside it
+   * - ``rctu_valid``, ``rctu_value``
+     - in
+     - ``R_ctu`` of each CTU from ``jv_md``
+   * - ``count_valid``, ``count_bits``, ``count_addr``, ``count_pic``
+     - in
+     - Matched bit counts from ``jv_ctl``
 
 Checkers
 --------
@@ -145,6 +227,12 @@ Attach them with::
 
    bind jv_recw jv_recw_chk u_recw_chk (.*);
    bind jv_rc jv_rc_chk u_rc_chk (.*);
+
+``dv/checkers/jv_rc_qp_chk.sv`` binds itself to ``jv_rc_qp`` when the file is compiled. It checks that both
+sides of the gate agree, that a waiting descriptor holds, that the CTUs arrive in order with the running
+picture's index, that only the QP field changes, that no CTU passes without its QP, that the QP stays within the
+limits and moves by at most the step (when the minimum is not above the maximum), and that counts arrive in
+order and never overwrite a history entry that is still needed.
 
 Neither unit is a pipeline stage with a fixed schedule, so neither contains a ``jv_busy`` counter.
 
@@ -160,10 +248,26 @@ had all arrived before the abort get records. The expected burst counts come fro
 arithmetic. Runs cover 200x120 pictures at 8 and 10 bits, long write latency, heavy stalls and two aborts with
 writes in flight.
 
-``tb_rc`` sends random CTU packets with random gaps into ``jv_rc`` and a sink with random stalls and one
+``tb_rc`` ties the rate-control ports off and sends random CTU packets with random gaps into ``jv_rc`` and a sink with random stalls and one
 10,000-cycle stall. It compares every record out with the expected stream, which includes PIC_START built from
 its own copy of the field table and PIC_END with the packet count, and after an abort checks the prefix and the
 abort PIC_END.
+
+``tb_rc_qp`` drives ``jv_rc`` together with ``jv_ctl_bits``, the part of ``jv_ctl`` that matches bit counts.
+``dv/tests/rc_qp/gen.py`` draws budgets, estimates and counts and takes the expected ``QP_n`` of every CTU from
+the reference model's ``RateControl``. The testbench models LOAD with random gaps, the four later stages with a
+random time per CTU each, DECIDE reporting ``R_ctu`` when it finishes, and an entropy engine that returns each
+count after a random latency in CTU order, with random gaps on ``s_bits_*``. It compares the QP of every CTU as it
+leaves the gate with the model and counts the cycles in which SEARCH was free while a CTU waited. Runs cover two
+count latencies on the same pictures (the QPs must match each other and the model), a count held back by 4,000
+cycles so that CTUs wait, budgets that drive QP to each limit at 8 and 10 bits, QP moving at every CTU from CTU 3
+on, an abort whose counts return during the next picture, one stray count per picture (the error must rise once
+per stray and QP must not change), rate control off in every second picture, budgets under 32 bits where ``s`` is
+0, and the 1920x1080 and 3840x2160 grids.
+
+``inverted_s12`` sets the minimum QP above the maximum. There the specification's Clip3, which tests the minimum
+first, gives the minimum for a QP below both limits, and the model's ``RateControl`` gives the maximum, so the run
+fails on its first CTU and is listed as a known issue.
 
 .. list-table:: Test runs
    :header-rows: 1
@@ -174,3 +278,7 @@ abort PIC_END.
      - ``edge10_s1``, ``edge8_s2``, ``errors_s3``, ``latency_s4``, ``abort_s5``, ``abort_s6``, ``stalls_s7``
    * - ``rc``
      - ``random_s1``, ``ready_s2``, ``stall_s3``, ``abort_s4``, ``abort_stall_s5``, ``abort_s6``
+   * - ``rc_qp``
+     - ``random_s1``, ``off_s9``, ``latency_s2``, ``late_count_s3``, ``tiny_budget_s13``, ``limits_8b_s4``,
+       ``limits_10b_s5``, ``changing_s6``, ``abort_s7``, ``stray_s8``, ``hd_10b_s10``, ``uhd_s17``, and
+       ``inverted_s12`` known failing

@@ -721,10 +721,12 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        with the model
      - not yet run
    * - Rate control
-     - not yet written
-     - Review case: one clip with rate control on, run with two different bit-count latencies of the sink model,
-       both compared with the model, and a count of CTU n - 8 held back so the pipeline waits
-     - not yet run
+     - ``rc_qp``: 13 runs, 1 of them known failing
+     - ``QP_n`` of every CTU against the model under two bit-count latencies, a late count that makes CTUs wait,
+       both QP limits at 8 and 10 bits, QP moving at every CTU, abort with counts returning late, stray counts,
+       rate control off, budgets under 32 bits, 1080p and 2160p grids. Review case covered at unit level, not
+       yet at the top level
+     - passed, 1 known failing (README)
    * - Mode decision budget
      - ``md`` runs at budget 1,728
      - Review case: pass 1 and the closing decision complete at the smallest legal budget, on partial CTUs down to

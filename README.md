@@ -49,7 +49,7 @@ reconstruction, side data and done records. `jv_ctl` issues the CTUs, and these 
 | `jv_rec` | RECON | Exact intra reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers |
 | `jv_rec_syntax`, `jv_rec_side` | RECON | Syntax records, QpY per CU with the modular QP delta, deblocking side data |
 | `jv_recw` | RECON | Recon-out ring, reconstruction (ID 2) and side-data (ID 3) writes, done records |
-| `jv_rc` | RECON | Syntax-element FIFO and packer with the picture records |
+| `jv_rc` | LOAD to SEARCH, RECON | CTU rate control, which sets each CTU's QP before SEARCH, and the syntax-element FIFO and packer with the picture records |
 | `jv_xfm`, `jv_quant`, `jv_x4` | DECIDE, RECON | Transform engines, quantizers and the dedicated 4x4 path |
 | `jv_axi` | | The AXI4 master shared by the clients |
 
@@ -68,8 +68,7 @@ connected in `jv_frame`:
 | `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, and the chroma interpolation that mode decision will use |
 
 P pictures are therefore still decided and coded as intra. Not built yet: the predictions that `jv_fme` serves
-to mode decision, inter candidates in `jv_md`, inter reconstruction in RECON, rate control, and the stream build
-`jv_stream`.
+to mode decision, inter candidates in `jv_md`, inter reconstruction in RECON, and the stream build `jv_stream`.
 
 ## Running the checks
 
@@ -158,7 +157,8 @@ Features not built yet:
   are not built, so every CTU is decided and coded as intra. `s_ref_*` records are counted but nothing fetches the
   reference, and AXI ID 0 stays idle. SEARCH hands its CTUs straight to DECIDE, and STAGE_LAST2 and STAGE_MAX2
   read zero.
-- Rate control is not built: every CTU takes the slice QP.
+- Rate control is built and passes its own testbench (`rc_qp`) against the reference model, but no top-level
+  run has rate control on yet.
 - The stream build `jv_stream` is not built.
 - `make pnr`, coverage, and the formal proofs of reference-row progress and of the stream row halves are not in
   place.
@@ -205,6 +205,9 @@ Known failing runs:
   `width200_10b_q37` also exceeds LOAD's schedule on its 8x8 CTU. Their records, reconstruction, side data, done
   records, invariants and registers all match the model.
 - `rec/chain8x8_8`: the 8x8 chain latency above.
+- `rc_qp/inverted_s12`: with the minimum QP above the maximum, the encoding specification's Clip3 tests the
+  minimum first and gives the minimum for a QP below both limits, while the reference model's `RateControl`
+  gives the maximum. The model needs the change.
 
 Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected outcome is `survived`):
 
