@@ -66,7 +66,9 @@ class RateControl:
         else:
             offset = -min(RC_OFFSET_LIMIT, (-error) >> self.shift)
         move = min(max(self.slice_qp + offset - self.previous, -self.step), self.step)
-        qp = min(max(self.previous + move, self.qmin), self.qmax)
+        # Clip3 as H.265 defines it, which gives qmin when the limits cross
+        qp = self.previous + move
+        qp = self.qmin if qp < self.qmin else self.qmax if qp > self.qmax else qp
         self.previous = qp
         return qp
 

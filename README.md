@@ -52,7 +52,7 @@ units carry them:
 | `jv_rec` | RECON | Exact intra reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers |
 | `jv_rec_syntax`, `jv_rec_side` | RECON | Syntax records, QpY per CU with the modular QP delta, deblocking side data |
 | `jv_recw` | RECON | Recon-out ring, reconstruction (ID 2) and side-data (ID 3) writes, done records |
-| `jv_rc` | RECON | Syntax-element FIFO and packer with the picture records |
+| `jv_rc` | LOAD to SEARCH, RECON | CTU rate control, which sets each CTU's QP before SEARCH, and the syntax-element FIFO and packer with the picture records |
 | `jv_refc` | SEARCH to RECON | Reference window of ten column slots over AXI4 (ID 0), edge padding, decimated luma, reference progress and four consumer ports |
 | `jv_xfm`, `jv_quant`, `jv_x4` | DECIDE, RECON | Transform engines, quantizers and the dedicated 4x4 path |
 | `jv_axi` | | The AXI4 master shared by the clients |
@@ -74,7 +74,7 @@ connected in `jv_stream`:
 | `jv_stream_src` | LOAD | The stream build's source: `s_axis_*` intake, two-CTU-row store, above-line ring of three pairs, and LOAD into the same source slots as `jv_src` |
 
 Not built yet: the predictions that `jv_fme` serves to mode decision, inter candidates in `jv_md`, inter
-reconstruction in RECON, rate control, and the stream build `jv_stream`.
+reconstruction in RECON, and the stream build `jv_stream`.
 
 ## Running the checks
 
@@ -176,7 +176,8 @@ Features not built yet:
   merge candidates and `mv_p` for every CU of a full CTU read 9,840 rows, 4,920 cycles of port 2 at two rows a
   cycle, beside the refinement's 820 (microarchitecture specification, section "Predictions for mode
   decision"). The candidate set of mode decision or the window port has to change before the service is built.
-- Rate control is not built: every CTU takes the slice QP.
+- Rate control is built and passes its own testbench (`rc_qp`) against the reference model, but no top-level
+  run has rate control on yet.
 - The stream build's top level `jv_stream` is not built. Its source `jv_stream_src` passes its own testbench
   and proof. The top-level environment has a define that selects the stream build, not yet used.
 - `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
