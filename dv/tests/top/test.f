@@ -10,6 +10,7 @@ dv/checkers/jv_apb_chk.sv
 dv/checkers/jv_axi4_chk.sv
 dv/checkers/jv_axis_chk.sv
 dv/checkers/jv_ctl_chk.sv
+dv/checkers/jv_rc_qp_chk.sv
 dv/bfm/jv_top_env.sv
 dv/tests/top_regs/ctl_bind.sv
 dv/tests/top_intra/tb_top_intra.sv

@@ -54,6 +54,8 @@ def main():
     qp = int(options.get("qp", "22"))
     budget = int(options.get("budget", "2900"))
     seed = int(options.get("seed", "1"))
+    rate_control = int(options.get("rate_control", "0")) != 0
+    picture_bits = int(options.get("pic_bits", "1000000"))
     pictures = plan(scenario, int(options.get("frames", "1")))
     os.makedirs(folder, exist_ok=True)
 
@@ -69,7 +71,9 @@ def main():
         for number, (frame, index) in enumerate(pictures):
             began = time.monotonic()
             src = clips.read_frame(source, width, height, bitdepth, frame)
-            result = encoder.encode_picture(src, width, height, bitdepth, qp, budget, index,
+            # RC_LIMITS keeps its reset value, and the sink counts 32 bits a record
+            control = encoder.RateControl(qp, picture_bits, bitdepth) if rate_control else None
+            result = encoder.encode_picture(src, width, height, bitdepth, qp, budget, index, rate_control=control,
                                             progress=lambda text: progress(f"picture {number}: {text}"))
             encoder.write_expected(result, folder, f"pic{number}_")
             handle.write(f"picture {number} {frame} {index} {len(result['ctus'])} {len(result['records'])}\n")
