@@ -281,12 +281,12 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - -1.9
      - 24
    * - ``jv_recw``
-     - stopped
-     - stopped
-     - stopped
-     - stopped
-     - stopped
-     - 2,402, stopped
+     - 698,849
+     - 96,219
+     - 0
+     - +677.3
+     - +19.6
+     - 2,484
    * - ``jv_src``
      - 283,325
      - 89,810
@@ -307,7 +307,14 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - stopped
      - stopped
      - stopped
-     - 1,205, stopped
+     - 5,678, out of memory
+   * - ``jv_stream_src``, before LOAD shrank with cut CTUs
+     - 327,564
+     - 585,169
+     - 366
+     - +24.2
+     - +19.2
+     - 1,613
    * - ``jv_quant``
      - 138,553
      - 16,954
@@ -444,10 +451,12 @@ Known misses
   library. No path in the RTL is shorter than one flop, so the hold repair of the layout flow, which inserts a
   delay cell, must close it. ``jv_rec_syntax`` registers its level writes in the same way and meets hold by
   13.4 ps, because its write register drives six macro rows.
-* ``jv_xfm`` was stopped after 2,708 s and ``jv_recw`` after 2,402 s, both in the flow's final ABC mapping
-  (463,565 gates in for ``jv_xfm``). ``jv_ipre`` was stopped after 1,205 s, in the optimization that follows
-  the memory check, when the time for these runs ran out. All three passed the flow's memory check, but none
-  has a figure yet.
+* ``jv_ipre`` has no figure. Its synthesis ran for 5,678 s and was then killed by the machine's out-of-memory
+  handler in the flow's ABC mapping, at a peak of 10.7 GB, while a second synthesis and several testbench builds
+  shared the 23 GB of memory. It passes the flow's memory check.
+* The ``jv_stream_src`` figures are those of the unit before its LOAD learned to read only the inside of a cut
+  CTU. That change adds per-CTU read counts and edge repetition on the slot read ports, which have not been
+  timed.
 * ``jv_md``, ``jv_rec_core`` and ``jv_rec`` have not been run. Each contains ``jv_xfm``, whose synthesis alone
   did not finish in 45 minutes on this machine. A Yosys run by hand of the steps in which the flow counts
   memories (``read_slang`` and ``synth -run :fine`` with the flow's options) finds no array over 4,096 bits in

@@ -159,6 +159,8 @@ and fast corner for hold; area includes macros):
 | `jv_xfm` | 387,711 | 53,650 | 0 | +739.8 | +19.6 |
 | `jv_refc` | 568,916 | 253,552 | 130 | +386.6 | +19.5 |
 | `jv_ime` | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 |
+| `jv_recw` | 698,849 | 96,219 | 0 | +677.3 | +19.6 |
+| `jv_stream_src`, before LOAD shrank with cut CTUs | 327,564 | 585,169 | 366 | +24.2 | +19.2 |
 | `jv_frame` before the stages after LOAD were connected | 27,772 | 3,825 | 0 | +870.0 | +19.6 |
 
 ## Known issues
