@@ -83,9 +83,11 @@ marked "Not yet run", with the run that is planned for it.
      - Ten column slots, with SEARCH counted as a consumer.
      - Unit level: ``refc/period_576_s10`` runs four consumers of 3,000 cycles a CTU in pipeline order at 576
        cycles of read latency, and the largest grant wait once the pipeline is full is 2 cycles. Top level:
-       ``top_p`` ``long_runs`` run ``lat576_8b_q30`` waits at most 100 cycles for a grant at 576 cycles of read
-       latency once the pipeline is full, with a memory that accepts 64 outstanding reads. Its CTU period fails
-       at 3,621 cycles, as it does at the default latency (README known issues)
+       ``top_p`` ``long_runs`` run ``lat576_8b_q30`` waits at most 1 cycle for a grant at 576 cycles of read
+       latency once the pipeline is full, with a memory that accepts 64 outstanding reads. There every stage
+       boundary takes a CTU every 2,874 to 2,878 cycles, as at the default latency (``period``, run
+       ``pan_lat576_8b_q30`` and the long runs). The largest gap between two done records is 3,473 cycles,
+       because RECON's busy count varies by CTU (README known issues)
    * - In DECIDE, engine A takes 16 residual samples a cycle, jv_fme reads every PU's luma and chroma, and the
        intra candidates need source neighbors, about 58,000 samples in 2,900 cycles through a 32-sample port.
      - Low: pass 2 is cut short on intra content

@@ -703,6 +703,13 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        ``long_runs`` holds runs at 576 cycles and at the default read latency that check the CTU period once the
        pipeline is full against 3,137 cycles, the CTU time of 4K60 at 384 MHz
      - passed, the 3 long runs known failing (README)
+   * - CTU period
+     - ``period``: 2 runs; ``long_runs``: 2 runs outside ``make test``
+     - ``jv_frame`` on the P-picture testbench and its model checks, an I picture of ten CTUs a row and a P
+       picture at 576 cycles of read latency. From the sixth CTU of each picture on, the interval between two
+       CTUs accepted at each stage boundary (SEARCH, REFINE, DECIDE and RECON) must stay within 3,137 cycles,
+       the CTU time of 4K60 at 384 MHz, and so must the mean interval of the done records
+     - not yet passed on the P picture, whose inputs come from the ``top_p`` generator (README)
    * - Reference window
      - ``refc``: 14 runs
      - Every window read of the four ports and of DECIDE's second lane against the model, requested bytes against

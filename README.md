@@ -188,6 +188,8 @@ Features not built yet:
   After `make test T=top_p` has built the testbench, run one from the repository root with the arguments of its
   line (`ARGS`) as `mkdir -p build/long && python3 dv/tests/top_p/gen.py build/long ARGS` and then
   `cd build/long && ../tests/top_p/obj/Vtb_top_p ARGS`.
+- The `period` long runs (`dv/tests/period/long_runs`, 42 CTUs each) are outside `make test` and run the same
+  way with `dv/tests/period/gen.py` and `../tests/period/obj/Vtb_period`, after `make test T=period`.
 
 Missed targets:
 
@@ -228,16 +230,20 @@ Known failing runs:
 - `fme`: `narrow40_s16`, `narrow40x48_s20`, `short24_s17`, `small24_s18` and `tiny16_s19` exceed the jv_fme
   term of DECIDE's schedule on narrow and short CTUs, as above. Every word they compare before the checker
   stops them matches the model.
-- `top_p` `long_runs`, `lat576_8b_q30`: at 576 cycles of read latency with a memory that accepts 64 outstanding
-  reads, the window waits at most 100 cycles for a grant once the pipeline is full, but the gap between done
-  records reaches 3,621 cycles against 3,137 (one CTU time of 4K60 at 384 MHz). The same clip at the default
-  read latency (`lat_default_8b_q30`) gives 3,643 cycles with a grant wait of 1 cycle, so the excess comes from
-  the stages and their hand-offs, not from the window. Its cause is not located yet. RECON takes up to 2,905 busy
-  cycles in these runs, over its schedule, and DECIDE up to 2,877. Every record, motion word and busy count
-  matches the model and stays within its bound.
+- `top_p` `long_runs`, `lat576_8b_q30` and `lat_default_8b_q30`: these runs check the largest single gap between
+  done records, which reaches 3,473 and 3,471 cycles against 3,137 (one CTU time of 4K60 at 384 MHz), although
+  the pipeline keeps pace. On the same clip, every stage boundary takes a CTU every 2,874 to 2,878 cycles from the
+  sixth CTU of a picture on, at both latencies, and every window port waits at most 1 cycle for its grant (the
+  `period` long runs). DECIDE sets this interval, because it spends 2,872 to 2,877 busy cycles on every CTU of
+  the 2,900-cycle mode-decision budget and takes the next CTU one cycle after its commit. RECON's busy count
+  follows the content (1,849 to 2,593 cycles) and RECON waits 285 to 1,025 cycles for each decision, so a gap
+  between two done records is DECIDE's interval plus the difference of two RECON counts. The `period` test
+  checks the interval at each stage boundary and the mean interval of the done records instead. Every record,
+  motion word and busy count of these runs matches the model and stays within its bound.
 - `top_p` `long_runs`, `lat576_reads32_8b_q30`: with 576 cycles of read latency and a memory that accepts only 32
-  outstanding reads, the window columns arrive too slowly, and the gap between done records reaches 9,459 cycles
-  with a window grant wait of 8,135 cycles, against 3,137 cycles (one CTU time of 4K60 at 384 MHz). The window
+  outstanding reads, the window columns arrive too slowly, and the gap between done records reaches 9,461 cycles
+  with a window grant wait of 8,134 cycles, against 3,137 cycles (one CTU time of 4K60 at 384 MHz). The stages
+  of its P pictures take a CTU every 4,436 cycles on average, the time of 248 reads at 32 per 576 cycles. The window
   reads one short burst per row of a column (248 bursts of 2 or 4 beats), so it needs the 48 outstanding reads
   that the interface specification now states. Every record, motion word and busy count of the run matches the
   model and stays within its bound.
