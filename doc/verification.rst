@@ -709,7 +709,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        picture at 576 cycles of read latency. From the sixth CTU of each picture on, the interval between two
        CTUs accepted at each stage boundary (SEARCH, REFINE, DECIDE and RECON) must stay within 3,137 cycles,
        the CTU time of 4K60 at 384 MHz, and so must the mean interval of the done records
-     - not yet passed on the P picture, whose inputs come from the ``top_p`` generator (README)
+     - passed, 1 known failing (README)
    * - Reference window
      - ``refc``: 14 runs
      - Every window read of the four ports and of DECIDE's second lane against the model, requested bytes against

@@ -133,6 +133,7 @@ slow corner for setup and fast corner for hold).
 | Reference reads of `jv_refc` on a 1920x1080 picture at 10 bits (`refc`, run `fast_1080p_s9`) | under 2.6 times the reference | 2.501, equal to the model's bytes |
 | Largest window grant wait once the pipeline is full, 576-cycle read latency (`refc`, run `period_576_s10`) | | 2 cycles, RECON period 3,006 cycles for 3,000 of work |
 | Busy cycles per stage in `jv_frame` on P pictures, worst of every run (`top_p`) | 3,000 each | LOAD 430, SEARCH 1,759, REFINE 2,393, DECIDE 2,877, RECON 2,924 |
+| CTU period of `jv_frame` once the pipeline is full, I picture of ten CTUs a row: interval between CTUs at every stage boundary and mean interval of the done records (`period`, run `intra_640_8b_q30`) | 3,137 cycles | 2,874 to 2,878 at every boundary, done records 2,860 on average (single gaps 2,587 to 3,182) |
 | Integer-motion and fractional-motion words of every CTU in `jv_frame` against the model (`top_p`, every run) | equal | equal, 0 differing words |
 | Reference reads of `jv_frame` on a P picture (`top_p`, runs `lines120_8b_q30` and `late_rows_10b_q22_three`) | under 2.6 times the reference, equal to the model's bytes | 1.844 (128x120) and 1.792 (128x128), equal to the model's bytes |
 | SEARCH busy cycles of `jv_ime`, full, 56-line and 8-line CTUs (`ime`) | 3,000 (schedule 1,694 + 64) | 1,699, 1,694, 1,697 |
@@ -238,8 +239,15 @@ Known failing runs:
   the 2,900-cycle mode-decision budget and takes the next CTU one cycle after its commit. RECON's busy count
   follows the content (1,849 to 2,593 cycles) and RECON waits 285 to 1,025 cycles for each decision, so a gap
   between two done records is DECIDE's interval plus the difference of two RECON counts. The `period` test
-  checks the interval at each stage boundary and the mean interval of the done records instead. Every record,
-  motion word and busy count of these runs matches the model and stays within its bound.
+  checks the interval at each stage boundary and the mean interval of the done records instead, and its long
+  runs meet both on this clip (mean done interval 2,886 and 2,887 cycles). Their inputs came from the reference
+  model as it was before its inter reconstruction, because the `top_p` generator does not run against the
+  current model yet. Every record, motion word and busy count of these runs matches that model and stays within
+  its bound.
+- `period` `pan_lat576_8b_q30` stops in input generation, because the `top_p` generator, which it calls, does not
+  run against the current reference model yet (`KeyError: 'inter'` in `encoder.write_expected`). With inputs
+  from the model before its inter reconstruction, the run passes, with every stage boundary at 2,874 to 2,878
+  cycles and a mean done interval of 2,897 cycles.
 - `top_p` `long_runs`, `lat576_reads32_8b_q30`: with 576 cycles of read latency and a memory that accepts only 32
   outstanding reads, the window columns arrive too slowly, and the gap between done records reaches 9,461 cycles
   with a window grant wait of 8,134 cycles, against 3,137 cycles (one CTU time of 4K60 at 384 MHz). The stages
