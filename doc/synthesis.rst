@@ -274,12 +274,12 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - +19.2
      - 201
    * - ``jv_rc``
-     - 2,368
-     - 1,064
+     - 11,301
+     - 2,202
      - 3
-     - +987.2
-     - -1.9
-     - 24
+     - +744.8
+     - +4.5
+     - 70
    * - ``jv_recw``
      - 698,849
      - 96,219
@@ -444,13 +444,9 @@ netlist predates the last change of the unit, which holds two output valids low 
 Known misses
 ~~~~~~~~~~~~
 
-* ``jv_rc`` misses BC hold by 1.9 ps, from ``write_data_reg`` of ``jv_rc_fifo`` to ``wdata_in`` of its
-  register-file macros. The record FIFO first wrote its RAM straight from the ``se_*`` inputs, which missed by
-  16.8 ps. The record is now registered before the write, and the rest is the gap between the fast-corner
-  clock-to-output time of the flop on a falling edge (48.1 ps) and the flat 50 ps hold time of the fake macro
-  library. No path in the RTL is shorter than one flop, so the hold repair of the layout flow, which inserts a
-  delay cell, must close it. ``jv_rec_syntax`` registers its level writes in the same way and meets hold by
-  13.4 ps, because its write register drives six macro rows.
+* ``jv_rc`` met BC hold by only 4.5 ps, and missed it by 1.9 ps before its record FIFO gated the RAM write data
+  with the write enable. The worst hold path now runs from the FIFO's write address register to the macro's
+  ``waddr_in``, against the flat 50 ps hold time of the fake macro library.
 * ``jv_ipre`` has no figure. Its synthesis ran for 5,678 s and was then killed by the machine's out-of-memory
   handler in the flow's ABC mapping, at a peak of 10.7 GB, while a second synthesis and several testbench builds
   shared the 23 GB of memory. It passes the flow's memory check.

@@ -152,7 +152,7 @@ and fast corner for hold; area includes macros):
 | --- | --- | --- | --- | --- | --- |
 | `jv_ring` | 29 | 4 | 0 | +1645.7 | +20.1 |
 | `jv_axi` | 47,494 | 6,696 | 0 | +675.1 | +19.2 |
-| `jv_rc` | 2,368 | 1,064 | 3 | +987.2 | -1.9 (known issue) |
+| `jv_rc` (with rate control) | 11,301 | 2,202 | 3 | +744.8 | +4.5 |
 | `jv_src` | 283,325 | 89,810 | 192 | +432.1 | +19.2 |
 | `jv_rec_syntax` | 40,068 | 11,916 | 24 | +807.7 | +13.4 |
 | `jv_quant` | 138,553 | 16,954 | 0 | +734.6 | +19.2 |
@@ -205,9 +205,6 @@ Missed targets:
   24x32 and 16x16). This design needs about 70 cycles of fill and drain where the figure allows 64, and a
   32x32 unit or the last unit of a CTU waits 17 cycles for its half decision with no other unit to overlap.
   Every count stays under the 3,000-cycle bound.
-- `jv_rc` misses fast-corner hold by 1.9 ps before layout (`make synth TOP=jv_rc`), from its FIFO write register
-  to the register-file macro: the flop's 48.1 ps clock-to-output against the macro's flat 50 ps hold time. No
-  RTL path is shorter than one flop, so this is left to the hold repair of the layout flow.
 - A P picture whose last CTU column is narrow reads a whole 32-byte beat a row for it, so the reference reads
   exceed 2.6 times the reference: 3.40 for 72x2160 at 8 bits, 2.83 at 10 bits and 2.85 for 200x2160 at 8 bits
   (the reference model's `window_fetch_bytes`, which `refc` matches byte for byte). The sizes that the
