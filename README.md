@@ -137,6 +137,7 @@ slow corner for setup and fast corner for hold).
 | Reference reads of `jv_refc` on a 1920x1080 picture at 10 bits (`refc`, run `fast_1080p_s9`) | under 2.6 times the reference | 2.501, equal to the model's bytes |
 | Largest window grant wait once the pipeline is full, 576-cycle read latency (`refc`, run `period_576_s10`) | | 2 cycles, RECON period 3,006 cycles for 3,000 of work |
 | Busy cycles per stage in `jv_frame` on P pictures, worst of every run (`top_p`) | 3,000 each | LOAD 430, SEARCH 1,759, REFINE 2,393, DECIDE 2,877, RECON 2,924 |
+| Bits of each picture with rate control on, against its budget, with a sink that counts 32 bits a record (`top_intra`, runs `rc_on_8b_q30` and `rc_on_10b_q22`; counts from the reference model, which the records match) | PIC_BITS | 91,264 against 20,000 (6 CTUs); 109,824 and 108,672 against 30,000 (8 CTUs). These pictures are too short for the QP, which moves at most 2 a CTU and reacts after 3 CTUs, to reach the budget |
 | CTU period of `jv_frame` once the pipeline is full, I picture of ten CTUs a row: interval between CTUs at every stage boundary and mean interval of the done records (`period`, run `intra_640_8b_q30`) | 3,137 cycles | 2,874 to 2,878 at every boundary, done records 2,860 on average (single gaps 2,587 to 3,182) |
 | Integer-motion and fractional-motion words of every CTU in `jv_frame` against the model (`top_p`, every run) | equal | equal, 0 differing words |
 | Reference reads of `jv_frame` on a P picture (`top_p`, runs `lines120_8b_q30` and `late_rows_10b_q22_three`) | under 2.6 times the reference, equal to the model's bytes | 1.844 (128x120) and 1.792 (128x128), equal to the model's bytes |
@@ -179,8 +180,6 @@ Features not built yet:
   merge candidates and `mv_p` for every CU of a full CTU read 9,840 rows, 4,920 cycles of port 2 at two rows a
   cycle, beside the refinement's 820 (microarchitecture specification, section "Predictions for mode
   decision"). The candidate set of mode decision or the window port has to change before the service is built.
-- Rate control is built and passes its own testbench (`rc_qp`) against the reference model, but no top-level
-  run has rate control on yet.
 - The stream build's top level `jv_stream` is not built. Its source `jv_stream_src` passes its own testbench
   and proof. The top-level environment has a define that selects the stream build, not yet used.
 - `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
