@@ -622,6 +622,10 @@ RECON does not read the window yet, but it holds window port 3 as a reading RECO
 level requests the port for the CTU that RECON accepts, keeps the grant until RECON reports the CTU's busy
 count, and then frees it. RECON takes its next CTU only after the port has freed the last one.
 
+The descriptor from LOAD to SEARCH passes through ``jv_rc``, which holds the CTU until its QP is chosen and
+writes that QP into the descriptor. ``jv_rc`` takes ``R_ctu`` from ``jv_md`` and the bit counts that ``jv_ctl``
+has matched to their CTU packets (``rc_count_valid``, ``rc_count_bits``, ``rc_count_addr``, ``rc_count_pic``).
+
 Reconstruction output
 ---------------------
 

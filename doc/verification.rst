@@ -50,6 +50,35 @@ that changed. A run passes when the simulator exits with status 0,
 printed a line that starts with ``TEST PASSED`` and printed no line with ``TEST FAILED``, ``%Error`` or
 ``%Fatal``. Build folders are ``build/tests/<name>``, and each run's log is ``build/tests/<name>/<run>/sim.log``.
 
+A test folder may also hold a file ``long_runs`` in the format of ``runs``, for runs too long for CI. ``make
+test-long`` runs them, on the same builds, and ``make test-long T=<name>`` runs those of one testbench.
+
+Top-level environment
+~~~~~~~~~~~~~~~~~~~~~
+
+The top-level tests share one testbench build, ``dv/tests/top``. Its top module ``tb_top`` instantiates the
+environment ``jv_top_env`` (``dv/bfm/jv_top_env.sv``) and one module per test, and runs the test that the
+plusarg ``+test=<name>`` names. A test folder such as ``dv/tests/top_intra`` holds its runs, its ``gen.py`` and
+its test module, and a file ``build`` that names the folder whose testbench it runs on. The runner builds that
+testbench once for every test that names it and adds ``+test=<folder>`` to each of their runs.
+
+The environment contains the design, the models and checkers of the table above, the cycle watchdog and the
+checks that every top-level test needs:
+
+* every valid and ready output and ``irq`` low in every cycle of a reset;
+* ``irq`` equal to ``IRQ_STATUS`` under the enables at every read of ``IRQ_STATUS``, and falling only after a
+  write of ``IRQ_STATUS`` or ``IRQ_ENABLE`` or a reset;
+* the busy count of every stage at most 3,000 cycles on every CTU;
+* the RECON invariants below, once a test gives the expected reconstruction of its pictures.
+
+A test calls the environment by hierarchical name (``env.power_up()``, ``env.apb_do(...)``, ``env.mem``). Every
+register access goes through the environment's one APB process, because Verilator copies a model task into each
+of its callers. The test ends with ``env.finish()``, which adds the checkers' and models' counts and prints the
+verdict. The define ``JV_TOP_STREAM`` builds the environment around ``jv_stream`` with ``jv_axis_source`` on
+``s_axis_*`` and its checker, and ``JV_TOP_CORE`` gives the path of the pipeline below the design instance
+(``dut`` by default) for the taps of the statistics and of RECON. A test module keeps its own monitors quiet until its ``main`` task runs, because
+every test module of the build is present in every run.
+
 Seeds
 ~~~~~
 
@@ -541,8 +570,8 @@ properties are computed by helper logic and report one cycle after the transfer 
 Invariants in the top-level test
 --------------------------------
 
-``top_intra`` checks the three invariants of the requirements while the pictures run, from taps inside RECON and
-on the stage statistics of ``jv_frame``:
+The top-level environment checks the three invariants of the requirements while the pictures run, from taps
+inside RECON and on the stage statistics of ``jv_frame``, and ``top_intra`` turns the RECON checks on:
 
 .. list-table::
    :header-rows: 1
@@ -644,7 +673,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - passed
    * - Source load
      - ``src``: 10 runs
-     - Every slot block, plane, decimated block and neighbor group against the testbench's picture model, partial CTUs, 8 and 10 bits, errors, abort, slow memory
+     - Every slot block, plane, decimated block and neighbor group against the testbench's picture model, partial CTUs, 8 and 10 bits, errors, abort, slow memory, the source beats of each picture and the LOAD schedule figure of each CTU
      - passed
    * - Slot ownership
      - ``make formal`` (``ring``)
@@ -741,10 +770,12 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        reference reads in flight, compared with the model
      - see ``top_p``
    * - Rate control
-     - not yet written
-     - Review case: one clip with rate control on, run with two different bit-count latencies of the sink model,
-       both compared with the model, and a count of CTU n - 8 held back so the pipeline waits
-     - not yet run
+     - ``rc_qp``: 13 runs
+     - ``QP_n`` of every CTU against the model under two bit-count latencies, a late count that makes CTUs wait,
+       both QP limits at 8 and 10 bits, QP moving at every CTU, abort with counts returning late, stray counts,
+       rate control off, budgets under 32 bits, 1080p and 2160p grids. Review case covered at unit level, not
+       yet at the top level
+     - passed, 1 known failing (README)
    * - Mode decision budget
      - ``md`` runs at budget 1,728
      - Review case: pass 1 and the closing decision complete at the smallest legal budget, on partial CTUs down to
