@@ -8,12 +8,15 @@ module tb_top;
 
   tb_top_regs top_regs ();
 
+  tb_top_p top_p ();
+
   // Run the test that +test= names
   initial begin
     string test = jv_plusarg_string("test", "");
     case (test)
       "top_intra": top_intra.main();
       "top_regs": top_regs.main();
+      "top_p": top_p.main();
       default: begin
         $display("TEST FAILED: no test named \"%s\" in the top-level testbench", test);
         $finish;

@@ -1,11 +1,9 @@
-// Frame build end-to-end testbench on P pictures
+// Frame build end-to-end test on P pictures
 `include "jv_defs.vh"
 
 module tb_top_p;
   import jv_tb_pkg::*;
 
-  localparam int RESET_CYCLES = 6;
-  localparam int REPORT_LIMIT = 40;
   localparam int STAGE_FILL = 64;
   localparam int POLL_CYCLES = 400;
   localparam longint unsigned PICTURE_BASE = 64'h12_0000_0000;
@@ -13,400 +11,17 @@ module tb_top_p;
   localparam longint unsigned PLANE_STEP = 64'h10_0000;
   localparam byte unsigned FILL = 8'hA5;
 
-  logic clk;
-  logic rst_n;
-  logic irq;
-
-  // APB4
-  logic                        s_apb_psel;
-  logic                        s_apb_penable;
-  logic                        s_apb_pwrite;
-  logic [`JV_APB_ADDR_W-1:0]   s_apb_paddr;
-  logic [31:0]                 s_apb_pwdata;
-  logic [3:0]                  s_apb_pstrb;
-  logic [2:0]                  s_apb_pprot;
-  logic [31:0]                 s_apb_prdata;
-  logic                        s_apb_pready;
-  logic                        s_apb_pslverr;
-
-  // AXI4 master
-  logic [`JV_AXI_ID_W-1:0]     m_axi_awid;
-  logic [`JV_ADDR_W-1:0]       m_axi_awaddr;
-  logic [`JV_AXI_LEN_W-1:0]    m_axi_awlen;
-  logic [2:0]                  m_axi_awsize;
-  logic [1:0]                  m_axi_awburst;
-  logic                        m_axi_awlock;
-  logic [3:0]                  m_axi_awcache;
-  logic [2:0]                  m_axi_awprot;
-  logic [3:0]                  m_axi_awqos;
-  logic                        m_axi_awvalid;
-  logic                        m_axi_awready;
-  logic [`JV_AXI_DATA_W-1:0]   m_axi_wdata;
-  logic [`JV_AXI_STRB_W-1:0]   m_axi_wstrb;
-  logic                        m_axi_wlast;
-  logic                        m_axi_wvalid;
-  logic                        m_axi_wready;
-  logic [`JV_AXI_ID_W-1:0]     m_axi_bid;
-  logic [1:0]                  m_axi_bresp;
-  logic                        m_axi_bvalid;
-  logic                        m_axi_bready;
-  logic [`JV_AXI_ID_W-1:0]     m_axi_arid;
-  logic [`JV_ADDR_W-1:0]       m_axi_araddr;
-  logic [`JV_AXI_LEN_W-1:0]    m_axi_arlen;
-  logic [2:0]                  m_axi_arsize;
-  logic [1:0]                  m_axi_arburst;
-  logic                        m_axi_arlock;
-  logic [3:0]                  m_axi_arcache;
-  logic [2:0]                  m_axi_arprot;
-  logic [3:0]                  m_axi_arqos;
-  logic                        m_axi_arvalid;
-  logic                        m_axi_arready;
-  logic [`JV_AXI_ID_W-1:0]     m_axi_rid;
-  logic [`JV_AXI_DATA_W-1:0]   m_axi_rdata;
-  logic [1:0]                  m_axi_rresp;
-  logic                        m_axi_rlast;
-  logic                        m_axi_rvalid;
-  logic                        m_axi_rready;
-
-  // AXI4-Stream ports
-  logic                        m_se_tvalid;
-  logic                        m_se_tready;
-  logic [`JV_SE_DATA_W-1:0]    m_se_tdata;
-  logic [`JV_SE_TYPE_W-1:0]    m_se_tuser;
-  logic                        m_se_tlast;
-  logic                        s_bits_tvalid;
-  logic                        s_bits_tready;
-  logic [`JV_BITS_DATA_W-1:0]  s_bits_tdata;
-  logic                        m_done_tvalid;
-  logic                        m_done_tready;
-  logic [`JV_DONE_DATA_W-1:0]  m_done_tdata;
-  logic                        s_ref_tvalid;
-  logic                        s_ref_tready;
-  logic [`JV_REF_DATA_W-1:0]   s_ref_tdata;
-
-  jv_frame dut (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .irq          (irq),
-    .s_apb_psel   (s_apb_psel),
-    .s_apb_penable(s_apb_penable),
-    .s_apb_pwrite (s_apb_pwrite),
-    .s_apb_paddr  (s_apb_paddr),
-    .s_apb_pwdata (s_apb_pwdata),
-    .s_apb_pstrb  (s_apb_pstrb),
-    .s_apb_pprot  (s_apb_pprot),
-    .s_apb_prdata (s_apb_prdata),
-    .s_apb_pready (s_apb_pready),
-    .s_apb_pslverr(s_apb_pslverr),
-    .m_axi_awid   (m_axi_awid),
-    .m_axi_awaddr (m_axi_awaddr),
-    .m_axi_awlen  (m_axi_awlen),
-    .m_axi_awsize (m_axi_awsize),
-    .m_axi_awburst(m_axi_awburst),
-    .m_axi_awlock (m_axi_awlock),
-    .m_axi_awcache(m_axi_awcache),
-    .m_axi_awprot (m_axi_awprot),
-    .m_axi_awqos  (m_axi_awqos),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_wdata  (m_axi_wdata),
-    .m_axi_wstrb  (m_axi_wstrb),
-    .m_axi_wlast  (m_axi_wlast),
-    .m_axi_wvalid (m_axi_wvalid),
-    .m_axi_wready (m_axi_wready),
-    .m_axi_bid    (m_axi_bid),
-    .m_axi_bresp  (m_axi_bresp),
-    .m_axi_bvalid (m_axi_bvalid),
-    .m_axi_bready (m_axi_bready),
-    .m_axi_arid   (m_axi_arid),
-    .m_axi_araddr (m_axi_araddr),
-    .m_axi_arlen  (m_axi_arlen),
-    .m_axi_arsize (m_axi_arsize),
-    .m_axi_arburst(m_axi_arburst),
-    .m_axi_arlock (m_axi_arlock),
-    .m_axi_arcache(m_axi_arcache),
-    .m_axi_arprot (m_axi_arprot),
-    .m_axi_arqos  (m_axi_arqos),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_rid    (m_axi_rid),
-    .m_axi_rdata  (m_axi_rdata),
-    .m_axi_rresp  (m_axi_rresp),
-    .m_axi_rlast  (m_axi_rlast),
-    .m_axi_rvalid (m_axi_rvalid),
-    .m_axi_rready (m_axi_rready),
-    .m_se_tvalid  (m_se_tvalid),
-    .m_se_tready  (m_se_tready),
-    .m_se_tdata   (m_se_tdata),
-    .m_se_tuser   (m_se_tuser),
-    .m_se_tlast   (m_se_tlast),
-    .s_bits_tvalid(s_bits_tvalid),
-    .s_bits_tready(s_bits_tready),
-    .s_bits_tdata (s_bits_tdata),
-    .m_done_tvalid(m_done_tvalid),
-    .m_done_tready(m_done_tready),
-    .m_done_tdata (m_done_tdata),
-    .s_ref_tvalid (s_ref_tvalid),
-    .s_ref_tready (s_ref_tready),
-    .s_ref_tdata  (s_ref_tdata)
-  );
-
-  jv_apb_master #(
-    .NAME("apb")
-  ) apb (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .m_apb_psel   (s_apb_psel),
-    .m_apb_penable(s_apb_penable),
-    .m_apb_pwrite (s_apb_pwrite),
-    .m_apb_paddr  (s_apb_paddr),
-    .m_apb_pwdata (s_apb_pwdata),
-    .m_apb_pstrb  (s_apb_pstrb),
-    .m_apb_pprot  (s_apb_pprot),
-    .m_apb_prdata (s_apb_prdata),
-    .m_apb_pready (s_apb_pready),
-    .m_apb_pslverr(s_apb_pslverr)
-  );
-
-  jv_axi_mem #(
-    .NAME("mem")
-  ) mem (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_axi_awid   (m_axi_awid),
-    .s_axi_awaddr (m_axi_awaddr),
-    .s_axi_awlen  (m_axi_awlen),
-    .s_axi_awsize (m_axi_awsize),
-    .s_axi_awburst(m_axi_awburst),
-    .s_axi_awlock (m_axi_awlock),
-    .s_axi_awcache(m_axi_awcache),
-    .s_axi_awprot (m_axi_awprot),
-    .s_axi_awqos  (m_axi_awqos),
-    .s_axi_awvalid(m_axi_awvalid),
-    .s_axi_awready(m_axi_awready),
-    .s_axi_wdata  (m_axi_wdata),
-    .s_axi_wstrb  (m_axi_wstrb),
-    .s_axi_wlast  (m_axi_wlast),
-    .s_axi_wvalid (m_axi_wvalid),
-    .s_axi_wready (m_axi_wready),
-    .s_axi_bid    (m_axi_bid),
-    .s_axi_bresp  (m_axi_bresp),
-    .s_axi_bvalid (m_axi_bvalid),
-    .s_axi_bready (m_axi_bready),
-    .s_axi_arid   (m_axi_arid),
-    .s_axi_araddr (m_axi_araddr),
-    .s_axi_arlen  (m_axi_arlen),
-    .s_axi_arsize (m_axi_arsize),
-    .s_axi_arburst(m_axi_arburst),
-    .s_axi_arlock (m_axi_arlock),
-    .s_axi_arcache(m_axi_arcache),
-    .s_axi_arprot (m_axi_arprot),
-    .s_axi_arqos  (m_axi_arqos),
-    .s_axi_arvalid(m_axi_arvalid),
-    .s_axi_arready(m_axi_arready),
-    .s_axi_rid    (m_axi_rid),
-    .s_axi_rdata  (m_axi_rdata),
-    .s_axi_rresp  (m_axi_rresp),
-    .s_axi_rlast  (m_axi_rlast),
-    .s_axi_rvalid (m_axi_rvalid),
-    .s_axi_rready (m_axi_rready)
-  );
-
-  jv_se_sink #(
-    .NAME("se")
-  ) se (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_se_tvalid  (m_se_tvalid),
-    .s_se_tready  (m_se_tready),
-    .s_se_tdata   (m_se_tdata),
-    .s_se_tuser   (m_se_tuser),
-    .s_se_tlast   (m_se_tlast),
-    .m_bits_tvalid(s_bits_tvalid),
-    .m_bits_tready(s_bits_tready),
-    .m_bits_tdata (s_bits_tdata)
-  );
-
-  jv_filter_model #(
-    .NAME("flt")
-  ) flt (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_done_tvalid(m_done_tvalid),
-    .s_done_tready(m_done_tready),
-    .s_done_tdata (m_done_tdata),
-    .m_ref_tvalid (s_ref_tvalid),
-    .m_ref_tready (s_ref_tready),
-    .m_ref_tdata  (s_ref_tdata)
-  );
-
-  // ---------------------------------------------------------------------------------------------
-  // Port checkers, clocked from the second cycle on so that power-up values are not checked
-  // ---------------------------------------------------------------------------------------------
-
-  logic check_on;
-  logic check_clk;
-  assign check_clk = clk & check_on;
-
-  jv_apb_chk #(
-    .ADDR_W      (`JV_APB_ADDR_W),
-    .ALWAYS_READY(1'b1)
-  ) apb_check (
-    .clk    (check_clk),
-    .rst_n  (rst_n),
-    .psel   (s_apb_psel),
-    .penable(s_apb_penable),
-    .pwrite (s_apb_pwrite),
-    .paddr  (s_apb_paddr),
-    .pwdata (s_apb_pwdata),
-    .pstrb  (s_apb_pstrb),
-    .pprot  (s_apb_pprot),
-    .prdata (s_apb_prdata),
-    .pready (s_apb_pready),
-    .pslverr(s_apb_pslverr)
-  );
-
-  jv_axi4_chk #(
-    .READY_ALWAYS(1'b1)
-  ) axi_check (
-    .clk    (check_clk),
-    .rst_n  (rst_n),
-    .awid   (m_axi_awid),
-    .awaddr (m_axi_awaddr),
-    .awlen  (m_axi_awlen),
-    .awsize (m_axi_awsize),
-    .awburst(m_axi_awburst),
-    .awlock (m_axi_awlock),
-    .awcache(m_axi_awcache),
-    .awprot (m_axi_awprot),
-    .awqos  (m_axi_awqos),
-    .awvalid(m_axi_awvalid),
-    .awready(m_axi_awready),
-    .wdata  (m_axi_wdata),
-    .wstrb  (m_axi_wstrb),
-    .wlast  (m_axi_wlast),
-    .wvalid (m_axi_wvalid),
-    .wready (m_axi_wready),
-    .bid    (m_axi_bid),
-    .bresp  (m_axi_bresp),
-    .bvalid (m_axi_bvalid),
-    .bready (m_axi_bready),
-    .arid   (m_axi_arid),
-    .araddr (m_axi_araddr),
-    .arlen  (m_axi_arlen),
-    .arsize (m_axi_arsize),
-    .arburst(m_axi_arburst),
-    .arlock (m_axi_arlock),
-    .arcache(m_axi_arcache),
-    .arprot (m_axi_arprot),
-    .arqos  (m_axi_arqos),
-    .arvalid(m_axi_arvalid),
-    .arready(m_axi_arready),
-    .rid    (m_axi_rid),
-    .rdata  (m_axi_rdata),
-    .rresp  (m_axi_rresp),
-    .rlast  (m_axi_rlast),
-    .rvalid (m_axi_rvalid),
-    .rready (m_axi_rready)
-  );
-
-  jv_axis_chk #(
-    .DATA_W(`JV_SE_DATA_W),
-    .USER_W(`JV_SE_TYPE_W)
-  ) se_check (
-    .clk   (check_clk),
-    .rst_n (rst_n),
-    .tvalid(m_se_tvalid),
-    .tready(m_se_tready),
-    .tdata (m_se_tdata),
-    .tuser (m_se_tuser),
-    .tlast (m_se_tlast)
-  );
-
-  jv_axis_chk #(
-    .DATA_W      (`JV_BITS_DATA_W),
-    .USER_W      (1),
-    .READY_ALWAYS(1'b1)
-  ) bits_check (
-    .clk   (check_clk),
-    .rst_n (rst_n),
-    .tvalid(s_bits_tvalid),
-    .tready(s_bits_tready),
-    .tdata (s_bits_tdata),
-    .tuser (1'b0),
-    .tlast (1'b0)
-  );
-
-  jv_axis_chk #(
-    .DATA_W(`JV_DONE_DATA_W),
-    .USER_W(1)
-  ) done_check (
-    .clk   (check_clk),
-    .rst_n (rst_n),
-    .tvalid(m_done_tvalid),
-    .tready(m_done_tready),
-    .tdata (m_done_tdata),
-    .tuser (1'b0),
-    .tlast (1'b0)
-  );
-
-  jv_axis_chk #(
-    .DATA_W      (`JV_REF_DATA_W),
-    .USER_W      (1),
-    .READY_ALWAYS(1'b1)
-  ) ref_check (
-    .clk   (check_clk),
-    .rst_n (rst_n),
-    .tvalid(s_ref_tvalid),
-    .tready(s_ref_tready),
-    .tdata (s_ref_tdata),
-    .tuser (1'b0),
-    .tlast (1'b0)
-  );
-
-  // Unit checkers inside the block
-  bind jv_fme jv_fme_chk u_fme_chk (.*);
-  bind jv_busy jv_busy_chk u_busy_chk (.*);
-
-  // Count only transfers of the data ports as progress, so register polling cannot hide a hang
-  logic progress;
-
-  jv_watchdog #(
-    .NAME      ("watchdog"),
-    .LIMIT     (4_000_000),
-    .IDLE_LIMIT(60_000)
-  ) watchdog (
-    .clk     (clk),
-    .progress(progress)
-  );
-
-  assign progress = !rst_n || (m_axi_rvalid && m_axi_rready) || (m_axi_bvalid && m_axi_bready) ||
-                    (m_se_tvalid && m_se_tready) || (m_done_tvalid && m_done_tready);
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
-  // ---------------------------------------------------------------------------------------------
-  // Failures
-  // ---------------------------------------------------------------------------------------------
-
-  int failures;
-  int checks;
-  longint unsigned cycle;
-  string section;
+  // Set when this test is the one that runs, so that its monitors stay quiet otherwise
+  bit active = 1'b0;
 
   function automatic void fail(string text);
-    failures++;
-    if (failures <= REPORT_LIMIT) $display("ERROR at cycle %0d [%s]: %s", cycle, section, text);
-    if (failures == REPORT_LIMIT) $display("(further errors are counted, not printed)");
+    env.fail(text);
   endfunction
 
   function automatic void expect_equal(string what, longint seen, longint expected);
-    checks++;
+    env.checks++;
     if (seen != expected) fail($sformatf("%s is %0d (%h), expected %0d (%h)", what, seen, seen, expected, expected));
   endfunction
-
-  always @(posedge clk) cycle++;
 
   // ---------------------------------------------------------------------------------------------
   // Expected outputs of each picture, from the reference model
@@ -465,16 +80,6 @@ module tb_top_p;
   bit check_period;
   string scenario;
 
-  function automatic string stage_name(int stage);
-    case (stage)
-      0: return "load";
-      1: return "search";
-      2: return "refine";
-      3: return "decide";
-      default: return "recon";
-    endcase
-  endfunction
-
   // Read "name value" lines of a summary file
   function automatic void read_summary(picture_c picture, string path);
     int fd;
@@ -491,8 +96,8 @@ module tb_top_p;
       if (name == "md_passes_last") picture.md_passes_last = value.atohex();
       else if (name == "beats_max") picture.beats_max = value.atoi();
       for (int stage = 0; stage < 5; stage++) begin
-        if (name == {stage_name(stage), "_last"}) picture.stage_last[stage] = value.atoi();
-        if (name == {stage_name(stage), "_max"}) picture.stage_max[stage] = value.atoi();
+        if (name == {env.stage_name(stage), "_last"}) picture.stage_last[stage] = value.atoi();
+        if (name == {env.stage_name(stage), "_max"}) picture.stage_max[stage] = value.atoi();
       end
     end
     $fclose(fd);
@@ -627,14 +232,14 @@ module tb_top_p;
   function automatic void load_picture(picture_c picture);
     jv_frame_cmd_t cmd = picture.cmd;
     int bytes = jv_bytes_per_sample(ten_bit);
-    if (!mem.load_picture_file("source.yuv", picture.frame, width, height, ten_bit, cmd.src_luma, cmd.src_chroma,
+    if (!env.mem.load_picture_file("source.yuv", picture.frame, width, height, ten_bit, cmd.src_luma, cmd.src_chroma,
                                cmd.src_luma_stride, cmd.src_chroma_stride)) begin
       fail($sformatf("cannot load frame %0d of source.yuv", picture.frame));
     end
-    mem.fill(cmd.rec_luma, longint'(cmd.rec_luma_stride) * (height + 1), FILL);
-    mem.fill(cmd.rec_chroma, longint'(cmd.rec_chroma_stride) * (height / 2 + 1), FILL);
-    mem.fill(cmd.side, 128 * (picture.ctus + 1), FILL);
-    flt.set_picture_size_for(picture.index, width, height);
+    env.mem.fill(cmd.rec_luma, longint'(cmd.rec_luma_stride) * (height + 1), FILL);
+    env.mem.fill(cmd.rec_chroma, longint'(cmd.rec_chroma_stride) * (height / 2 + 1), FILL);
+    env.mem.fill(cmd.side, 128 * (picture.ctus + 1), FILL);
+    env.flt.set_picture_size_for(picture.index, width, height);
     if (width * bytes + 32 > int'(PLANE_STEP / longint'(height + 1))) fail("picture too large for the buffer plan");
   endfunction
 
@@ -669,7 +274,7 @@ module tb_top_p;
     // Accept an abort's PIC_END anywhere in a picture that the scenario aborts
     if (got.kind == `JV_SE_PIC_END && got.data[8] && picture.abortable) begin
       int packets = int'(got.data[24:9]);
-      checks++;
+      env.checks++;
       if (int'(got.data[7:0]) != picture.index) fail($sformatf("abort PIC_END of picture %0d, expected %0d",
                                                                 got.data[7:0], picture.index));
       if (packets != picture.packets_started && !(picture.in_packet && packets == picture.packets_started - 1)) begin
@@ -678,13 +283,13 @@ module tb_top_p;
       if (!got.last) fail("abort PIC_END without tlast");
       picture.aborted = 1'b1;
       picture.aborted_packets = packets;
-      $display("[%0d] picture %0d aborted after %0d CTU packets (%0d records)", cycle, picture.number, packets,
+      $display("[%0d] picture %0d aborted after %0d CTU packets (%0d records)", env.cycle, picture.number, packets,
                record_position - picture.record_start);
       record_position = picture_end(picture.number);
       return;
     end
 
-    checks++;
+    env.checks++;
     if (got.kind !== want.kind || got.data !== want.data || got.last !== want.last) begin
       record_mismatches++;
       fail($sformatf("record %0d of picture %0d (CTU %0d) is %s, expected %s", record_position - picture.record_start,
@@ -700,8 +305,10 @@ module tb_top_p;
     record_position++;
   endfunction
 
-  always @(posedge clk) begin
-    while (se.records.size() > 0) check_record(se.records.pop_front());
+  always @(posedge env.clk) begin
+    if (active) begin
+      while (env.se.records.size() > 0) check_record(env.se.records.pop_front());
+    end
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -713,7 +320,7 @@ module tb_top_p;
 
   function automatic void check_done(logic [`JV_DONE_DATA_W-1:0] got);
     picture_c picture;
-    checks++;
+    env.checks++;
     if (done_position >= expected_done.size()) begin
       fail($sformatf("unexpected done record %h", got));
       return;
@@ -734,145 +341,11 @@ module tb_top_p;
     done_position++;
   endfunction
 
-  always @(posedge clk) begin
-    while (done_seen < flt.done_log.size()) begin
-      check_done(flt.done_log[done_seen].data);
-      done_seen++;
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Invariants inside RECON: z-order availability of every TU's neighbors, and every TU's reconstruction
-  // against the model at the moment it is written into the neighbor store
-  // ---------------------------------------------------------------------------------------------
-
-  localparam int UNIT_COLUMNS = `JV_MAX_WIDTH / 4;
-  localparam int UNIT_ROWS = `JV_MAX_HEIGHT / 4;
-
-  // 4x4 units of each component that RECON has reconstructed in the current picture
-  bit decoded [3][];
-  int recon_picture;
-  longint unsigned tus_checked;
-  longint unsigned tu_samples_checked;
-  longint unsigned tu_mismatches;
-  longint unsigned neighbor_units_checked;
-  longint unsigned availability_errors;
-
-  wire       rec_in_take = dut.decide_valid && dut.decide_ready;
-  wire       rec_in_first = dut.decide_desc[`JV_DESC_FIRST];
-  wire [2:0] rec_job_pop = dut.u_rec.u_core.job_pop;
-  wire [164:0] rec_job_data = dut.u_rec.u_core.job_data;
-  wire [2:0] rec_nb_wr_en = dut.u_rec.u_core.nb_wr_en;
-  wire [5:0] rec_ctu_col = dut.u_rec.u_core.ctu_col;
-  wire [5:0] rec_ctu_row = dut.u_rec.u_core.ctu_row;
-  wire [5:0] rec_wr_x [3];
-  wire [5:0] rec_wr_y [3];
-  wire [2:0] rec_wr_log2 [3];
-  wire [4:0] rec_wr_beat [3];
-  wire [319:0] rec_wr_data [3];
-
-  for (genvar comp = 0; comp < 3; comp++) begin : g_tap
-    assign rec_wr_x[comp] = dut.u_rec.u_core.nb_wr_x[comp];
-    assign rec_wr_y[comp] = dut.u_rec.u_core.nb_wr_y[comp];
-    assign rec_wr_log2[comp] = dut.u_rec.u_core.nb_wr_log2[comp];
-    assign rec_wr_beat[comp] = dut.u_rec.u_core.nb_wr_beat[comp];
-    assign rec_wr_data[comp] = dut.u_rec.u_core.nb_wr_data[comp];
-  end
-
-  function automatic bit unit_decoded(int comp, int x, int y);
-    int plane_w = comp == 0 ? width : width / 2;
-    int plane_h = comp == 0 ? height : height / 2;
-    if (x < 0 || y < 0 || x >= plane_w || y >= plane_h) return 1'b0;
-    return decoded[comp][(y / 4) * UNIT_COLUMNS + x / 4];
-  endfunction
-
-  // Compare the availability that RECON gives a TU with the units a decoder holds at that point
-  function automatic void check_neighbors(int comp, logic [54:0] job);
-    int scale = comp == 0 ? 0 : 1;
-    int x = int'(job[5:0]) + (int'(rec_ctu_col) * 64 >> scale);
-    int y = int'(job[11:6]) + (int'(rec_ctu_row) * 64 >> scale);
-    int units = 1 << (int'(job[14:12]) - 1);
-    bit [15:0] left = job[37:22];
-    bit corner = job[38];
-    bit [15:0] top = job[54:39];
-    for (int k = 0; k < 16; k++) begin
-      bit want_left = k < units && unit_decoded(comp, x - 1, y + 4 * k);
-      bit want_top = k < units && unit_decoded(comp, x + 4 * k, y - 1);
-      neighbor_units_checked += 2;
-      if (left[k] != want_left || top[k] != want_top) begin
-        availability_errors++;
-        fail($sformatf("component %0d TU at (%0d, %0d) size %0d: %s unit %0d %s", comp, x, y, 1 << job[14:12],
-                       left[k] != want_left ? "left" : "above", k,
-                       (left[k] && !want_left) || (top[k] && !want_top) ? "used before a decoder holds it"
-                                                                        : "held by a decoder but unused"));
-      end
-    end
-    neighbor_units_checked++;
-    if (corner != unit_decoded(comp, x - 1, y - 1)) begin
-      availability_errors++;
-      fail($sformatf("component %0d TU at (%0d, %0d): corner availability %0d, a decoder holds it: %0d", comp, x,
-                     y, corner, !corner));
-    end
-  endfunction
-
-  // Compare one beat of a TU's reconstruction with the model, and mark its units decoded on the last beat
-  function automatic void check_tu_beat(int comp, int x0, int y0, int log2, int beat, logic [319:0] data);
-    int size = 1 << log2;
-    int rows = log2 == 2 ? 4 : 32 / size;
-    int scale = comp == 0 ? 0 : 1;
-    int x = x0 + (int'(rec_ctu_col) * 64 >> scale);
-    int y = y0 + (int'(rec_ctu_row) * 64 >> scale);
-    picture_c picture;
-    if (recon_picture < 0 || recon_picture >= pictures.size()) begin
-      fail("a TU was reconstructed outside a known picture");
-      return;
-    end
-    picture = pictures[recon_picture];
-    for (int r = 0; r < rows; r++) begin
-      for (int c = 0; c < size; c++) begin
-        int sample_y = y + beat * rows + r;
-        int want = int'(picture.recon.get(comp, x + c, sample_y));
-        int got = int'(data[10 * (size * r + c) +: 10]);
-        tu_samples_checked++;
-        if (got != want) begin
-          tu_mismatches++;
-          if (tu_mismatches <= 8) begin
-            fail($sformatf("picture %0d component %0d TU at (%0d, %0d) size %0d: sample (%0d, %0d) is %0d, expected %0d",
-                           picture.number, comp, x, y, size, x + c, sample_y, got, want));
-          end
-        end
-      end
-    end
-    if ((beat + 1) * rows >= size) begin
-      tus_checked++;
-      for (int uy = y / 4; uy < (y + size) / 4; uy++) begin
-        for (int ux = x / 4; ux < (x + size) / 4; ux++) decoded[comp][uy * UNIT_COLUMNS + ux] = 1'b1;
-      end
-    end
-  endfunction
-
-  initial begin
-    for (int comp = 0; comp < 3; comp++) decoded[comp] = new[UNIT_COLUMNS * UNIT_ROWS];
-    recon_picture = -1;
-  end
-
-  // Take the writes of a cycle before the TUs issued in it, because the neighbor store forwards them
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (rec_in_take && rec_in_first) begin
-        recon_picture++;
-        for (int comp = 0; comp < 3; comp++) begin
-          foreach (decoded[comp][i]) decoded[comp][i] = 1'b0;
-        end
-      end
-      for (int comp = 0; comp < 3; comp++) begin
-        if (rec_nb_wr_en[comp]) begin
-          check_tu_beat(comp, int'(rec_wr_x[comp]), int'(rec_wr_y[comp]), int'(rec_wr_log2[comp]),
-                        int'(rec_wr_beat[comp]), rec_wr_data[comp]);
-        end
-      end
-      for (int comp = 0; comp < 3; comp++) begin
-        if (rec_job_pop[comp]) check_neighbors(comp, rec_job_data[55 * comp +: 55]);
+  always @(posedge env.clk) begin
+    if (active) begin
+      while (done_seen < env.flt.done_log.size()) begin
+        check_done(env.flt.done_log[done_seen].data);
+        done_seen++;
       end
     end
   end
@@ -937,20 +410,27 @@ module tb_top_p;
                      desc[`JV_DESC_ROW]);
   endfunction
 
-  wire                                  imv_commit = dut.u_ime.imv_commit;
-  wire [(`JV_PU_COUNT+1)*`JV_IMV_W-1:0] imv_words = dut.u_ime.imv_words;
-  wire [`JV_DESC_W-1:0]                 refine_ctu = dut.u_ime.u_refine.desc_reg;
-  wire                                  fme_accept = dut.u_fme.accept;
-  wire [`JV_DESC_W-1:0]                 fme_desc = dut.u_fme.in_desc;
-  wire                                  fme_writing = dut.u_fme.writing;
-  wire [6:0]                            fme_write_pu = dut.u_fme.pu_reg;
-  wire [`JV_FMV_W-1:0]                  fme_write_word = dut.u_fme.words_reg[`JV_FMV_W-1:0];
+  wire                                  imv_commit = env.`JV_TOP_CORE.u_ime.imv_commit;
+  wire [(`JV_PU_COUNT+1)*`JV_IMV_W-1:0] imv_words = env.`JV_TOP_CORE.u_ime.imv_words;
+  wire [`JV_DESC_W-1:0]                 refine_ctu = env.`JV_TOP_CORE.u_ime.u_refine.desc_reg;
+  wire                                  fme_accept = env.`JV_TOP_CORE.u_fme.accept;
+  wire [`JV_DESC_W-1:0]                 fme_desc = env.`JV_TOP_CORE.u_fme.in_desc;
+  wire                                  fme_writing = env.`JV_TOP_CORE.u_fme.writing;
+  wire [6:0]                            fme_write_pu = env.`JV_TOP_CORE.u_fme.pu_reg;
+  wire [`JV_FMV_W-1:0]                  fme_write_word = env.`JV_TOP_CORE.u_fme.words_reg[`JV_FMV_W-1:0];
+  wire                                  fme_done = env.`JV_TOP_CORE.fme_done;
+  wire [6:0]                            fmv_count = env.`JV_TOP_CORE.fmv_count;
+  wire                                  pic_start = env.`JV_TOP_CORE.pic_start;
+  wire [3:0]                            win_req = env.`JV_TOP_CORE.win_req;
+  wire [3:0]                            win_grant = env.`JV_TOP_CORE.win_grant;
+  wire [23:0]                           win_req_row = env.`JV_TOP_CORE.win_req_row;
+  wire [23:0]                           win_req_col = env.`JV_TOP_CORE.win_req_col;
 
   logic [`JV_FMV_W-1:0] fmv_got [`JV_PU_COUNT];
   logic [`JV_DESC_W-1:0] fme_ctu;
 
-  always @(posedge clk) begin
-    if (rst_n) begin
+  always @(posedge env.clk) begin
+    if (env.rst_n && active) begin
       // Integer-motion slot
       if (imv_commit) begin
         automatic int ctu = motion_ctu(refine_ctu);
@@ -961,7 +441,7 @@ module tb_top_p;
           for (int pu = 0; pu < IMV_WORDS; pu++) begin
             automatic logic [`JV_IMV_W-1:0] got = imv_words[pu*`JV_IMV_W+:`JV_IMV_W];
             automatic logic [`JV_IMV_W-1:0] want = expected_imv[IMV_WORDS * ctu + pu];
-            checks++;
+            env.checks++;
             if (got !== want) begin
               imv_mismatches++;
               if (imv_mismatches <= 8) begin
@@ -981,16 +461,16 @@ module tb_top_p;
         if (fme_write_pu >= `JV_PU_COUNT) fail($sformatf("jv_fme wrote PU %0d", fme_write_pu));
         else fmv_got[fme_write_pu] = fme_write_word;
       end
-      if (dut.fme_done) begin
+      if (fme_done) begin
         automatic int ctu = motion_ctu(fme_ctu);
-        if (dut.fmv_count != 7'd85) fail($sformatf("%s ended with fmv_count %0d", ctu_text(fme_ctu), dut.fmv_count));
+        if (fmv_count != 7'd85) fail($sformatf("%s ended with fmv_count %0d", ctu_text(fme_ctu), fmv_count));
         if (ctu < 0) begin
           fail($sformatf("jv_fme ended %s, which is not in the plan", ctu_text(fme_ctu)));
         end else begin
           fmv_ctus_checked++;
           for (int pu = 0; pu < `JV_PU_COUNT; pu++) begin
             automatic logic [`JV_FMV_W-1:0] want = expected_fmv[`JV_PU_COUNT * ctu + pu];
-            checks++;
+            env.checks++;
             if (fmv_got[pu][0]) vectors_seen++;
             if (fmv_got[pu] !== want) begin
               fmv_mismatches++;
@@ -1011,14 +491,14 @@ module tb_top_p;
 
   int read_picture;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
+  always @(posedge env.clk) begin
+    if (!env.rst_n) begin
       read_picture <= -1;
-    end else begin
-      if (dut.pic_start) read_picture <= read_picture + 1;
-      if (m_axi_arvalid && m_axi_arready && m_axi_arid == 0) begin
+    end else if (active) begin
+      if (pic_start) read_picture <= read_picture + 1;
+      if (env.m_axi_arvalid && env.m_axi_arready && env.m_axi_arid == 0) begin
         if (read_picture < 0 || read_picture >= pictures.size()) fail("a reference read outside a picture");
-        else pictures[read_picture].read_bytes += 32 * (longint'(m_axi_arlen) + 1);
+        else pictures[read_picture].read_bytes += 32 * (longint'(env.m_axi_arlen) + 1);
       end
     end
   end
@@ -1039,162 +519,51 @@ module tb_top_p;
   int grant_wait [4];
   int grant_wait_worst;
 
-  always @(posedge clk) begin
-    if (rst_n && m_done_tvalid && m_done_tready) begin
-      if (m_done_tdata[`JV_DONE_ADDR] >= PERIOD_FIRST_CTU) begin
+  always @(posedge env.clk) begin
+    if (env.rst_n && active && env.m_done_tvalid && env.m_done_tready) begin
+      if (env.m_done_tdata[`JV_DONE_ADDR] >= PERIOD_FIRST_CTU) begin
         period_ctus++;
-        if (cycle - last_done_cycle > period_worst) period_worst = cycle - last_done_cycle;
+        if (env.cycle - last_done_cycle > period_worst) period_worst = env.cycle - last_done_cycle;
       end
-      last_done_cycle = cycle;
+      last_done_cycle = env.cycle;
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge env.clk) begin
     for (int port = 0; port < 4; port++) begin
-      if (!rst_n || !dut.win_req[port] || dut.win_grant[port]) begin
+      if (!env.rst_n || !active || !win_req[port] || win_grant[port]) begin
         grant_wait[port] = 0;
       end else begin
-        automatic int address = columns * int'(dut.win_req_row[6*port+:6]) + int'(dut.win_req_col[6*port+:6]);
+        automatic int address = columns * int'(win_req_row[6*port+:6]) + int'(win_req_col[6*port+:6]);
         grant_wait[port]++;
         if (address >= PERIOD_FIRST_CTU && grant_wait[port] > grant_wait_worst) grant_wait_worst = grant_wait[port];
       end
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // Busy bound of every stage, on each CTU's count as the stage reports it
-  // ---------------------------------------------------------------------------------------------
-
-  int stage_reports [5];
-  int stage_worst [5];
-
-  initial begin
-    foreach (stage_reports[stage]) begin
-      stage_reports[stage] = 0;
-      stage_worst[stage] = 0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int stage = 0; stage < 5; stage++) begin
-        if (dut.stat_valid[stage]) begin
-          automatic int count = int'(dut.stat_cycles[16 * stage +: 16]);
-          stage_reports[stage]++;
-          if (count > stage_worst[stage]) stage_worst[stage] = count;
-          if (count > `JV_STAGE_BOUND) begin
-            fail($sformatf("%s took %0d busy cycles on one CTU, above %0d", stage_name(stage), count,
-                           `JV_STAGE_BOUND));
-          end
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Reset monitor: every valid and ready output low from the second edge of a reset on
-  // ---------------------------------------------------------------------------------------------
-
-  int reset_edges;
-
-  always @(posedge clk) begin
-    reset_edges <= rst_n ? 0 : reset_edges + 1;
-    if (!rst_n && check_on && reset_edges >= 1) begin
-      automatic string high = "";
-      if (s_apb_pready) high = {high, " s_apb_pready"};
-      if (m_axi_awvalid) high = {high, " m_axi_awvalid"};
-      if (m_axi_wvalid) high = {high, " m_axi_wvalid"};
-      if (m_axi_arvalid) high = {high, " m_axi_arvalid"};
-      if (m_axi_rready) high = {high, " m_axi_rready"};
-      if (m_axi_bready) high = {high, " m_axi_bready"};
-      if (m_se_tvalid) high = {high, " m_se_tvalid"};
-      if (s_bits_tready) high = {high, " s_bits_tready"};
-      if (m_done_tvalid) high = {high, " m_done_tvalid"};
-      if (s_ref_tready) high = {high, " s_ref_tready"};
-      if (irq) high = {high, " irq"};
-      if (high != "") fail($sformatf("high during reset:%s", high));
-    end
-  end
-
-  // Count bursts
-  int reads_outstanding;
+  // Count reference bursts in flight
   int reference_reads;
-  int read_bursts;
-  int write_bursts;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reads_outstanding <= 0;
+  always @(posedge env.clk) begin
+    if (!env.rst_n) begin
       reference_reads <= 0;
     end else begin
-      reads_outstanding <= reads_outstanding + int'(m_axi_arvalid && m_axi_arready) -
-                           int'(m_axi_rvalid && m_axi_rready && m_axi_rlast);
-      reference_reads <= reference_reads + int'(m_axi_arvalid && m_axi_arready && m_axi_arid == 0) -
-                         int'(m_axi_rvalid && m_axi_rready && m_axi_rlast && m_axi_rid == 0);
-      read_bursts <= read_bursts + int'(m_axi_arvalid && m_axi_arready);
-      write_bursts <= write_bursts + int'(m_axi_awvalid && m_axi_awready);
+      reference_reads <= reference_reads + int'(env.m_axi_arvalid && env.m_axi_arready && env.m_axi_arid == 0) -
+                         int'(env.m_axi_rvalid && env.m_axi_rready && env.m_axi_rlast && env.m_axi_rid == 0);
     end
   end
 
   // Report progress, which also tells where a hang stopped
-  always @(posedge clk) begin
-    if (cycle != 0 && cycle % 20_000 == 0) begin
+  always @(posedge env.clk) begin
+    if (active && env.cycle != 0 && env.cycle % 20_000 == 0) begin
       $display("[%0d] progress: %0d of %0d records, %0d of %0d done records, %0d read and %0d write bursts, %0d reads in flight",
-               cycle, record_position, expected_records.size(), done_position, expected_done.size(), read_bursts,
-               write_bursts, reads_outstanding);
+               env.cycle, record_position, expected_records.size(), done_position, expected_done.size(),
+               env.read_bursts, env.write_bursts, env.reads_outstanding);
     end
   end
-
-  // ---------------------------------------------------------------------------------------------
-  // APB server. Every register access goes through this one process, because Verilator copies a model
-  // task into each of its callers, and with one call site the build stays short.
-  // ---------------------------------------------------------------------------------------------
-
-  typedef struct {
-    bit write;
-    logic [11:0] addr;
-    logic [31:0] data;
-  } apb_request_t;
-
-  apb_request_t apb_requests [$];
-  logic [31:0] apb_rdata;
-  bit apb_slverr;
-  int apb_issued;
-  int apb_served;
-  event apb_kick;
-  event apb_served_event;
-
-  initial begin
-    apb_issued = 0;
-    apb_served = 0;
-    forever begin
-      apb_request_t request;
-      if (apb_requests.size() == 0) @(apb_kick);
-      request = apb_requests[0];
-      apb.access(request.write, request.addr, request.data, request.write ? 4'hF : 4'h0, apb_rdata, apb_slverr);
-      void'(apb_requests.pop_front());
-      apb_served++;
-      ->apb_served_event;
-    end
-  end
-
-  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit slverr);
-    apb_request_t request;
-    int ticket = apb_issued;
-    apb_issued++;
-    request.write = write;
-    request.addr = addr;
-    request.data = wdata;
-    apb_requests.push_back(request);
-    ->apb_kick;
-    while (apb_served <= ticket) @(apb_served_event);
-    rdata = apb_rdata;
-    slverr = apb_slverr;
-  endtask
 
   function automatic byte unsigned mem_byte(longint unsigned addr);
-    return mem.read_byte(addr);
+    return env.mem.read_byte(addr);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -1203,14 +572,14 @@ module tb_top_p;
 
   task automatic read_reg(input logic [11:0] addr, output logic [31:0] data);
     bit slverr;
-    apb_access(1'b0, addr, 32'h0, data, slverr);
+    env.apb_do(1'b0, addr, 32'h0, 4'h0, data, slverr);
     if (slverr) fail($sformatf("read of %h answered PSLVERR", addr));
   endtask
 
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data);
     bit slverr;
     logic [31:0] unused;
-    apb_access(1'b1, addr, data, unused, slverr);
+    env.apb_do(1'b1, addr, data, 4'hF, unused, slverr);
     if (slverr) fail($sformatf("write of %h to %h answered PSLVERR", data, addr));
   endtask
 
@@ -1218,7 +587,7 @@ module tb_top_p;
                             input logic [31:0] mask = '1);
     logic [31:0] data;
     read_reg(addr, data);
-    checks++;
+    env.checks++;
     if ((data & mask) !== (expected & mask)) begin
       fail($sformatf("%s reads %h, expected %h under mask %h", what, data, expected, mask));
     end
@@ -1252,25 +621,25 @@ module tb_top_p;
                jv_stride_word(cmd.ref_luma_stride, cmd.ref_chroma_stride),
                jv_stride_word(cmd.rec_luma_stride, cmd.rec_chroma_stride)};
     foreach (addresses[i]) write_reg(addresses[i], values[i]);
-    apb_access(1'b1, `JV_REG_CMD, 32'h1, unused, slverr);
-    checks++;
+    env.apb_do(1'b1, `JV_REG_CMD, 32'h1, 4'hF, unused, slverr);
+    env.checks++;
     if (slverr) fail($sformatf("push of picture %0d answered PSLVERR", picture.number));
-    else $display("[%0d] picture %0d pushed (frame %0d, index %0d)", cycle, picture.number, picture.frame,
+    else $display("[%0d] picture %0d pushed (frame %0d, index %0d)", env.cycle, picture.number, picture.frame,
                   picture.index);
   endtask
 
   // Wait until the picture's records, done records and completion count are all in
   task automatic wait_picture(picture_c picture, int pictures_done);
     logic [31:0] count;
-    section = $sformatf("picture %0d", picture.number);
+    env.section = $sformatf("picture %0d", picture.number);
     forever begin
-      repeat (POLL_CYCLES) @(posedge clk);
+      repeat (POLL_CYCLES) @(posedge env.clk);
       if (record_position >= picture_end(picture.number) && done_position >= picture.done_start + picture.ctus) begin
         read_reg(`JV_REG_PIC_DONE_COUNT, count);
         if (count >= pictures_done) break;
       end
     end
-    $display("[%0d] picture %0d complete: %0d records, %0d done records", cycle, picture.number, picture.records,
+    $display("[%0d] picture %0d complete: %0d records, %0d done records", env.cycle, picture.number, picture.records,
              picture.ctus);
   endtask
 
@@ -1284,7 +653,7 @@ module tb_top_p;
     jv_picture got;
     int bytes = jv_bytes_per_sample(ten_bit);
     int mismatches = 0;
-    got = mem.read_picture(0, 0, width, height, ten_bit, cmd.rec_luma, cmd.rec_chroma, cmd.rec_luma_stride,
+    got = env.mem.read_picture(0, 0, width, height, ten_bit, cmd.rec_luma, cmd.rec_chroma, cmd.rec_luma_stride,
                            cmd.rec_chroma_stride);
     for (int address = first_ctu; address <= last_ctu; address++) begin
       int x0 = 64 * (address % columns);
@@ -1294,7 +663,7 @@ module tb_top_p;
       mismatches += picture.recon.compare(got, x0, y0, w, h, 8, $sformatf("reconstruction of picture %0d CTU %0d",
                                                                          picture.number, address));
     end
-    checks++;
+    env.checks++;
     if (mismatches != 0) fail($sformatf("%0d reconstructed samples of picture %0d differ", mismatches,
                                         picture.number));
 
@@ -1340,7 +709,7 @@ module tb_top_p;
         end
       end
     end
-    checks++;
+    env.checks++;
     if (mismatches != 0) fail($sformatf("%0d side-data bytes of picture %0d differ", mismatches, picture.number));
     if (last_ctu == picture.ctus - 1) begin
       for (int i = 0; i < 128; i++) begin
@@ -1356,15 +725,15 @@ module tb_top_p;
   function automatic void report_packets(picture_c picture);
     int most = 0;
     longint unsigned longest = 0;
-    foreach (se.ctu_log[i]) begin
-      if (se.ctu_log[i].index == picture.index && se.ctu_log[i].complete) begin
-        longint unsigned span = se.ctu_log[i].last_cycle - se.ctu_log[i].first_cycle + 1;
-        $display("  picture %0d CTU %0d: %0d beats over %0d cycles", picture.number, se.ctu_log[i].address,
-                 se.ctu_log[i].beats, span);
-        if (se.ctu_log[i].beats > most) most = se.ctu_log[i].beats;
+    foreach (env.se.ctu_log[i]) begin
+      if (env.se.ctu_log[i].index == picture.index && env.se.ctu_log[i].complete) begin
+        longint unsigned span = env.se.ctu_log[i].last_cycle - env.se.ctu_log[i].first_cycle + 1;
+        $display("  picture %0d CTU %0d: %0d beats over %0d cycles", picture.number, env.se.ctu_log[i].address,
+                 env.se.ctu_log[i].beats, span);
+        if (env.se.ctu_log[i].beats > most) most = env.se.ctu_log[i].beats;
         if (span > longest) longest = span;
         if (check_packet_time && span > `JV_STAGE_BOUND) begin
-          fail($sformatf("CTU %0d packet took %0d cycles with a ready sink", se.ctu_log[i].address, span));
+          fail($sformatf("CTU %0d packet took %0d cycles with a ready sink", env.se.ctu_log[i].address, span));
         end
       end
     end
@@ -1373,7 +742,7 @@ module tb_top_p;
   endfunction
 
   // Busy cycles against the schedule table: LOAD, SEARCH and REFINE exact plus fill and drain, DECIDE as a bound.
-  // RECON is held to the 3,000-cycle bound only, because its schedule is the intra test's subject
+  // RECON is held to the 3,000-env.cycle bound only, because its schedule is the intra test's subject
   task automatic check_stages(int worst [5], int last [5], bit exact_max);
     logic [31:0] value;
     string line = "stage busy cycles (last/max):";
@@ -1384,28 +753,28 @@ module tb_top_p;
       seen_last = int'(value[15:0]);
       read_reg(`JV_REG_STAGE_MAX0 + 12'(4 * stage), value);
       seen_max = int'(value[15:0]);
-      line = {line, $sformatf(" %s %0d/%0d", stage_name(stage), seen_last, seen_max)};
-      checks += 2;
+      line = {line, $sformatf(" %s %0d/%0d", env.stage_name(stage), seen_last, seen_max)};
+      env.checks += 2;
       if (seen_max > `JV_STAGE_BOUND) fail($sformatf("STAGE_MAX%0d is %0d, above %0d", stage, seen_max,
                                                      `JV_STAGE_BOUND));
       if (stage == `JV_STAGE_RECON) begin
         if (seen_last == 0 || seen_max == 0) fail("RECON reported no busy cycles");
       end else if (stage == `JV_STAGE_DECIDE) begin
         if (seen_last > last[stage] + STAGE_FILL || seen_last == 0) begin
-          fail($sformatf("STAGE_LAST%0d (%s) %0d outside 1..%0d", stage, stage_name(stage), seen_last,
+          fail($sformatf("STAGE_LAST%0d (%s) %0d outside 1..%0d", stage, env.stage_name(stage), seen_last,
                          last[stage] + STAGE_FILL));
         end
         if (seen_max > worst[stage] + STAGE_FILL || seen_max == 0) begin
-          fail($sformatf("STAGE_MAX%0d (%s) %0d outside 1..%0d", stage, stage_name(stage), seen_max,
+          fail($sformatf("STAGE_MAX%0d (%s) %0d outside 1..%0d", stage, env.stage_name(stage), seen_max,
                          worst[stage] + STAGE_FILL));
         end
       end else begin
         if (seen_last < last[stage] || seen_last > last[stage] + STAGE_FILL) begin
-          fail($sformatf("STAGE_LAST%0d (%s) is %0d, the schedule gives %0d plus at most %0d", stage, stage_name(stage),
+          fail($sformatf("STAGE_LAST%0d (%s) is %0d, the schedule gives %0d plus at most %0d", stage, env.stage_name(stage),
                          seen_last, last[stage], STAGE_FILL));
         end
         if (exact_max && (seen_max < worst[stage] || seen_max > worst[stage] + STAGE_FILL)) begin
-          fail($sformatf("STAGE_MAX%0d (%s) is %0d, the schedule gives %0d plus at most %0d", stage, stage_name(stage),
+          fail($sformatf("STAGE_MAX%0d (%s) is %0d, the schedule gives %0d plus at most %0d", stage, env.stage_name(stage),
                          seen_max, worst[stage], STAGE_FILL));
         end
       end
@@ -1416,7 +785,7 @@ module tb_top_p;
   task automatic check_completion(picture_c last, int pictures_done, logic [4:0] err_cause);
     logic [31:0] value;
     int worst [5];
-    section = "registers";
+    env.section = "registers";
     foreach (worst[stage]) worst[stage] = 0;
     foreach (pictures[i]) begin
       if (!pictures[i].aborted) begin
@@ -1435,16 +804,16 @@ module tb_top_p;
                {16'h0, 8'(last.index), 4'h0, last.forced, 3'h4}, 32'hFF7F);
     expect_reg("ERR_CAUSE", `JV_REG_ERR_CAUSE, {27'h0, err_cause});
     read_reg(`JV_REG_IRQ_STATUS, value);
-    checks++;
+    env.checks++;
     if (!value[`JV_IRQ_FRAME_DONE]) fail("IRQ_STATUS.FRAME_DONE not set");
     if (value[`JV_IRQ_ERROR] != (err_cause != 0)) fail($sformatf("IRQ_STATUS.ERROR is %0d", value[`JV_IRQ_ERROR]));
-    if (!irq) fail("irq low with FRAME_DONE enabled and set");
+    if (!env.irq) fail("irq low with FRAME_DONE enabled and set");
     read_reg(`JV_REG_CTU_DONE_COUNT, value);
     $display("CTU_DONE_COUNT %0d after the last picture (%0d CTUs)", value, last.ctus);
   endtask
 
   task automatic check_picture(picture_c picture);
-    section = $sformatf("picture %0d outputs", picture.number);
+    env.section = $sformatf("picture %0d outputs", picture.number);
     check_recon(picture, 0, picture.ctus - 1);
     check_side(picture, 0, picture.ctus - 1);
     report_packets(picture);
@@ -1467,15 +836,15 @@ module tb_top_p;
 
   task automatic wait_abort_done();
     logic [31:0] value;
-    longint unsigned start = cycle;
+    longint unsigned start = env.cycle;
     forever begin
       read_reg(`JV_REG_IRQ_STATUS, value);
       if (value[`JV_IRQ_ABORT_DONE]) break;
-      if (cycle - start > 200_000) begin
+      if (env.cycle - start > 200_000) begin
         fail("ABORT_DONE not raised within 200000 cycles");
         break;
       end
-      repeat (16) @(posedge clk);
+      repeat (16) @(posedge env.clk);
     end
   endtask
 
@@ -1491,22 +860,22 @@ module tb_top_p;
     push_picture(first);
     push_picture(second);
     wait_picture(first, 1);
-    while (done_position < second.done_start + 1) @(posedge clk);
-    while (reference_reads == 0 && done_position < second.done_start + second.ctus - 1) @(posedge clk);
-    section = "abort";
-    $display("[%0d] abort with %0d reference reads in flight, %0d done records and %0d records in", cycle,
+    while (done_position < second.done_start + 1) @(posedge env.clk);
+    while (reference_reads == 0 && done_position < second.done_start + second.ctus - 1) @(posedge env.clk);
+    env.section = "abort";
+    $display("[%0d] abort with %0d reference reads in flight, %0d done records and %0d records in", env.cycle,
              reference_reads, done_position - second.done_start, record_position - second.record_start);
-    checks++;
+    env.checks++;
     if (reference_reads == 0) fail("no reference read in flight at the abort, the picture is too small");
     write_reg(`JV_REG_CTRL, 32'h1);
     wait_abort_done();
-    repeat (4) @(posedge clk);
-    checks += 2;
+    repeat (4) @(posedge env.clk);
+    env.checks += 2;
     if (!second.aborted) fail("no PIC_END with the abort flag before ABORT_DONE");
     if (!second.done_aborted) fail("no abort done record before ABORT_DONE");
     expect_reg("STATUS after the abort", `JV_REG_STATUS, 32'h0, 32'h77);
     write_reg(`JV_REG_IRQ_STATUS, 32'h4);
-    $display("[%0d] abort done: %0d CTU packets and %0d done records of picture 1 were sent", cycle,
+    $display("[%0d] abort done: %0d CTU packets and %0d done records of picture 1 were sent", env.cycle,
              second.aborted_packets, second.done_before_abort);
     check_picture(first);
     if (second.done_before_abort > 0) begin
@@ -1525,20 +894,15 @@ module tb_top_p;
   // Main
   // ---------------------------------------------------------------------------------------------
 
-  initial begin
+  task automatic main();
     longint unsigned limit;
-    failures = 0;
-    checks = 0;
-    cycle = 0;
-    section = "setup";
+    active = 1'b1;
     record_position = 0;
     record_mismatches = 0;
     records_checked = 0;
     done_seen = 0;
     done_position = 0;
     current_ctu = 0;
-    read_bursts = 0;
-    write_bursts = 0;
     width = jv_plusarg_int("width", 128);
     height = jv_plusarg_int("height", 64);
     ten_bit = jv_plusarg_int("bitdepth", 8) == 10;
@@ -1558,26 +922,20 @@ module tb_top_p;
     vectors_seen = 0;
     columns = jv_ctu_columns(width);
     rows = jv_ctu_rows(height);
-    rst_n = 1'b0;
     read_plan();
+    env.check_recon_invariants(width, height);
+    foreach (pictures[i]) env.expect_recon(pictures[i].recon);
 
     // Size the cycle limit: ten stage times per CTU and pipeline depth, plus any sink stall
     limit = 100_000 + longint'(jv_plusarg_int("se_stall_len", 10000));
     foreach (pictures[i]) limit += longint'(pictures[i].ctus + 6) * 30_000;
-    $display("tb_top_p: %0dx%0d, %0d bits, QP %0d, %0d pictures, budget %0d, cycle limit %0d",
-             width, height, ten_bit ? 10 : 8, slice_qp, pictures.size(), budget, limit);
-
-    check_on = 1'b0;
-    @(posedge clk);
-    @(negedge clk);
-    check_on = 1'b1;
-    watchdog.set_limit(limit);
-    repeat (RESET_CYCLES) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    $display("tb_top_p: scenario %s, %0dx%0d, %0d bits, QP %0d, %0d pictures, budget %0d, cycle limit %0d",
+             scenario, width, height, ten_bit ? 10 : 8, slice_qp, pictures.size(), budget, limit);
+    env.watchdog.set_limit(limit);
+    env.power_up();
 
     foreach (pictures[i]) load_picture(pictures[i]);
-    if (failures == 0) begin
+    if (env.failures == 0) begin
       case (scenario)
         "normal": run_normal();
         "abort": run_abort();
@@ -1585,29 +943,19 @@ module tb_top_p;
       endcase
     end
 
-    repeat (10) @(posedge clk);
-    section = "end";
+    repeat (10) @(posedge env.clk);
+    env.section = "end";
     if (record_position != expected_records.size()) begin
       fail($sformatf("%0d of %0d expected records arrived", record_position, expected_records.size()));
     end
-    if (apb_check.failures != 0) fail($sformatf("%0d APB checker failures", apb_check.failures));
-    if (axi_check.failures != 0) fail($sformatf("%0d AXI checker failures", axi_check.failures));
-    if (se_check.failures + bits_check.failures + done_check.failures + ref_check.failures != 0) begin
-      fail("AXI4-Stream checker failures");
-    end
-    if (mem.legal_errors != 0) fail($sformatf("%0d illegal bursts seen by the memory", mem.legal_errors));
-    if (se.errors != 0) fail($sformatf("%0d framing errors seen by the syntax sink", se.errors));
-    if (flt.errors != 0) fail($sformatf("%0d order errors seen by the filter model", flt.errors));
-    mem.print_counts();
-    $display("TU check: %0d TUs, %0d samples, %0d differing; availability of %0d neighbor units, %0d wrong", tus_checked,
-             tu_samples_checked, tu_mismatches, neighbor_units_checked, availability_errors);
-    if (tus_checked == 0 || neighbor_units_checked == 0) fail("the TU and availability monitors saw no TU");
+    env.mem.print_counts();
     begin
       string line = "busy cycles per CTU, worst of every report:";
       for (int stage = 0; stage < 5; stage++) begin
-        line = {line, $sformatf(" %s %0d (%0d CTUs)", stage_name(stage), stage_worst[stage], stage_reports[stage])};
-        if (stage_reports[stage] == 0) begin
-          fail($sformatf("no busy count of %s was reported", stage_name(stage)));
+        line = {line, $sformatf(" %s %0d (%0d CTUs)", env.stage_name(stage), env.stage_worst[stage],
+                                env.stage_reports[stage])};
+        if (env.stage_reports[stage] == 0) begin
+          fail($sformatf("no busy count of %s was reported", env.stage_name(stage)));
         end
       end
       $display("%s", line);
@@ -1630,7 +978,7 @@ module tb_top_p;
       real ratio;
       size = longint'(width) * height * 3 / 2 * jv_bytes_per_sample(ten_bit);
       ratio = real'(pictures[i].read_bytes) / real'(size);
-      checks += 2;
+      env.checks += 2;
       $display("picture %0d (%s): %0d bytes read on ID 0, %0.3f times the reference, model %0d bytes", i,
                pictures[i].inter ? "P" : "I", pictures[i].read_bytes, ratio, pictures[i].ref_bytes);
       if (!pictures[i].aborted && pictures[i].read_bytes != pictures[i].ref_bytes) begin
@@ -1644,16 +992,14 @@ module tb_top_p;
     $display("CTU period from CTU %0d of each picture on: worst gap between done records %0d cycles over %0d CTUs, longest window grant wait %0d cycles",
              PERIOD_FIRST_CTU, period_worst, period_ctus, grant_wait_worst);
     if (check_period) begin
-      checks++;
+      env.checks++;
       if (period_ctus == 0) fail("no CTU period was measured");
       if (period_worst > PERIOD_LIMIT) fail($sformatf("a CTU took %0d cycles after the one before, above %0d",
                                                      period_worst, PERIOD_LIMIT));
     end
-    $display("checks: %0d, records compared %0d (%0d mismatched), cycles %0d", checks, records_checked,
-             record_mismatches, cycle);
-    if (failures == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", failures);
-    $finish;
-  end
+    $display("checks: %0d, records compared %0d (%0d mismatched), cycles %0d", env.checks, records_checked,
+             record_mismatches, env.cycle);
+    env.finish();
+  endtask
 
 endmodule

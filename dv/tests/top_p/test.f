@@ -1,17 +1,0 @@
--f rtl/jv_frame.f
-dv/tests/top_p/tb.vlt
-dv/bfm/jv_tb_pkg.sv
-dv/bfm/jv_watchdog.sv
-dv/bfm/jv_axi_mem.sv
-dv/bfm/jv_apb_master.sv
-dv/bfm/jv_se_sink.sv
-dv/bfm/jv_filter_model.sv
-dv/checkers/jv_apb_chk.sv
-dv/checkers/jv_axi4_chk.sv
-dv/checkers/jv_axis_chk.sv
-dv/checkers/jv_busy_chk.sv
-dv/checkers/jv_refc_chk.sv
-dv/checkers/jv_ime_chk.sv
-dv/checkers/jv_fme_chk.sv
-dv/checkers/jv_frame_motion_chk.sv
-dv/tests/top_p/tb_top_p.sv
