@@ -571,7 +571,8 @@ Invariants in the top-level test
 --------------------------------
 
 The top-level environment checks the three invariants of the requirements while the pictures run, from taps
-inside RECON and on the stage statistics of ``jv_frame``, and ``top_intra`` turns the RECON checks on:
+inside RECON and on the stage statistics of ``jv_frame``, and ``top_intra`` and ``top_p`` turn the RECON
+checks on:
 
 .. list-table::
    :header-rows: 1
@@ -722,13 +723,15 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - ``top_p``: 10 runs; ``long_runs``: 3 runs outside ``make test``, all known failing
      - ``jv_frame`` on an I picture followed by P pictures, each on the reconstruction of the picture before it,
        at 8 and 10 bits: records, reconstruction, side data, done records, MD_PASSES and the completion registers
-       against the model, and every CTU's 86 integer-motion words (as REFINE commits its slot) and 85
-       fractional-motion words (as ``jv_fme`` writes its store) against the motion model. Panning whose vectors
+       against the model's encoder, which codes the P pictures with every CTU decided from its intra candidates
+       as ``jv_md`` does, and every CTU's 86 integer-motion words (as REFINE commits its slot) and 85
+       fractional-motion words (as ``jv_fme`` writes its store) against the encoder's motion search. Panning whose vectors
        leave the picture at each corner, scrolling, noise, a 56-line last row, AXI stress, late reference rows,
        and an abort of a P picture followed by a P command that runs as an I picture. The bytes read on ID 0
        equal the model's fetch plan and stay under 2.6 times the reference. The unit checkers of ``jv_refc``,
        ``jv_ime`` and ``jv_fme`` and a checker of the connection (shared block ports, the grant of block port 2,
-       stage joins, slot releases, window port 3, the 3,000-cycle bound of every stage) are bound inside.
+       stage joins, slot releases, window port 3, the 3,000-cycle bound of every stage) are bound inside the
+       shared build, so they also watch ``top_intra`` and ``top_regs``.
        ``long_runs`` holds runs at 576 cycles and at the default read latency that check the CTU period once the
        pipeline is full against 3,137 cycles, the CTU time of 4K60 at 384 MHz
      - passed, the 3 long runs known failing (README)
