@@ -3,8 +3,10 @@
 `include "jv_defs.vh"
 
 module tb_period;
+  import jv_tb_pkg::*;
 
-  tb_top_p u_top ();
+  // Set when this test is the one that runs
+  bit active = 1'b0;
 
   // The CTU time of 4K60 (122,400 CTUs a second) at 384 MHz
   localparam int PERIOD_LIMIT = 3137;
@@ -18,20 +20,20 @@ module tb_period;
 
   // Accepts at the stage boundaries and the done records
   wire [BOUNDARIES-1:0] taken = {
-    u_top.m_done_tvalid && u_top.m_done_tready,
-    u_top.dut.recon_in_valid && u_top.dut.recon_in_ready,
-    u_top.dut.decide_accept,
-    u_top.dut.refine_valid && u_top.dut.refine_ready,
-    u_top.dut.load_valid && u_top.dut.load_ready
+    env.m_done_tvalid && env.m_done_tready,
+    env.`JV_TOP_CORE.recon_in_valid && env.`JV_TOP_CORE.recon_in_ready,
+    env.`JV_TOP_CORE.decide_accept,
+    env.`JV_TOP_CORE.refine_valid && env.`JV_TOP_CORE.refine_ready,
+    env.`JV_TOP_CORE.load_valid && env.`JV_TOP_CORE.load_ready
   };
 
   wire [`JV_CTU_ADDR_W-1:0] address[BOUNDARIES];
 
-  assign address[0] = u_top.dut.load_desc[`JV_DESC_ADDR];
-  assign address[1] = u_top.dut.search_desc[`JV_DESC_ADDR];
-  assign address[2] = u_top.dut.refine_desc[`JV_DESC_ADDR];
-  assign address[3] = u_top.dut.decide_desc[`JV_DESC_ADDR];
-  assign address[4] = u_top.m_done_tdata[`JV_DONE_ADDR];
+  assign address[0] = env.`JV_TOP_CORE.load_desc[`JV_DESC_ADDR];
+  assign address[1] = env.`JV_TOP_CORE.search_desc[`JV_DESC_ADDR];
+  assign address[2] = env.`JV_TOP_CORE.refine_desc[`JV_DESC_ADDR];
+  assign address[3] = env.`JV_TOP_CORE.decide_desc[`JV_DESC_ADDR];
+  assign address[4] = env.m_done_tdata[`JV_DONE_ADDR];
 
   longint unsigned cycle;
   longint unsigned last_cycle[BOUNDARIES];
@@ -58,16 +60,16 @@ module tb_period;
       count[index]      = 0;
     end
     events = 0;
-    if ($test$plusargs("period_events")) begin
+    if ($test$plusargs("period_events") && jv_plusarg_string("test", "") == "period") begin
       events = $fopen("period_events.txt", "w");
       if (events == 0) $display("TEST FAILED: period_events.txt cannot be opened");
     end
   end
 
   // Measure the interval of every boundary within a picture
-  always @(posedge u_top.clk) begin
+  always @(posedge env.clk) begin
     cycle <= cycle + 1;
-    if (u_top.rst_n) begin
+    if (env.rst_n && active) begin
       for (int index = 0; index < BOUNDARIES; index++) begin
         if (taken[index]) begin
           if (address[index] >= FIRST_CTU) begin
@@ -81,13 +83,13 @@ module tb_period;
           if (events != 0) $fwrite(events, "%0d %s %0d\n", cycle, names[index], address[index]);
         end
       end
-      if (u_top.dut.recon_stat_valid) begin
-        if (u_top.dut.recon_stat_cycles < recon_least) recon_least = u_top.dut.recon_stat_cycles;
-        if (u_top.dut.recon_stat_cycles > recon_most) recon_most = u_top.dut.recon_stat_cycles;
-        if (events != 0) $fwrite(events, "%0d RECON_busy %0d\n", cycle, u_top.dut.recon_stat_cycles);
+      if (env.`JV_TOP_CORE.recon_stat_valid) begin
+        if (env.`JV_TOP_CORE.recon_stat_cycles < recon_least) recon_least = env.`JV_TOP_CORE.recon_stat_cycles;
+        if (env.`JV_TOP_CORE.recon_stat_cycles > recon_most) recon_most = env.`JV_TOP_CORE.recon_stat_cycles;
+        if (events != 0) $fwrite(events, "%0d RECON_busy %0d\n", cycle, env.`JV_TOP_CORE.recon_stat_cycles);
       end
-      if (u_top.dut.decide_stat_valid && events != 0) begin
-        $fwrite(events, "%0d DECIDE_busy %0d\n", cycle, u_top.dut.decide_stat_cycles);
+      if (env.`JV_TOP_CORE.decide_stat_valid && events != 0) begin
+        $fwrite(events, "%0d DECIDE_busy %0d\n", cycle, env.`JV_TOP_CORE.decide_stat_cycles);
       end
     end
   end
@@ -95,36 +97,38 @@ module tb_period;
   // Report and judge the period once the harness ends the run
   final begin
     automatic int failures = 0;
-    for (int index = 0; index < BOUNDARIES; index++) begin
-      if (count[index] == 0) begin
-        $display("period: %s has no interval from CTU %0d on", names[index], FIRST_CTU);
-        failures++;
-      end else begin
-        $display("period: %s intervals from CTU %0d on: %0d to %0d cycles, mean %0d, over %0d CTUs", names[index],
-                 FIRST_CTU, least[index], worst[index], sum[index] / count[index], count[index]);
+    if (active) begin
+      for (int index = 0; index < BOUNDARIES; index++) begin
+        if (count[index] == 0) begin
+          $display("period: %s has no interval from CTU %0d on", names[index], FIRST_CTU);
+          failures++;
+        end else begin
+          $display("period: %s intervals from CTU %0d on: %0d to %0d cycles, mean %0d, over %0d CTUs", names[index],
+                   FIRST_CTU, least[index], worst[index], sum[index] / count[index], count[index]);
+        end
       end
-    end
-    $display("period: RECON busy cycles %0d to %0d", recon_least, recon_most);
+      $display("period: RECON busy cycles %0d to %0d", recon_least, recon_most);
 
-    // Check every stage accept against the limit
-    for (int index = 0; index < BOUNDARIES - 1; index++) begin
-      if (count[index] != 0 && worst[index] > PERIOD_LIMIT) begin
-        $display("period: %s accepted a CTU %0d cycles after the one before, above %0d", names[index], worst[index],
-                 PERIOD_LIMIT);
+      // Check every stage accept against the limit
+      for (int index = 0; index < BOUNDARIES - 1; index++) begin
+        if (count[index] != 0 && worst[index] > PERIOD_LIMIT) begin
+          $display("period: %s accepted a CTU %0d cycles after the one before, above %0d", names[index], worst[index],
+                   PERIOD_LIMIT);
+          failures++;
+        end
+      end
+
+      // Check the mean interval of the done records
+      if (count[BOUNDARIES-1] != 0 && sum[BOUNDARIES-1] > longint'(PERIOD_LIMIT) * count[BOUNDARIES-1]) begin
+        $display("period: the done records came %0d cycles apart on average, above %0d",
+                 sum[BOUNDARIES-1] / count[BOUNDARIES-1], PERIOD_LIMIT);
         failures++;
       end
-    end
 
-    // Check the mean interval of the done records
-    if (count[BOUNDARIES-1] != 0 && sum[BOUNDARIES-1] > longint'(PERIOD_LIMIT) * count[BOUNDARIES-1]) begin
-      $display("period: the done records came %0d cycles apart on average, above %0d",
-               sum[BOUNDARIES-1] / count[BOUNDARIES-1], PERIOD_LIMIT);
-      failures++;
+      if (events != 0) $fclose(events);
+      if (failures == 0) $display("period: every check met");
+      else $display("TEST FAILED: %0d period checks", failures);
     end
-
-    if (events != 0) $fclose(events);
-    if (failures == 0) $display("period: every check met");
-    else $display("TEST FAILED: %0d period checks", failures);
   end
 
 endmodule
