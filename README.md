@@ -190,12 +190,9 @@ Features not built yet:
   direct 8x8 path (parameter `DIRECT_8X8`) is built only inside `jv_rec_core`, so that path has not been timed.
 - The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) and the stream source's
   3840-wide runs are outside `make test` and run by `make test-long`.
-- The `top_p` period runs (`dv/tests/top_p/long_runs`, 42 CTUs each) are outside `make test`.
-  After `make test T=top_p` has built the testbench, run one from the repository root with the arguments of its
-  line (`ARGS`) as `mkdir -p build/long && python3 dv/tests/top_p/gen.py build/long ARGS` and then
-  `cd build/long && ../tests/top_p/obj/Vtb_top_p ARGS`.
-- The `period` long runs (`dv/tests/period/long_runs`, 42 CTUs each) are outside `make test` and run the same
-  way with `dv/tests/period/gen.py` and `../tests/period/obj/Vtb_period`, after `make test T=period`.
+- The `top_p` and `period` long runs (`long_runs` of each, 42 CTUs each) are outside `make test` and run by
+  `make test-long T=top_p` and `make test-long T=period`, which were not run since both tests moved to the
+  shared top-level build.
 
 Missed targets:
 
@@ -233,14 +230,8 @@ Known failing runs:
   follows the content (1,849 to 2,593 cycles) and RECON waits 285 to 1,025 cycles for each decision, so a gap
   between two done records is DECIDE's interval plus the difference of two RECON counts. The `period` test
   checks the interval at each stage boundary and the mean interval of the done records instead, and its long
-  runs meet both on this clip (mean done interval 2,886 and 2,887 cycles). Their inputs came from the reference
-  model as it was before its inter reconstruction, because the `top_p` generator does not run against the
-  current model yet. Every record, motion word and busy count of these runs matches that model and stays within
-  its bound.
-- `period` `pan_lat576_8b_q30` stops in input generation, because the `top_p` generator, which it calls, does not
-  run against the current reference model yet (`KeyError: 'inter'` in `encoder.write_expected`). With inputs
-  from the model before its inter reconstruction, the run passes, with every stage boundary at 2,874 to 2,878
-  cycles and a mean done interval of 2,897 cycles.
+  runs meet both on this clip (mean done interval 2,886 and 2,887 cycles). These figures were taken with inputs
+  from the reference model as it was before its inter reconstruction, and have not been taken again since.
 - `top_p` `long_runs`, `lat576_reads32_8b_q30`: with 576 cycles of read latency and a memory that accepts only 32
   outstanding reads, the window columns arrive too slowly, and the gap between done records reaches 9,461 cycles
   with a window grant wait of 8,134 cycles, against 3,137 cycles (one CTU time of 4K60 at 384 MHz). The stages
