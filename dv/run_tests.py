@@ -88,7 +88,7 @@ class Tokens:
 
 
 class Runner:
-    def __init__(self, args):
+    def __init__(self, args, tokens=None, out=None, active=None):
         self.root = Path(args.root).resolve()
         self.jobs = max(1, args.jobs)
         self.timeout = args.timeout
@@ -98,14 +98,20 @@ class Runner:
         self.reuse = Path(args.reuse).resolve() if args.reuse else None
         self.version = verilator_version()
         self.runtime_lock = threading.Lock()
-        self.tokens = Tokens(self.jobs)
+        self.tokens = tokens or Tokens(self.jobs)
+        self.out = out or sys.stdout
         self.print_lock = threading.Lock()
         self.start = time.monotonic()
-        self.active = set()
+        self.active = set() if active is None else active
+        self.priority = None
 
     def say(self, text):
         with self.print_lock:
-            print(f"[{time.monotonic() - self.start:7.1f}s] {text}", flush=True)
+            print(f"[{time.monotonic() - self.start:7.1f}s] {text}", file=self.out, flush=True)
+
+    # One priority for every step when a caller orders whole jobs, as the mutant runner does
+    def rank_of(self, own):
+        return own if self.priority is None else self.priority
 
     def execute(self, command, cwd, log, timeout, env=None):
         with open(log, "a") as handle:
@@ -155,7 +161,7 @@ class Runner:
         stamp = "\n".join([self.version, *options, *make_options]) + "\n"
 
         # Verilate on one CPU slot, since Verilator runs mostly on one thread, then compile on several
-        self.tokens.acquire(1, 1 + bench.rank)
+        self.tokens.acquire(1, self.rank_of(1 + bench.rank))
         self.say(f"build {bench.name} started")
         began = time.monotonic()
         try:
@@ -172,7 +178,7 @@ class Runner:
             shutil.rmtree(stage)
             self.say(f"build {bench.name} verilated ({time.monotonic() - began:.1f} s, {reused} files unchanged)")
             self.share_runtime(obj, stamp, False)
-            self.tokens.acquire(threads, 1 + bench.rank)
+            self.tokens.acquire(threads, self.rank_of(1 + bench.rank))
             try:
                 remaining = self.build_timeout - (time.monotonic() - began)
                 rc, timed_out = self.execute(["make", "-C", str(obj), "-f", f"Vtb_{bench.name}.mk",
@@ -255,7 +261,7 @@ class Runner:
         env = dict(os.environ)
         env["PYTHONPATH"] = os.pathsep.join(filter(None, [str(self.root / "dv" / "model"),
                                                           env.get("PYTHONPATH")]))
-        self.tokens.acquire(1, RUN_PRIORITY + run.rank)
+        self.tokens.acquire(1, self.rank_of(RUN_PRIORITY + run.rank))
         self.say(f"run {run.label} started (seed {seed})")
         began = time.monotonic()
         timed_out = False
@@ -292,10 +298,10 @@ class Runner:
     def print_tail(self, log):
         lines = Path(log).read_text(errors="replace").splitlines()
         with self.print_lock:
-            print(f"---- last {min(len(lines), TAIL_LINES)} lines of {log}")
+            print(f"---- last {min(len(lines), TAIL_LINES)} lines of {log}", file=self.out)
             for line in lines[-TAIL_LINES:]:
-                print("    " + line)
-            print("----", flush=True)
+                print("    " + line, file=self.out)
+            print("----", file=self.out, flush=True)
 
     def build_thread(self, build):
         binary = self.build(build)
@@ -424,10 +430,10 @@ def discover(root, only, run_names, long):
         tests = [test for test in tests if test.name in only]
     for test in tests:
         parse_runs(test, long)
-    if long:
-        tests = [test for test in tests if test.runs or test.error]
         if run_names:
             test.runs = [run for run in test.runs if run.name in run_names]
+    if long:
+        tests = [test for test in tests if test.runs or test.error]
     if run_names:
         tests = [test for test in tests if test.runs or test.error]
         found = {run.name for test in tests for run in test.runs}

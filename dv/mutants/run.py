@@ -6,6 +6,7 @@ import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -16,8 +17,9 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from draw import ROOT, TABLE, read_table  # noqa: E402
-from run_tests import build_name  # noqa: E402
+from run_tests import Runner, Tokens, build_name, discover, source_size  # noqa: E402
 
+SUMMARY = ROOT / "build" / "mutants" / "summary.json"
 OUTCOMES = {"passed": "survived", "failed": "killed", "timeout": "timeout", "build-error": "build-error"}
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent"
 
@@ -56,7 +58,7 @@ def prove_equivalent(row, folder, timeout):
     return "not-proved", f"{proof.relative_to(ROOT)} did not pass (rc {rc}), log {log_path}"
 
 
-def run_mutant(row, timeout, jobs):
+def run_mutant(row, timeout, pool):
     folder = ROOT / "build" / "mutants" / row["id"]
     began = time.monotonic()
 
@@ -79,35 +81,47 @@ def run_mutant(row, timeout, jobs):
 
     if row["expect"] == "equivalent":
         say(f"{row['id']} started: {row['file']}:{row['line']}, equivalence proof")
-        outcome, reason = prove_equivalent(row, folder, timeout)
+        pool.tokens.acquire(1, row["rank"])
+        try:
+            outcome, reason = prove_equivalent(row, folder, timeout)
+        finally:
+            pool.tokens.release(1)
         return outcome, reason, time.monotonic() - began
 
-    # Build from the objects of the unmutated test, so that only the changed code is compiled
+    # Build from the objects of the unmutated test, so that only the changed code is compiled. The runner
+    # shares the CPU slots of every mutant, so a compile takes several slots and no slot stays idle
     say(f"{row['id']} started: {row['file']}:{row['line']} against {row['test']}/{row['run']}")
-    summary = folder / "summary.json"
-    command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--root", str(folder), "--only", row["test"],
-               "--run", row["run"], "-j", str(jobs), "--timeout", str(timeout), "--summary", str(summary),
-               "--reuse", str(ROOT)]
+    options = argparse.Namespace(root=str(folder), jobs=pool.jobs, timeout=timeout, build_timeout=1800.0,
+                                 opt=pool.opt, build_only=False, reuse=str(ROOT))
     with open(folder / "mutant.log", "w") as log:
-        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+        runner = Runner(options, tokens=pool.tokens, out=log, active=pool.active)
+        runner.priority = row["rank"]
+        tests, problems = discover(runner.root, {row["test"]}, {row["run"]}, False)
+        runs = [run for test in tests for run in test.runs]
+        if problems or len(runs) != 1 or any(test.error for test in tests):
+            detail = "; ".join(problems + [test.error for test in tests if test.error])
+            return "error", f"no single run {row['test']}/{row['run']}: {detail}", time.monotonic() - began
+        runner.build_thread(runs[0].test.build)
     seconds = time.monotonic() - began
-
-    # Read the outcome of the one run
-    records = json.loads(summary.read_text()) if summary.exists() else []
-    records = [record for record in records if record["test"] == row["test"] and record["run"] == row["run"]]
-    if len(records) != 1:
-        return "error", f"runner gave no result, see {folder / 'mutant.log'}", seconds
-    status = records[0]["status"]
+    record = runs[0]
+    status = record.status
     if status not in OUTCOMES:
         return "error", f"run status {status}", seconds
 
     # Count a failure as a kill only when a check, an assertion or the watchdog reported it
     if status == "failed":
-        log = Path(records[0]["log"] or "")
-        text = log.read_text(errors="replace") if log.is_file() else ""
+        text = record.log.read_text(errors="replace") if record.log and record.log.is_file() else ""
         if not re.search(r"^(TEST FAILED|.*%Error|.*%Fatal)", text, re.MULTILINE):
-            return "error", f"the run failed without a failing check: {records[0]['reason']}", seconds
-    return OUTCOMES[status], records[0]["reason"], seconds
+            return "error", f"the run failed without a failing check: {record.reason}", seconds
+    return OUTCOMES[status], record.reason, seconds
+
+
+# Seconds of each mutant in the last full run, when there is one
+def previous_seconds(path):
+    try:
+        return {record["id"]: float(record["seconds"]) for record in json.loads(path.read_text())}
+    except (OSError, ValueError, KeyError, TypeError):
+        return {}
 
 
 # Build the unmutated tests that have no build yet, so that every mutant starts from their objects
@@ -129,6 +143,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--only", action="append", help="mutant id (repeatable)")
     parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit per run in seconds")
+    parser.add_argument("--opt", default="-O0", help="C++ optimization of the model code, as for the test builds")
     args = parser.parse_args()
 
     rows = read_table()
@@ -144,27 +159,60 @@ def main():
         print(f"{TABLE.relative_to(ROOT)} has no rows yet, so no mutant runs")
         return 0
 
-    # Each mutant compiles little besides its changed code, so it gets one CPU slot. Proofs go first,
-    # because they are the longest jobs
     if not build_seeds(rows, args.jobs):
         print("the unmutated tests do not build, so no mutant can run")
         return 1
-    workers = max(1, args.jobs)
-    say(f"{len(rows)} mutants, {workers} at a time")
+
+    # Start the mutants that took longest the last time, then proofs and the larger testbenches. Every
+    # step of a mutant takes its slots at the mutant's rank, so the long ones never wait for the short
+    last = previous_seconds(SUMMARY)
+
+    def size(row):
+        if row["expect"] == "equivalent":
+            return float("inf")
+        return source_size(ROOT, ROOT / "dv" / "tests" / build_name(ROOT / "dv" / "tests" / row["test"]) / "test.f")
+
+    order = sorted(rows, key=lambda row: (-last.get(row["id"], 0.0), -size(row)))
+    for rank, row in enumerate(order):
+        row["rank"] = rank
+    pool = argparse.Namespace(tokens=Tokens(max(1, args.jobs)), jobs=max(1, args.jobs), opt=args.opt,
+                              active=set())
+
+    def interrupt(number, frame):
+        for pid in list(pool.active):
+            try:
+                os.killpg(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        print(f"\ninterrupted by signal {number}", flush=True)
+        os._exit(1)
+
+    signal.signal(signal.SIGTERM, interrupt)
+    signal.signal(signal.SIGINT, interrupt)
+
+    # Keep a few more mutants open than slots, so that one copies its sources while others compile or run
+    workers = min(len(rows), 2 * pool.jobs)
+    say(f"{len(rows)} mutants, {workers} open at a time on {pool.jobs} CPU slots")
     results = {}
-    order = sorted(rows, key=lambda row: row["expect"] != "equivalent")
 
     def work(row):
         try:
-            outcome, reason, seconds = run_mutant(row, args.timeout, 1)
+            outcome, reason, seconds = run_mutant(row, args.timeout, pool)
         except Exception as error:  # a crash of the runner itself is never a kill
             outcome, reason, seconds = "error", repr(error), 0.0
         results[row["id"]] = (outcome, reason, seconds)
         verdict = "as expected" if outcome == row["expect"] else f"expected {row['expect']}"
         say(f"{row['id']} {outcome} ({seconds:.1f} s, {verdict}){': ' + reason if reason else ''}")
 
-    with ThreadPoolExecutor(max_workers=workers) as pool:
-        list(pool.map(work, order))
+    with ThreadPoolExecutor(max_workers=workers) as executor:
+        list(executor.map(work, order))
+
+    # Keep the times for the order of the next run
+    if not args.only:
+        SUMMARY.parent.mkdir(parents=True, exist_ok=True)
+        SUMMARY.write_text(json.dumps([{"id": row["id"], "outcome": results[row["id"]][0],
+                                        "seconds": round(results[row["id"]][2], 1)} for row in rows],
+                                      indent=1) + "\n")
 
     # Summary table
     print()
