@@ -5,6 +5,7 @@ SHELL := /bin/bash
 
 J ?= $(shell nproc)
 ELAB_J ?= $(J)
+MODEL_J ?= 2
 T ?=
 TOPS := $(sort $(basename $(notdir $(wildcard rtl/*.f))))
 SBY_FILES := $(sort $(wildcard dv/formal/*/*.sby))
@@ -27,13 +28,13 @@ $(addprefix lint-,$(TOPS)): lint-%:
 	fi; \
 	echo "lint: $* passed in $$((SECONDS - start)) s"
 
-# Reference-model unit tests, then every testbench. The model tests run beside the testbenches, because they
-# take one CPU for about half a minute
+# Reference-model unit tests, then every testbench. The model tests run beside the testbenches in MODEL_J
+# processes of their own, one test class each, because the testbench builds leave CPUs idle at first
 test:
 	@mkdir -p build; model=""; rc=0; \
 	if [ -z "$(T)" ]; then \
-	  echo "test: reference model unit tests started, log build/model_tests.log"; \
-	  (cd dv/model && python3 -m unittest discover -s tests -t .) > build/model_tests.log 2>&1 & model=$$!; \
+	  echo "test: reference model unit tests started in $(MODEL_J) processes, log build/model_tests.log"; \
+	  python3 dv/model/run_unit_tests.py -j $(MODEL_J) > build/model_tests.log 2>&1 & model=$$!; \
 	fi; \
 	python3 dv/run_tests.py -j $(J) --summary build/test_summary.json $(foreach name,$(T),--only $(name)) || rc=$$?; \
 	if [ -n "$$model" ]; then \
@@ -91,28 +92,34 @@ formal:
 mutants:
 	python3 dv/mutants/run.py -j $(J)
 
-# Run the CI checks and report the time of each. Lint goes first, as the quickest to fail. Elab runs at low
-# priority beside test, so that it takes the CPUs that the last long runs leave idle, and mutants go last,
-# because they start from the test builds.
+# Run a command and write the CPU seconds of it and its children to the file named first
+CPU_TIMED := python3 -c 'import resource, subprocess, sys; rc = subprocess.call(sys.argv[2:]); \
+  usage = resource.getrusage(resource.RUSAGE_CHILDREN); \
+  open(sys.argv[1], "w").write(f"{usage.ru_utime + usage.ru_stime:.0f}\n"); sys.exit(rc)'
+
+# Run the CI checks and report the wall and CPU time of each. Lint goes first, as the quickest to fail. Elab
+# runs at low priority beside test, so that it takes the CPUs that the last long runs leave idle, and mutants
+# go last, because they start from the test builds.
 ci:
-	@start=$$SECONDS; mkdir -p build; \
+	@start=$$SECONDS; mkdir -p build; rm -f build/ci_*.cpu; \
 	began=$$SECONDS; echo "ci: make lint started"; \
-	$(MAKE) --no-print-directory lint J=$(J) || { echo "ci: make lint FAILED after $$((SECONDS - began)) s"; exit 1; }; \
-	lint_time=$$((SECONDS - began)); echo "ci: make lint passed in $$lint_time s"; \
+	$(CPU_TIMED) build/ci_lint.cpu $(MAKE) --no-print-directory lint J=$(J) || { echo "ci: make lint FAILED after $$((SECONDS - began)) s"; exit 1; }; \
+	lint_time=$$((SECONDS - began)); echo "ci: make lint passed in $$lint_time s, $$(cat build/ci_lint.cpu) CPU-s"; \
 	began=$$SECONDS; echo "ci: make test and make elab started"; \
-	( nice -n 10 $(MAKE) --no-print-directory elab J=$(ELAB_J); echo $$? > build/ci_elab.rc; \
+	( $(CPU_TIMED) build/ci_elab.cpu nice -n 10 $(MAKE) --no-print-directory elab J=$(ELAB_J); echo $$? > build/ci_elab.rc; \
 	  echo $$((SECONDS - began)) > build/ci_elab.seconds ) & elab_pid=$$!; \
-	test_rc=0; $(MAKE) --no-print-directory test J=$(J) || test_rc=$$?; \
+	test_rc=0; $(CPU_TIMED) build/ci_test.cpu $(MAKE) --no-print-directory test J=$(J) || test_rc=$$?; \
 	test_time=$$((SECONDS - began)); wait $$elab_pid; \
 	elab_rc=$$(cat build/ci_elab.rc 2> /dev/null || echo 1); elab_time=$$(cat build/ci_elab.seconds 2> /dev/null || echo 0); \
 	if [ $$test_rc -ne 0 ]; then echo "ci: make test FAILED after $$test_time s"; exit 1; fi; \
-	echo "ci: make test passed in $$test_time s"; \
+	echo "ci: make test passed in $$test_time s, $$(cat build/ci_test.cpu) CPU-s"; \
 	if [ "$$elab_rc" != "0" ]; then echo "ci: make elab FAILED after $$elab_time s"; exit 1; fi; \
-	echo "ci: make elab passed in $$elab_time s, beside make test"; \
+	echo "ci: make elab passed in $$elab_time s, $$(cat build/ci_elab.cpu) CPU-s, beside make test"; \
 	began=$$SECONDS; echo "ci: make mutants started"; \
-	$(MAKE) --no-print-directory mutants J=$(J) || { echo "ci: make mutants FAILED after $$((SECONDS - began)) s"; exit 1; }; \
-	mutants_time=$$((SECONDS - began)); echo "ci: make mutants passed in $$mutants_time s"; \
-	echo "ci: passed in $$((SECONDS - start)) s on $$(nproc) CPUs with J=$(J): lint $$lint_time s, test $$test_time s, elab $$elab_time s beside test, mutants $$mutants_time s"
+	$(CPU_TIMED) build/ci_mutants.cpu $(MAKE) --no-print-directory mutants J=$(J) || { echo "ci: make mutants FAILED after $$((SECONDS - began)) s"; exit 1; }; \
+	mutants_time=$$((SECONDS - began)); echo "ci: make mutants passed in $$mutants_time s, $$(cat build/ci_mutants.cpu) CPU-s"; \
+	echo "ci: passed in $$((SECONDS - start)) s on $$(nproc) CPUs with J=$(J): lint $$lint_time s, test $$test_time s, elab $$elab_time s beside test, mutants $$mutants_time s"; \
+	echo "ci: CPU-s: lint $$(cat build/ci_lint.cpu), test $$(cat build/ci_test.cpu), elab $$(cat build/ci_elab.cpu), mutants $$(cat build/ci_mutants.cpu)"
 
 clean:
 	rm -rf build obj_dir
