@@ -79,19 +79,19 @@ reconstruction in RECON, rate control, and the stream build `jv_stream`.
 ## Running the checks
 
 The test command is `make ci`, which runs `make lint`, then `make test` with `make elab` beside it at low
-priority, then `make mutants`, and prints the time of each. The top-level tests share one testbench build,
-`dv/tests/top`.
+priority, then `make mutants`, and prints the wall time and CPU seconds of each. The top-level tests share one
+testbench build, `dv/tests/top`.
 `.ci/run` installs what the checks use (ffmpeg from Debian, NumPy and SciPy from PyPI) and then runs `make ci`.
 
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang (Verilog-2005, warnings as errors) on every file list `rtl/<top>.f` |
-| `make test` | The reference model's unit tests beside every testbench in `dv/tests/` on its fixed seeds, with assertions on and random initial state. Testbenches compile at -O0 and recompile only changed generated files. `make test T=name` runs one |
+| `make test` | The reference model's unit tests (one process per test class, two at a time) beside every testbench in `dv/tests/` on its fixed seeds, with assertions on and random initial state. Testbenches compile at -O0 and recompile only changed generated files. `make test T=name` runs one |
 | `make elab` | Yosys reads each file list and fails on a latch, a combinational loop, an undriven or a multiply driven net. Lint and elab run the builds in parallel |
 | `make test-long` | The runs of each test's `long_runs` file, outside CI |
 | `make formal` | The SymbiYosys proofs in `dv/formal/` (outside CI) |
 | `make synth` | Synthesis and pre-placement timing of each unit with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc` (outside CI, `TOP=<unit>` for one) |
-| `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs its test, built from the unmutated test's objects, and counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent` |
+| `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs the one named run of its test, built from the unmutated test's objects. The mutants share the CPUs, so a compile runs on several, and the longest of the last run start first. A row counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent` |
 
 On an 8-core machine with 23 GB of memory, `.ci/run` took 15 minutes 14 seconds (`make ci` 913 s: 224 runs
 passed and 9 known failing, 36 mutants as expected), with one synthesis running beside it. The aim is ten
