@@ -183,11 +183,14 @@ Features not built yet:
 - The stream build's top level `jv_stream` is not built. Its source `jv_stream_src` passes its own testbench
   and proof. The top-level environment has a define that selects the stream build, not yet used.
 - `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
-- Every unit now passes the flow's memory check, but `make synth` has no figures yet for `jv_recw` (stopped after
-  2,402 s), `jv_ipre` (stopped after 1,205 s) and `jv_fme`, on a machine shared with other builds. `jv_xfm`
-  took 2,052 s of synthesis alone. `jv_md`, `jv_rec_core`, `jv_rec` and the connected `jv_frame`, which contain
-  it, have not been run. Their timing is unknown. The `jv_xfm` figures are those of engine A, because engine B's
-  direct 8x8 path (parameter `DIRECT_8X8`) is built only inside `jv_rec_core`, so that path has not been timed.
+- `make synth` has no figures yet for `jv_ipre`, `jv_md`, `jv_fme`, `jv_rec_core`, `jv_rec` and the connected
+  `jv_frame`. The synthesis of `jv_ipre` ran for 5,678 s and was killed by the out-of-memory handler at 10.7 GB
+  while a second synthesis and testbench builds shared the machine. `jv_fme`, after the rework that keeps three
+  units in flight, is refused by the flow's memory check again (register arrays up to 12 x 2,560 bits). `jv_md`,
+  `jv_rec_core`, `jv_rec` and `jv_frame` were not run to the end. The `jv_xfm` figures are those of engine A,
+  because engine B's direct 8x8 path (parameter `DIRECT_8X8`) is built only inside `jv_rec_core`, so that path
+  has not been timed. `jv_src` and `jv_stream_src` were not run again after their loads learned to read only the
+  inside of a cut CTU.
 - The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) and the stream source's
   3840-wide runs are outside `make test` and run by `make test-long`.
 - The `top_p` and `period` long runs (`long_runs` of each, 42 CTUs each) are outside `make test` and run by
