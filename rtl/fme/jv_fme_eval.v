@@ -504,8 +504,8 @@ module jv_fme_eval (
   reg         fill_source;
   reg  [ 1:0] fill_set;
   reg  [ 1:0] fill_source_set;
-  reg  [2559:0] tile_reg[0:11];
-  reg  [2559:0] source_reg[0:2];
+  reg  [3*2560-1:0] source_reg;
+  wire [12*2560-1:0] tiles;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -522,29 +522,41 @@ module jv_fme_eval (
   end
 
   wire unused_load = fill_load[3];
-  integer bank;
-  integer lane;
-  always @(posedge clk) begin
-    if (fill_valid) begin
-      for (bank = 0; bank < 8; bank = bank + 1) begin
-        if (fill_eight) begin
-          tile_reg[4*fill_set+fill_load[2:1]][160*(8*fill_load[0]+bank)+:160] <= buf_data[720*bank+:160];
-        end else begin
-          for (lane = 0; lane < 4; lane = lane + 1) begin
-            if (lane < 2 && 8 * fill_load[1:0] + bank < 16) begin
-              tile_reg[4*fill_set+lane][160*(8*fill_load[1:0]+bank)+:160]
-                  <= buf_data[720*bank+160*fill_gx+80*lane+:160];
-            end
-            if (lane >= 2 && 8 * fill_load[1:0] + bank >= 8) begin
-              tile_reg[4*fill_set+lane][160*(8*fill_load[1:0]+bank-8)+:160]
-                  <= buf_data[720*bank+160*fill_gx+80*(lane-2)+:160];
+  genvar t;
+  generate
+    for (t = 0; t < 12; t = t + 1) begin : g_tile
+      localparam integer TILE_SET = t / 4;
+      localparam integer TILE_LANE = t % 4;
+      reg [2559:0] tile_reg;
+      integer bank;
+
+      always @(posedge clk) begin
+        if (fill_valid && fill_set == TILE_SET[1:0]) begin
+          for (bank = 0; bank < 8; bank = bank + 1) begin
+            if (fill_eight) begin
+              if (fill_load[2:1] == TILE_LANE[1:0]) begin
+                tile_reg[160*(8*fill_load[0]+bank)+:160] <= buf_data[720*bank+:160];
+              end
+            end else if (TILE_LANE < 2) begin
+              if (8 * fill_load[1:0] + bank < 16) begin
+                tile_reg[160*(8*fill_load[1:0]+bank)+:160]
+                    <= buf_data[720*bank+160*fill_gx+80*TILE_LANE[0]+:160];
+              end
+            end else if (8 * fill_load[1:0] + bank >= 8) begin
+              tile_reg[160*(8*fill_load[1:0]+bank-8)+:160]
+                  <= buf_data[720*bank+160*fill_gx+80*TILE_LANE[0]+:160];
             end
           end
         end
       end
+
+      assign tiles[2560*t+:2560] = tile_reg;
     end
+  endgenerate
+
+  always @(posedge clk) begin
     if (fill_source) begin
-      source_reg[fill_source_set] <= group_data;
+      source_reg[2560*fill_source_set+:2560] <= group_data;
     end
   end
 
@@ -563,7 +575,7 @@ module jv_fme_eval (
       jv_fme_interp u_interp (
           .clk     (clk),
           .ten_bit (ten_bit),
-          .tile    (tile_reg[4*issue_set+g]),
+          .tile    (tiles[2560*(4*issue_set+g)+:2560]),
           .offset_x(!delta[2]),
           .offset_y(!delta[5]),
           .frac_x  (delta[1:0]),
@@ -572,7 +584,7 @@ module jv_fme_eval (
       );
       jv_fme_satd u_satd (
           .clk   (clk),
-          .source(source_reg[set_pipe[11:10]][640*g+:640]),
+          .source(source_reg[2560*set_pipe[11:10]+640*g+:640]),
           .pred  (pred),
           .satd  (satd[21*g+:21])
       );
