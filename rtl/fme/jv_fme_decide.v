@@ -81,8 +81,8 @@ module jv_fme_decide (
   end
 
   // Stage 2: accumulate over the groups of a PU, one sum per step
-  reg [CW-1:0] sums_reg[0:8];
-  wire [CW-1:0] running = s1_first ? {5'd0, s1_sum} : sums_reg[s1_step] + {5'd0, s1_sum};
+  reg [9*CW-1:0] sums_reg;
+  wire [CW-1:0] running = s1_first ? {5'd0, s1_sum} : sums_reg[CW*s1_step+:CW] + {5'd0, s1_sum};
 
   reg         s2_valid;
   reg         s2_marker;
@@ -100,7 +100,7 @@ module jv_fme_decide (
 
   always @(posedge clk) begin
     if (s1_valid && !s1_marker) begin
-      sums_reg[s1_step] <= running;
+      sums_reg[CW*s1_step+:CW] <= running;
     end
   end
 
@@ -166,10 +166,10 @@ module jv_fme_decide (
 
   // Stage 4: keep the first lowest cost of each lane, in one of two decision states so that the half pass
   // of the next unit can run while a unit waits for its quarter pass
-  reg [4*CW-1:0] best_cost_reg[0:1];
-  reg [4*CW-1:0] best_satd_reg[0:1];
-  reg [    23:0] best_delta_reg[0:1];
-  reg [    79:0] best_mv_reg[0:1];
+  reg [8*CW-1:0] best_cost_reg;
+  reg [8*CW-1:0] best_satd_reg;
+  reg [    47:0] best_delta_reg;
+  reg [   159:0] best_mv_reg;
   reg [4*CW-1:0] best_cost_next;
   reg [4*CW-1:0] best_satd_next;
   reg [    23:0] best_delta_next;
@@ -180,13 +180,13 @@ module jv_fme_decide (
   reg            push_four_reg;
   reg [     6:0] push_pu_reg;
   reg [   195:0] push_words_reg;
-  wire [4*CW-1:0] best_cost = best_cost_reg[s3_state];
+  wire [4*CW-1:0] best_cost = best_cost_reg[4*CW*s3_state+:4*CW];
 
   always @(*) begin
     best_cost_next  = best_cost;
-    best_satd_next  = best_satd_reg[s3_state];
-    best_delta_next = best_delta_reg[s3_state];
-    best_mv_next    = best_mv_reg[s3_state];
+    best_satd_next  = best_satd_reg[4*CW*s3_state+:4*CW];
+    best_delta_next = best_delta_reg[24*s3_state+:24];
+    best_mv_next    = best_mv_reg[80*s3_state+:80];
     for (k = 0; k < 4; k = k + 1) begin
       if ((!s3_quarter && s3_step == 4'd0)
           || (s3_allowed[k] && s3_cost[CW*k+:CW] < best_cost[CW*k+:CW])) begin
@@ -200,10 +200,10 @@ module jv_fme_decide (
 
   always @(posedge clk) begin
     if (s3_valid && !s3_marker) begin
-      best_cost_reg[s3_state]  <= best_cost_next;
-      best_satd_reg[s3_state]  <= best_satd_next;
-      best_delta_reg[s3_state] <= best_delta_next;
-      best_mv_reg[s3_state]    <= best_mv_next;
+      best_cost_reg[4*CW*s3_state+:4*CW] <= best_cost_next;
+      best_satd_reg[4*CW*s3_state+:4*CW] <= best_satd_next;
+      best_delta_reg[24*s3_state+:24]    <= best_delta_next;
+      best_mv_reg[80*s3_state+:80]       <= best_mv_next;
     end
   end
 
@@ -232,9 +232,9 @@ module jv_fme_decide (
     push_pu_reg     <= ready_pu_reg;
     for (k = 0; k < 4; k = k + 1) begin
       if (ready_lanes_reg[k]) begin
-        push_words_reg[49*k+:49] <= {best_satd_reg[ready_state_reg][CW*k+:CW],
-                                     best_mv_reg[ready_state_reg][20*k+11+:9],
-                                     best_mv_reg[ready_state_reg][20*k+:11], 1'b1};
+        push_words_reg[49*k+:49] <= {best_satd_reg[4*CW*ready_state_reg+CW*k+:CW],
+                                     best_mv_reg[80*ready_state_reg+20*k+11+:9],
+                                     best_mv_reg[80*ready_state_reg+20*k+:11], 1'b1};
       end else begin
         push_words_reg[49*k+:49] <= 49'd0;
       end
@@ -243,7 +243,7 @@ module jv_fme_decide (
 
   assign half_done  = half_done_reg;
   assign half_state = half_state_reg;
-  assign half_delta = best_delta_reg[half_state_reg];
+  assign half_delta = best_delta_reg[24*half_state_reg+:24];
   assign push_valid = push_valid_reg;
   assign push_four  = push_four_reg;
   assign push_pu    = push_pu_reg;

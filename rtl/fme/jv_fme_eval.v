@@ -79,14 +79,14 @@ module jv_fme_eval (
   reg state_toggle_reg;
   reg decision_reg;
   reg [1:0] run_set_reg;
-  reg [23:0] h_reg[0:1];
+  reg [2*24-1:0] h_reg;
   reg [1:0] half_ready_reg;
 
   // Tile sets: held from the load of a single-visit unit to its last quarter position, then cooled so that
   // the positions in flight read their source before it is replaced
   reg [2:0] set_held_reg;
   reg [2:0] set_cool_reg[0:2];
-  reg [RECORD_W-1:0] record_reg[0:2];
+  reg [3*RECORD_W-1:0] record_reg;
 
   // Loaded units waiting for their half pass, oldest first
   reg [1:0] loaded_count_reg;
@@ -149,7 +149,7 @@ module jv_fme_eval (
 
   // Take a single-visit unit into a free set once its source group is copied
   wire loader_take = !loader_active_reg && head_load && set_free != 3'd0 && groups_ready > {1'b0, unit_group};
-  wire [RECORD_W-1:0] loader_record = record_reg[loader_set_reg];
+  wire [RECORD_W-1:0] loader_record = record_reg[RECORD_W*loader_set_reg+:RECORD_W];
   wire loader_eight = loader_record[1:0] == KIND_8;
   wire unused_record = &{1'b0, loader_record[100:2], group_reg[3:2]};
   wire loader_stall = loader_first_reg && (source_write || multi_group_re);
@@ -192,8 +192,8 @@ module jv_fme_eval (
   wire take_multi = decision && !start_quarter && !start_half && drained && head_multi && set_free == 3'b111;
   wire [1:0] pending_push = pending_count_reg - (start_quarter ? 2'd1 : 2'd0);
   wire finish_quarter = !multi_reg && state_reg == STATE_STEP && quarter_reg && step_reg == last_step;
-  wire [RECORD_W-1:0] half_record = record_reg[loaded_set_reg[0]];
-  wire [RECORD_W-1:0] quarter_record = record_reg[pending_set_reg[0]];
+  wire [RECORD_W-1:0] half_record = record_reg[RECORD_W*loaded_set_reg[0]+:RECORD_W];
+  wire [RECORD_W-1:0] quarter_record = record_reg[RECORD_W*pending_set_reg[0]+:RECORD_W];
 
   // Offsets of the eight neighbors in order O
   function [5:0] neighbor;
@@ -216,7 +216,7 @@ module jv_fme_eval (
   wire [5:0] quarter_offset = neighbor(step_reg[2:0]);
   wire [5:0] half_offset = neighbor(step_reg[2:0] - 3'd1);
   wire unused_offset = &{1'b0, half_offset[5], half_offset[2]};
-  wire [23:0] h_delta = h_reg[decision_reg];
+  wire [23:0] h_delta = h_reg[24*decision_reg+:24];
   reg  [23:0] step_delta;
   integer k;
   always @(*) begin
@@ -453,7 +453,7 @@ module jv_fme_eval (
   // Unit of the pass
   always @(posedge clk) begin
     if (loader_take) begin
-      record_reg[free_set] <= {unit_base, unit_group, unit_pu, unit_x, unit_vy, unit_vx, unit_lanes, unit_kind};
+      record_reg[RECORD_W*free_set+:RECORD_W] <= {unit_base, unit_group, unit_pu, unit_x, unit_vy, unit_vx, unit_lanes, unit_kind};
     end
     if (start_half || (start_quarter && !pending_marker_reg[0])) begin
       {base_reg, group_reg, pu_reg, x_reg, vy_reg, vx_reg, lanes_reg, kind_reg} <=
@@ -472,7 +472,7 @@ module jv_fme_eval (
       base_reg  <= unit_base;
     end
     if (half_done) begin
-      h_reg[half_state] <= half_delta;
+      h_reg[24*half_state+:24] <= half_delta;
     end
   end
 
@@ -639,24 +639,17 @@ module jv_fme_eval (
     lane_delta,
     step_mv
   };
-  reg [CTL_W-1:0] control_pipe[0:DELAY-1];
-  reg [3:0] allowed_pipe[3:DELAY-1];
-  reg [51:0] rate_pipe[3:DELAY-1];
+  reg [DELAY*CTL_W-1:0] control_pipe;
+  reg [(DELAY-3)*4-1:0] allowed_pipe;
+  reg [(DELAY-3)*52-1:0] rate_pipe;
   integer d;
   always @(posedge clk) begin
-    control_pipe[0] <= control;
-    for (d = 1; d < DELAY; d = d + 1) begin
-      control_pipe[d] <= control_pipe[d-1];
-    end
-    allowed_pipe[3] <= allowed;
-    rate_pipe[3]    <= rate;
-    for (d = 4; d < DELAY; d = d + 1) begin
-      allowed_pipe[d] <= allowed_pipe[d-1];
-      rate_pipe[d]    <= rate_pipe[d-1];
-    end
+    control_pipe <= {control_pipe[(DELAY-1)*CTL_W-1:0], control};
+    allowed_pipe <= {allowed_pipe[(DELAY-4)*4-1:0], allowed};
+    rate_pipe    <= {rate_pipe[(DELAY-4)*52-1:0], rate};
     if (!rst_n || clear) begin
       for (d = 0; d < DELAY; d = d + 1) begin
-        control_pipe[d][CTL_W-1] <= 1'b0;
+        control_pipe[CTL_W*d+CTL_W-1] <= 1'b0;
       end
     end
   end
@@ -665,11 +658,11 @@ module jv_fme_eval (
   always @(*) begin
     pipe_busy = 1'b0;
     for (d = 0; d < DELAY; d = d + 1) begin
-      pipe_busy = pipe_busy | control_pipe[d][CTL_W-1];
+      pipe_busy = pipe_busy | control_pipe[CTL_W*d+CTL_W-1];
     end
   end
 
-  wire [CTL_W-1:0] arrived = control_pipe[DELAY-1];
+  wire [CTL_W-1:0] arrived = control_pipe[CTL_W*(DELAY-1)+:CTL_W];
   wire decide_busy;
   jv_fme_decide u_decide (
       .clk       (clk),
@@ -687,8 +680,8 @@ module jv_fme_eval (
       .in_pu     (arrived[CTL_W-16-:7]),
       .in_delta  (arrived[CTL_W-23-:24]),
       .in_mv     (arrived[79:0]),
-      .in_allowed(allowed_pipe[DELAY-1]),
-      .in_rate   (rate_pipe[DELAY-1]),
+      .in_allowed(allowed_pipe[4*(DELAY-4)+:4]),
+      .in_rate   (rate_pipe[52*(DELAY-4)+:52]),
       .in_satd   (satd),
       .half_done (half_done),
       .half_state(half_state),

@@ -243,11 +243,11 @@ module jv_fme_fetch (
   end
 
   // Shift both rows into place in two steps, by eight samples and then by one
-  reg [80*SW-1:0] coarse_reg[0:1];
+  reg [2*80*SW-1:0] coarse_reg;
   reg [7:0] coarse_row_reg;
   reg [2:0] coarse_fine_reg;
   reg [1:0] coarse_valid_reg;
-  reg [ROW_W-1:0] fine_reg[0:1];
+  reg [2*ROW_W-1:0] fine_reg;
   reg [7:0] fine_row_reg;
   reg [1:0] fine_valid_reg;
   wire [1919+80*SW:0] padded_a = {{(80 * SW) {1'b0}}, win_rd_data};
@@ -261,12 +261,12 @@ module jv_fme_fetch (
       coarse_valid_reg <= pend_valid[3:2];
       fine_valid_reg   <= coarse_valid_reg;
     end
-    coarse_reg[0]   <= padded_a[8*SW*pend_offset1[6:3]+:80*SW];
-    coarse_reg[1]   <= padded_b[8*SW*pend_offset1[6:3]+:80*SW];
+    coarse_reg[0+:80*SW]     <= padded_a[8*SW*pend_offset1[6:3]+:80*SW];
+    coarse_reg[80*SW+:80*SW] <= padded_b[8*SW*pend_offset1[6:3]+:80*SW];
     coarse_row_reg  <= pend_row1;
     coarse_fine_reg <= pend_offset1[2:0];
-    fine_reg[0]     <= coarse_reg[0][SW*coarse_fine_reg+:ROW_W];
-    fine_reg[1]     <= coarse_reg[1][SW*coarse_fine_reg+:ROW_W];
+    fine_reg[0+:ROW_W]       <= coarse_reg[SW*coarse_fine_reg+:ROW_W];
+    fine_reg[ROW_W+:ROW_W]   <= coarse_reg[80*SW+SW*coarse_fine_reg+:ROW_W];
     fine_row_reg    <= coarse_row_reg;
   end
 
@@ -290,7 +290,7 @@ module jv_fme_fetch (
           .clk  (clk),
           .we   (write_a || write_b),
           .waddr(fine_row_a[7:3]),
-          .wdata(write_b ? fine_reg[1] : fine_reg[0]),
+          .wdata(write_b ? fine_reg[ROW_W+:ROW_W] : fine_reg[0+:ROW_W]),
           .re   (buf_re),
           .raddr(buf_addr),
           .rdata(buf_data[ROW_W*bank+:ROW_W])

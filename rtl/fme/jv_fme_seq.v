@@ -149,14 +149,14 @@ module jv_fme_seq (
   assign imv_rd_pu   = load_pu;
 
   // Vectors by PU index, and the predictor
-  reg [16:0] vector_reg[0:84];
+  reg [85*17-1:0] vector_reg;
   reg [15:0] c2_reg;
   always @(posedge clk) begin
     if (load_pend[1]) begin
       if (load_pu1 == 7'd85) begin
         c2_reg <= imv_rd_data[16:1];
       end else begin
-        vector_reg[load_pu1] <= imv_rd_data[16:0];
+        vector_reg[17*load_pu1+:17] <= imv_rd_data[16:0];
       end
     end
   end
@@ -242,12 +242,12 @@ module jv_fme_seq (
     lane_y  = 24'd0;
     for (k = 0; k < 4; k = k + 1) begin
       if (kind_reg == KIND_8) begin
-        word = vector_reg[pu+k[6:0]];
+        word = vector_reg[17*(pu+k[6:0])+:17];
         lanes[k] = word[0] && {1'b0, group_x, k[0], 3'd0} < width && {1'b0, group_y, k[1], 3'd0} < height;
         lane_x[6*k+:6] = {group_x, k[0], 3'd0};
         lane_y[6*k+:6] = {group_y, k[1], 3'd0};
       end else begin
-        word = vector_reg[pu];
+        word = vector_reg[17*pu+:17];
         lanes[k] = (k == 0) && word[0] && unit_inside;
         case (kind_reg)
           KIND_16: begin
@@ -372,11 +372,11 @@ module jv_fme_seq (
   assign unit_base   = base_reg;
 
   // Queue of up to eight units in post-order, each complete once fetched, markers at once
-  reg [109:0] entry_reg[0:7];
+  reg [8*110-1:0] entry_reg;
   reg [7:0] complete_reg;
   reg [2:0] head_reg;
   reg [2:0] tail_reg;
-  reg [2:0] fetch_entry_reg[0:1];
+  reg [5:0] fetch_entry_reg;
   reg fetch_head_reg;
   reg fetch_tail_reg;
   always @(posedge clk) begin
@@ -404,22 +404,22 @@ module jv_fme_seq (
       end
       if (fetch_done) begin
         fetch_head_reg <= !fetch_head_reg;
-        complete_reg[fetch_entry_reg[fetch_head_reg]] <= 1'b1;
+        complete_reg[fetch_entry_reg[3*fetch_head_reg+:3]] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (take_unit) begin
-      entry_reg[tail_reg] <= record;
-      fetch_entry_reg[fetch_tail_reg] <= tail_reg;
+      entry_reg[110*tail_reg+:110] <= record;
+      fetch_entry_reg[3*fetch_tail_reg+:3] <= tail_reg;
     end
     if (marker) begin
-      entry_reg[tail_reg] <= {record[109:101], marker_count, record[93:6], 4'd0, record[1:0]};
+      entry_reg[110*tail_reg+:110] <= {record[109:101], marker_count, record[93:6], 4'd0, record[1:0]};
     end
   end
 
   assign queue_valid = complete_reg[head_reg];
-  assign queue_unit  = entry_reg[head_reg];
+  assign queue_unit  = entry_reg[110*head_reg+:110];
 
 endmodule
