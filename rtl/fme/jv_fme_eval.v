@@ -85,21 +85,21 @@ module jv_fme_eval (
   // Tile sets: held from the load of a single-visit unit to its last quarter position, then cooled so that
   // the positions in flight read their source before it is replaced
   reg [2:0] set_held_reg;
-  reg [2:0] set_cool_reg[0:2];
+  reg [3*3-1:0] set_cool_reg;
   reg [3*RECORD_W-1:0] record_reg;
 
   // Loaded units waiting for their half pass, oldest first
   reg [1:0] loaded_count_reg;
-  reg [1:0] loaded_set_reg[0:2];
+  reg [3*2-1:0] loaded_set_reg;
 
   // Units waiting for their quarter pass, oldest first: markers with their PU count, and units with their
   // set and decision state, at most two of them
   reg [1:0] pending_count_reg;
   reg [1:0] pending_units_reg;
-  reg pending_marker_reg[0:2];
-  reg [6:0] pending_pus_reg[0:2];
-  reg [1:0] pending_set_reg[0:2];
-  reg pending_state_reg[0:2];
+  reg [2:0] pending_marker_reg;
+  reg [3*7-1:0] pending_pus_reg;
+  reg [3*2-1:0] pending_set_reg;
+  reg [2:0] pending_state_reg;
 
   // Loader of single-visit units into a free set
   reg loader_active_reg;
@@ -135,7 +135,7 @@ module jv_fme_eval (
   genvar s;
   generate
     for (s = 0; s < 3; s = s + 1) begin : g_set_free
-      assign set_free[s] = !set_held_reg[s] && set_cool_reg[s] == 3'd0;
+      assign set_free[s] = !set_held_reg[s] && set_cool_reg[3*s+:3] == 3'd0;
     end
   endgenerate
   wire [1:0] free_set = set_free[0] ? 2'd0 : set_free[1] ? 2'd1 : 2'd2;
@@ -192,8 +192,8 @@ module jv_fme_eval (
   wire take_multi = decision && !start_quarter && !start_half && drained && head_multi && set_free == 3'b111;
   wire [1:0] pending_push = pending_count_reg - (start_quarter ? 2'd1 : 2'd0);
   wire finish_quarter = !multi_reg && state_reg == STATE_STEP && quarter_reg && step_reg == last_step;
-  wire [RECORD_W-1:0] half_record = record_reg[RECORD_W*loaded_set_reg[0]+:RECORD_W];
-  wire [RECORD_W-1:0] quarter_record = record_reg[RECORD_W*pending_set_reg[0]+:RECORD_W];
+  wire [RECORD_W-1:0] half_record = record_reg[RECORD_W*loaded_set_reg[0+:2]+:RECORD_W];
+  wire [RECORD_W-1:0] quarter_record = record_reg[RECORD_W*pending_set_reg[0+:2]+:RECORD_W];
 
   // Offsets of the eight neighbors in order O
   function [5:0] neighbor;
@@ -279,7 +279,7 @@ module jv_fme_eval (
       loader_count_reg  <= 4'd0;
       loader_first_reg  <= 1'b0;
       for (n = 0; n < 3; n = n + 1) begin
-        set_cool_reg[n] <= 3'd0;
+        set_cool_reg[3*n+:3] <= 3'd0;
       end
     end else begin
       released_reg <= 1'b0;
@@ -290,8 +290,8 @@ module jv_fme_eval (
         released_reg <= 1'b1;
       end
       for (n = 0; n < 3; n = n + 1) begin
-        if (set_cool_reg[n] != 3'd0) begin
-          set_cool_reg[n] <= set_cool_reg[n] - 3'd1;
+        if (set_cool_reg[3*n+:3] != 3'd0) begin
+          set_cool_reg[3*n+:3] <= set_cool_reg[3*n+:3] - 3'd1;
         end
       end
 
@@ -321,13 +321,13 @@ module jv_fme_eval (
 
       // Loaded units: push at the last read, pop at the half start
       if (loader_final && !start_half) begin
-        loaded_set_reg[loaded_count_reg] <= loader_set_reg;
+        loaded_set_reg[2*loaded_count_reg+:2] <= loader_set_reg;
         loaded_count_reg <= loaded_count_reg + 2'd1;
       end else if (start_half) begin
-        loaded_set_reg[0] <= loaded_set_reg[1];
-        loaded_set_reg[1] <= loaded_set_reg[2];
+        loaded_set_reg[0+:2] <= loaded_set_reg[2+:2];
+        loaded_set_reg[2+:2] <= loaded_set_reg[4+:2];
         if (loader_final) begin
-          loaded_set_reg[loaded_count_reg-2'd1] <= loader_set_reg;
+          loaded_set_reg[2*(loaded_count_reg-2'd1)+:2] <= loader_set_reg;
         end else begin
           loaded_count_reg <= loaded_count_reg - 2'd1;
         end
@@ -337,8 +337,8 @@ module jv_fme_eval (
       if (start_quarter) begin
         for (n = 0; n < 2; n = n + 1) begin
           pending_marker_reg[n] <= pending_marker_reg[n+1];
-          pending_pus_reg[n]    <= pending_pus_reg[n+1];
-          pending_set_reg[n]    <= pending_set_reg[n+1];
+          pending_pus_reg[7*n+:7]    <= pending_pus_reg[7*(n+1)+:7];
+          pending_set_reg[2*n+:2]    <= pending_set_reg[2*(n+1)+:2];
           pending_state_reg[n]  <= pending_state_reg[n+1];
         end
         if (!pending_marker_reg[0]) begin
@@ -347,8 +347,8 @@ module jv_fme_eval (
       end
       if (start_half || take_marker) begin
         pending_marker_reg[pending_push] <= take_marker;
-        pending_pus_reg[pending_push]    <= unit_pu;
-        pending_set_reg[pending_push]    <= loaded_set_reg[0];
+        pending_pus_reg[7*pending_push+:7]    <= unit_pu;
+        pending_set_reg[2*pending_push+:2]    <= loaded_set_reg[0+:2];
         pending_state_reg[pending_push]  <= state_toggle_reg;
       end
       pending_count_reg <= pending_count_reg + (start_half || take_marker ? 2'd1 : 2'd0)
@@ -359,21 +359,21 @@ module jv_fme_eval (
       // Release the set after the last quarter position
       if (finish_quarter) begin
         set_held_reg[run_set_reg] <= 1'b0;
-        set_cool_reg[run_set_reg] <= COOL;
+        set_cool_reg[3*run_set_reg+:3] <= COOL;
       end
 
       // Single-visit passes and markers
       if (start_half) begin
         state_toggle_reg <= !state_toggle_reg;
         decision_reg     <= state_toggle_reg;
-        run_set_reg      <= loaded_set_reg[0];
+        run_set_reg      <= loaded_set_reg[0+:2];
         quarter_reg      <= 1'b0;
         step_reg         <= 4'd0;
         visit_reg        <= 4'd0;
         state_reg        <= STATE_STEP;
       end else if (start_quarter) begin
         decision_reg <= pending_state_reg[0];
-        run_set_reg  <= pending_set_reg[0];
+        run_set_reg  <= pending_set_reg[0+:2];
         quarter_reg  <= 1'b1;
         step_reg     <= 4'd0;
         visit_reg    <= 4'd0;
@@ -430,8 +430,8 @@ module jv_fme_eval (
                 multi_reg       <= 1'b0;
                 set_held_reg[0] <= 1'b0;
                 set_held_reg[1] <= 1'b0;
-                set_cool_reg[0] <= COOL;
-                set_cool_reg[1] <= COOL;
+                set_cool_reg[0+:3] <= COOL;
+                set_cool_reg[3+:3] <= COOL;
                 state_reg       <= STATE_IDLE;
               end
             end
@@ -459,7 +459,7 @@ module jv_fme_eval (
       {base_reg, group_reg, pu_reg, x_reg, vy_reg, vx_reg, lanes_reg, kind_reg} <=
           start_half ? half_record : quarter_record;
     end else if (start_quarter || direct_marker) begin
-      pu_reg    <= start_quarter ? pending_pus_reg[0] : unit_pu;
+      pu_reg    <= start_quarter ? pending_pus_reg[0+:7] : unit_pu;
       lanes_reg <= 4'd0;
     end else if (take_multi) begin
       kind_reg  <= unit_kind;
