@@ -79,27 +79,27 @@ module jv_fme_eval (
   reg state_toggle_reg;
   reg decision_reg;
   reg [1:0] run_set_reg;
-  reg [23:0] h_reg[0:1];
+  reg [2*24-1:0] h_reg;
   reg [1:0] half_ready_reg;
 
   // Tile sets: held from the load of a single-visit unit to its last quarter position, then cooled so that
   // the positions in flight read their source before it is replaced
   reg [2:0] set_held_reg;
-  reg [2:0] set_cool_reg[0:2];
-  reg [RECORD_W-1:0] record_reg[0:2];
+  reg [3*3-1:0] set_cool_reg;
+  reg [3*RECORD_W-1:0] record_reg;
 
   // Loaded units waiting for their half pass, oldest first
   reg [1:0] loaded_count_reg;
-  reg [1:0] loaded_set_reg[0:2];
+  reg [3*2-1:0] loaded_set_reg;
 
   // Units waiting for their quarter pass, oldest first: markers with their PU count, and units with their
   // set and decision state, at most two of them
   reg [1:0] pending_count_reg;
   reg [1:0] pending_units_reg;
-  reg pending_marker_reg[0:2];
-  reg [6:0] pending_pus_reg[0:2];
-  reg [1:0] pending_set_reg[0:2];
-  reg pending_state_reg[0:2];
+  reg [2:0] pending_marker_reg;
+  reg [3*7-1:0] pending_pus_reg;
+  reg [3*2-1:0] pending_set_reg;
+  reg [2:0] pending_state_reg;
 
   // Loader of single-visit units into a free set
   reg loader_active_reg;
@@ -135,7 +135,7 @@ module jv_fme_eval (
   genvar s;
   generate
     for (s = 0; s < 3; s = s + 1) begin : g_set_free
-      assign set_free[s] = !set_held_reg[s] && set_cool_reg[s] == 3'd0;
+      assign set_free[s] = !set_held_reg[s] && set_cool_reg[3*s+:3] == 3'd0;
     end
   endgenerate
   wire [1:0] free_set = set_free[0] ? 2'd0 : set_free[1] ? 2'd1 : 2'd2;
@@ -149,7 +149,7 @@ module jv_fme_eval (
 
   // Take a single-visit unit into a free set once its source group is copied
   wire loader_take = !loader_active_reg && head_load && set_free != 3'd0 && groups_ready > {1'b0, unit_group};
-  wire [RECORD_W-1:0] loader_record = record_reg[loader_set_reg];
+  wire [RECORD_W-1:0] loader_record = record_reg[RECORD_W*loader_set_reg+:RECORD_W];
   wire loader_eight = loader_record[1:0] == KIND_8;
   wire unused_record = &{1'b0, loader_record[100:2], group_reg[3:2]};
   wire loader_stall = loader_first_reg && (source_write || multi_group_re);
@@ -192,8 +192,8 @@ module jv_fme_eval (
   wire take_multi = decision && !start_quarter && !start_half && drained && head_multi && set_free == 3'b111;
   wire [1:0] pending_push = pending_count_reg - (start_quarter ? 2'd1 : 2'd0);
   wire finish_quarter = !multi_reg && state_reg == STATE_STEP && quarter_reg && step_reg == last_step;
-  wire [RECORD_W-1:0] half_record = record_reg[loaded_set_reg[0]];
-  wire [RECORD_W-1:0] quarter_record = record_reg[pending_set_reg[0]];
+  wire [RECORD_W-1:0] half_record = record_reg[RECORD_W*loaded_set_reg[0+:2]+:RECORD_W];
+  wire [RECORD_W-1:0] quarter_record = record_reg[RECORD_W*pending_set_reg[0+:2]+:RECORD_W];
 
   // Offsets of the eight neighbors in order O
   function [5:0] neighbor;
@@ -216,7 +216,7 @@ module jv_fme_eval (
   wire [5:0] quarter_offset = neighbor(step_reg[2:0]);
   wire [5:0] half_offset = neighbor(step_reg[2:0] - 3'd1);
   wire unused_offset = &{1'b0, half_offset[5], half_offset[2]};
-  wire [23:0] h_delta = h_reg[decision_reg];
+  wire [23:0] h_delta = h_reg[24*decision_reg+:24];
   reg  [23:0] step_delta;
   integer k;
   always @(*) begin
@@ -279,7 +279,7 @@ module jv_fme_eval (
       loader_count_reg  <= 4'd0;
       loader_first_reg  <= 1'b0;
       for (n = 0; n < 3; n = n + 1) begin
-        set_cool_reg[n] <= 3'd0;
+        set_cool_reg[3*n+:3] <= 3'd0;
       end
     end else begin
       released_reg <= 1'b0;
@@ -290,8 +290,8 @@ module jv_fme_eval (
         released_reg <= 1'b1;
       end
       for (n = 0; n < 3; n = n + 1) begin
-        if (set_cool_reg[n] != 3'd0) begin
-          set_cool_reg[n] <= set_cool_reg[n] - 3'd1;
+        if (set_cool_reg[3*n+:3] != 3'd0) begin
+          set_cool_reg[3*n+:3] <= set_cool_reg[3*n+:3] - 3'd1;
         end
       end
 
@@ -321,13 +321,13 @@ module jv_fme_eval (
 
       // Loaded units: push at the last read, pop at the half start
       if (loader_final && !start_half) begin
-        loaded_set_reg[loaded_count_reg] <= loader_set_reg;
+        loaded_set_reg[2*loaded_count_reg+:2] <= loader_set_reg;
         loaded_count_reg <= loaded_count_reg + 2'd1;
       end else if (start_half) begin
-        loaded_set_reg[0] <= loaded_set_reg[1];
-        loaded_set_reg[1] <= loaded_set_reg[2];
+        loaded_set_reg[0+:2] <= loaded_set_reg[2+:2];
+        loaded_set_reg[2+:2] <= loaded_set_reg[4+:2];
         if (loader_final) begin
-          loaded_set_reg[loaded_count_reg-2'd1] <= loader_set_reg;
+          loaded_set_reg[2*(loaded_count_reg-2'd1)+:2] <= loader_set_reg;
         end else begin
           loaded_count_reg <= loaded_count_reg - 2'd1;
         end
@@ -337,8 +337,8 @@ module jv_fme_eval (
       if (start_quarter) begin
         for (n = 0; n < 2; n = n + 1) begin
           pending_marker_reg[n] <= pending_marker_reg[n+1];
-          pending_pus_reg[n]    <= pending_pus_reg[n+1];
-          pending_set_reg[n]    <= pending_set_reg[n+1];
+          pending_pus_reg[7*n+:7]    <= pending_pus_reg[7*(n+1)+:7];
+          pending_set_reg[2*n+:2]    <= pending_set_reg[2*(n+1)+:2];
           pending_state_reg[n]  <= pending_state_reg[n+1];
         end
         if (!pending_marker_reg[0]) begin
@@ -347,8 +347,8 @@ module jv_fme_eval (
       end
       if (start_half || take_marker) begin
         pending_marker_reg[pending_push] <= take_marker;
-        pending_pus_reg[pending_push]    <= unit_pu;
-        pending_set_reg[pending_push]    <= loaded_set_reg[0];
+        pending_pus_reg[7*pending_push+:7]    <= unit_pu;
+        pending_set_reg[2*pending_push+:2]    <= loaded_set_reg[0+:2];
         pending_state_reg[pending_push]  <= state_toggle_reg;
       end
       pending_count_reg <= pending_count_reg + (start_half || take_marker ? 2'd1 : 2'd0)
@@ -359,21 +359,21 @@ module jv_fme_eval (
       // Release the set after the last quarter position
       if (finish_quarter) begin
         set_held_reg[run_set_reg] <= 1'b0;
-        set_cool_reg[run_set_reg] <= COOL;
+        set_cool_reg[3*run_set_reg+:3] <= COOL;
       end
 
       // Single-visit passes and markers
       if (start_half) begin
         state_toggle_reg <= !state_toggle_reg;
         decision_reg     <= state_toggle_reg;
-        run_set_reg      <= loaded_set_reg[0];
+        run_set_reg      <= loaded_set_reg[0+:2];
         quarter_reg      <= 1'b0;
         step_reg         <= 4'd0;
         visit_reg        <= 4'd0;
         state_reg        <= STATE_STEP;
       end else if (start_quarter) begin
         decision_reg <= pending_state_reg[0];
-        run_set_reg  <= pending_set_reg[0];
+        run_set_reg  <= pending_set_reg[0+:2];
         quarter_reg  <= 1'b1;
         step_reg     <= 4'd0;
         visit_reg    <= 4'd0;
@@ -430,8 +430,8 @@ module jv_fme_eval (
                 multi_reg       <= 1'b0;
                 set_held_reg[0] <= 1'b0;
                 set_held_reg[1] <= 1'b0;
-                set_cool_reg[0] <= COOL;
-                set_cool_reg[1] <= COOL;
+                set_cool_reg[0+:3] <= COOL;
+                set_cool_reg[3+:3] <= COOL;
                 state_reg       <= STATE_IDLE;
               end
             end
@@ -453,13 +453,13 @@ module jv_fme_eval (
   // Unit of the pass
   always @(posedge clk) begin
     if (loader_take) begin
-      record_reg[free_set] <= {unit_base, unit_group, unit_pu, unit_x, unit_vy, unit_vx, unit_lanes, unit_kind};
+      record_reg[RECORD_W*free_set+:RECORD_W] <= {unit_base, unit_group, unit_pu, unit_x, unit_vy, unit_vx, unit_lanes, unit_kind};
     end
     if (start_half || (start_quarter && !pending_marker_reg[0])) begin
       {base_reg, group_reg, pu_reg, x_reg, vy_reg, vx_reg, lanes_reg, kind_reg} <=
           start_half ? half_record : quarter_record;
     end else if (start_quarter || direct_marker) begin
-      pu_reg    <= start_quarter ? pending_pus_reg[0] : unit_pu;
+      pu_reg    <= start_quarter ? pending_pus_reg[0+:7] : unit_pu;
       lanes_reg <= 4'd0;
     end else if (take_multi) begin
       kind_reg  <= unit_kind;
@@ -472,7 +472,7 @@ module jv_fme_eval (
       base_reg  <= unit_base;
     end
     if (half_done) begin
-      h_reg[half_state] <= half_delta;
+      h_reg[24*half_state+:24] <= half_delta;
     end
   end
 
@@ -504,8 +504,8 @@ module jv_fme_eval (
   reg         fill_source;
   reg  [ 1:0] fill_set;
   reg  [ 1:0] fill_source_set;
-  reg  [2559:0] tile_reg[0:11];
-  reg  [2559:0] source_reg[0:2];
+  reg  [3*2560-1:0] source_reg;
+  wire [12*2560-1:0] tiles;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -522,29 +522,41 @@ module jv_fme_eval (
   end
 
   wire unused_load = fill_load[3];
-  integer bank;
-  integer lane;
-  always @(posedge clk) begin
-    if (fill_valid) begin
-      for (bank = 0; bank < 8; bank = bank + 1) begin
-        if (fill_eight) begin
-          tile_reg[4*fill_set+fill_load[2:1]][160*(8*fill_load[0]+bank)+:160] <= buf_data[720*bank+:160];
-        end else begin
-          for (lane = 0; lane < 4; lane = lane + 1) begin
-            if (lane < 2 && 8 * fill_load[1:0] + bank < 16) begin
-              tile_reg[4*fill_set+lane][160*(8*fill_load[1:0]+bank)+:160]
-                  <= buf_data[720*bank+160*fill_gx+80*lane+:160];
-            end
-            if (lane >= 2 && 8 * fill_load[1:0] + bank >= 8) begin
-              tile_reg[4*fill_set+lane][160*(8*fill_load[1:0]+bank-8)+:160]
-                  <= buf_data[720*bank+160*fill_gx+80*(lane-2)+:160];
+  genvar t;
+  generate
+    for (t = 0; t < 12; t = t + 1) begin : g_tile
+      localparam integer TILE_SET = t / 4;
+      localparam integer TILE_LANE = t % 4;
+      reg [2559:0] tile_reg;
+      integer bank;
+
+      always @(posedge clk) begin
+        if (fill_valid && fill_set == TILE_SET[1:0]) begin
+          for (bank = 0; bank < 8; bank = bank + 1) begin
+            if (fill_eight) begin
+              if (fill_load[2:1] == TILE_LANE[1:0]) begin
+                tile_reg[160*(8*fill_load[0]+bank)+:160] <= buf_data[720*bank+:160];
+              end
+            end else if (TILE_LANE < 2) begin
+              if (8 * fill_load[1:0] + bank < 16) begin
+                tile_reg[160*(8*fill_load[1:0]+bank)+:160]
+                    <= buf_data[720*bank+160*fill_gx+80*TILE_LANE[0]+:160];
+              end
+            end else if (8 * fill_load[1:0] + bank >= 8) begin
+              tile_reg[160*(8*fill_load[1:0]+bank-8)+:160]
+                  <= buf_data[720*bank+160*fill_gx+80*TILE_LANE[0]+:160];
             end
           end
         end
       end
+
+      assign tiles[2560*t+:2560] = tile_reg;
     end
+  endgenerate
+
+  always @(posedge clk) begin
     if (fill_source) begin
-      source_reg[fill_source_set] <= group_data;
+      source_reg[2560*fill_source_set+:2560] <= group_data;
     end
   end
 
@@ -563,7 +575,7 @@ module jv_fme_eval (
       jv_fme_interp u_interp (
           .clk     (clk),
           .ten_bit (ten_bit),
-          .tile    (tile_reg[4*issue_set+g]),
+          .tile    (tiles[2560*(4*issue_set+g)+:2560]),
           .offset_x(!delta[2]),
           .offset_y(!delta[5]),
           .frac_x  (delta[1:0]),
@@ -572,7 +584,7 @@ module jv_fme_eval (
       );
       jv_fme_satd u_satd (
           .clk   (clk),
-          .source(source_reg[set_pipe[11:10]][640*g+:640]),
+          .source(source_reg[2560*set_pipe[11:10]+640*g+:640]),
           .pred  (pred),
           .satd  (satd[21*g+:21])
       );
@@ -627,24 +639,17 @@ module jv_fme_eval (
     lane_delta,
     step_mv
   };
-  reg [CTL_W-1:0] control_pipe[0:DELAY-1];
-  reg [3:0] allowed_pipe[3:DELAY-1];
-  reg [51:0] rate_pipe[3:DELAY-1];
+  reg [DELAY*CTL_W-1:0] control_pipe;
+  reg [(DELAY-3)*4-1:0] allowed_pipe;
+  reg [(DELAY-3)*52-1:0] rate_pipe;
   integer d;
   always @(posedge clk) begin
-    control_pipe[0] <= control;
-    for (d = 1; d < DELAY; d = d + 1) begin
-      control_pipe[d] <= control_pipe[d-1];
-    end
-    allowed_pipe[3] <= allowed;
-    rate_pipe[3]    <= rate;
-    for (d = 4; d < DELAY; d = d + 1) begin
-      allowed_pipe[d] <= allowed_pipe[d-1];
-      rate_pipe[d]    <= rate_pipe[d-1];
-    end
+    control_pipe <= {control_pipe[(DELAY-1)*CTL_W-1:0], control};
+    allowed_pipe <= {allowed_pipe[(DELAY-4)*4-1:0], allowed};
+    rate_pipe    <= {rate_pipe[(DELAY-4)*52-1:0], rate};
     if (!rst_n || clear) begin
       for (d = 0; d < DELAY; d = d + 1) begin
-        control_pipe[d][CTL_W-1] <= 1'b0;
+        control_pipe[CTL_W*d+CTL_W-1] <= 1'b0;
       end
     end
   end
@@ -653,11 +658,11 @@ module jv_fme_eval (
   always @(*) begin
     pipe_busy = 1'b0;
     for (d = 0; d < DELAY; d = d + 1) begin
-      pipe_busy = pipe_busy | control_pipe[d][CTL_W-1];
+      pipe_busy = pipe_busy | control_pipe[CTL_W*d+CTL_W-1];
     end
   end
 
-  wire [CTL_W-1:0] arrived = control_pipe[DELAY-1];
+  wire [CTL_W-1:0] arrived = control_pipe[CTL_W*(DELAY-1)+:CTL_W];
   wire decide_busy;
   jv_fme_decide u_decide (
       .clk       (clk),
@@ -675,8 +680,8 @@ module jv_fme_eval (
       .in_pu     (arrived[CTL_W-16-:7]),
       .in_delta  (arrived[CTL_W-23-:24]),
       .in_mv     (arrived[79:0]),
-      .in_allowed(allowed_pipe[DELAY-1]),
-      .in_rate   (rate_pipe[DELAY-1]),
+      .in_allowed(allowed_pipe[4*(DELAY-4)+:4]),
+      .in_rate   (rate_pipe[52*(DELAY-4)+:52]),
       .in_satd   (satd),
       .half_done (half_done),
       .half_state(half_state),
