@@ -186,7 +186,9 @@ Features not built yet:
 - `make synth` has no figures yet for `jv_ipre`, `jv_md`, `jv_fme`, `jv_rec_core`, `jv_rec` and the connected
   `jv_frame`. The synthesis of `jv_ipre` ran for 5,678 s and was killed by the out-of-memory handler at 10.7 GB
   while a second synthesis and testbench builds shared the machine. `jv_fme`, after the rework that keeps three
-  units in flight, is refused by the flow's memory check again (register arrays up to 12 x 2,560 bits). `jv_md`,
+  units in flight, was refused by the flow's memory check (register arrays up to 12 x 2,560 bits); its arrays
+  are now packed vectors and generate-block registers, which a Yosys run of the flow's memory steps accepts, but
+  its synthesis has not been run since. `jv_md`,
   `jv_rec_core`, `jv_rec` and `jv_frame` were not run to the end. The `jv_xfm` figures are those of engine A,
   because engine B's direct 8x8 path (parameter `DIRECT_8X8`) is built only inside `jv_rec_core`, so that path
   has not been timed. `jv_src` and `jv_stream_src` were not run again after their loads learned to read only the
