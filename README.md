@@ -93,9 +93,11 @@ testbench build, `dv/tests/top`.
 | `make synth` | Synthesis and pre-placement timing of each unit with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc` (outside CI, `TOP=<unit>` for one) |
 | `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs the one named run of its test, built from the unmutated test's objects. The mutants share the CPUs, so a compile runs on several, and the longest of the last run start first. A row counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent` |
 
-On an 8-core machine with 23 GB of memory, `.ci/run` took 15 minutes 14 seconds (`make ci` 913 s: 224 runs
-passed and 9 known failing, 36 mutants as expected), with one synthesis running beside it. The aim is ten
-minutes.
+On an 8-core machine with 23 GB of memory, `.ci/run` took 28 minutes 28 seconds on a clean clone (`make ci`
+1,707 s: lint 63 s, test 1,071 s with elab beside it, mutants 573 s; 295 runs passed and 7 known failing, 160
+model tests, 56 mutants as expected), with one synthesis running beside it. The aim is ten minutes, which this
+misses: the four top-level tests share one build but their runs take 1 to 6 minutes each at -O0, and the
+mutants of the top level and of `jv_md` rebuild large generated files.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and SciPy, and
 ffmpeg.
