@@ -839,6 +839,106 @@ module jv_top_env;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // Output checks shared by the picture tests
+  // ---------------------------------------------------------------------------------------------
+
+  // Compare the reconstruction of a region of CTUs and the padding right of the picture
+  task automatic check_recon(jv_frame_cmd_t cmd, jv_picture expected, int number, int width, int height, bit ten_bit,
+                             byte unsigned fill, int first_ctu, int last_ctu);
+    int columns = jv_ctu_columns(width);
+    jv_picture got;
+    int bytes = jv_bytes_per_sample(ten_bit);
+    int mismatches = 0;
+    got = mem.read_picture(0, 0, width, height, ten_bit, cmd.rec_luma, cmd.rec_chroma, cmd.rec_luma_stride,
+                           cmd.rec_chroma_stride);
+    for (int address = first_ctu; address <= last_ctu; address++) begin
+      int x0 = 64 * (address % columns);
+      int y0 = 64 * (address / columns);
+      int w = width - x0 < 64 ? width - x0 : 64;
+      int h = height - y0 < 64 ? height - y0 : 64;
+      mismatches += expected.compare(got, x0, y0, w, h, 8, $sformatf("reconstruction of picture %0d CTU %0d",
+                                                                    number, address));
+    end
+    checks++;
+    if (mismatches != 0) fail($sformatf("%0d reconstructed samples of picture %0d differ", mismatches,
+                                        number));
+
+    // Only samples inside the picture are written
+    for (int y = 0; y <= height; y++) begin
+      for (int x = width * bytes; x < cmd.rec_luma_stride; x++) begin
+        if (y < height || x < width * bytes) begin
+          if (mem.read_byte(cmd.rec_luma + longint'(y) * cmd.rec_luma_stride + x) != fill) begin
+            fail($sformatf("luma padding byte %0d of line %0d of picture %0d written", x, y, number));
+            return;
+          end
+        end
+      end
+    end
+    for (int x = 0; x < cmd.rec_luma_stride; x++) begin
+      if (mem.read_byte(cmd.rec_luma + longint'(height) * cmd.rec_luma_stride + x) != fill) begin
+        fail($sformatf("luma line below picture %0d written", number));
+        return;
+      end
+    end
+    for (int y = 0; y <= height / 2; y++) begin
+      for (int x = (y < height / 2) ? width * bytes : 0; x < cmd.rec_chroma_stride; x++) begin
+        if (mem.read_byte(cmd.rec_chroma + longint'(y) * cmd.rec_chroma_stride + x) != fill) begin
+          fail($sformatf("CbCr byte %0d of line %0d outside picture %0d written", x, y, number));
+          return;
+        end
+      end
+    end
+  endtask
+
+  task automatic check_side(longint unsigned base, byte unsigned side [$], int number, int ctus, byte unsigned fill,
+                            int first_ctu, int last_ctu);
+    int mismatches = 0;
+    for (int address = first_ctu; address <= last_ctu; address++) begin
+      for (int i = 0; i < 128; i++) begin
+        byte unsigned got = mem.read_byte(base + 128 * address + i);
+        byte unsigned want = side[128 * address + i];
+        if (got != want) begin
+          if (mismatches < 8) begin
+            $display("side data of picture %0d CTU %0d byte %0d is %h, expected %h", number, address, i, got,
+                     want);
+          end
+          mismatches++;
+        end
+      end
+    end
+    checks++;
+    if (mismatches != 0) fail($sformatf("%0d side-data bytes of picture %0d differ", mismatches, number));
+    if (last_ctu == ctus - 1) begin
+      for (int i = 0; i < 128; i++) begin
+        if (mem.read_byte(base + 128 * ctus + i) != fill) begin
+          fail($sformatf("side data written past the last CTU of picture %0d", number));
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Print the beats and duration of every CTU packet of a picture index
+  function automatic void report_packets(int index, int number, int beats_max, bit check_packet_time);
+    int most = 0;
+    longint unsigned longest = 0;
+    foreach (se.ctu_log[i]) begin
+      if (se.ctu_log[i].index == index && se.ctu_log[i].complete) begin
+        longint unsigned span = se.ctu_log[i].last_cycle - se.ctu_log[i].first_cycle + 1;
+        $display("  picture %0d CTU %0d: %0d beats over %0d cycles", number, se.ctu_log[i].address,
+                 se.ctu_log[i].beats, span);
+        if (se.ctu_log[i].beats > most) most = se.ctu_log[i].beats;
+        if (span > longest) longest = span;
+        if (check_packet_time && span > `JV_STAGE_BOUND) begin
+          fail($sformatf("CTU %0d packet took %0d cycles with a ready sink", se.ctu_log[i].address, span));
+        end
+      end
+    end
+    $display("syntax beats: picture %0d at most %0d beats a CTU (model %0d), longest packet %0d cycles",
+             number, most, beats_max, longest);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // End of a test
   // ---------------------------------------------------------------------------------------------
 

@@ -451,100 +451,6 @@ module tb_top_intra;
   // Output checks
   // ---------------------------------------------------------------------------------------------
 
-  // Compare the reconstruction of a region of CTUs and the padding right of the picture
-  task automatic check_recon(picture_c picture, int first_ctu, int last_ctu);
-    jv_frame_cmd_t cmd = picture.cmd;
-    jv_picture got;
-    int bytes = jv_bytes_per_sample(ten_bit);
-    int mismatches = 0;
-    got = env.mem.read_picture(0, 0, width, height, ten_bit, cmd.rec_luma, cmd.rec_chroma, cmd.rec_luma_stride,
-                           cmd.rec_chroma_stride);
-    for (int address = first_ctu; address <= last_ctu; address++) begin
-      int x0 = 64 * (address % columns);
-      int y0 = 64 * (address / columns);
-      int w = width - x0 < 64 ? width - x0 : 64;
-      int h = height - y0 < 64 ? height - y0 : 64;
-      mismatches += picture.recon.compare(got, x0, y0, w, h, 8, $sformatf("reconstruction of picture %0d CTU %0d",
-                                                                         picture.number, address));
-    end
-    env.checks++;
-    if (mismatches != 0) fail($sformatf("%0d reconstructed samples of picture %0d differ", mismatches,
-                                        picture.number));
-
-    // Only samples inside the picture are written
-    for (int y = 0; y <= height; y++) begin
-      for (int x = width * bytes; x < cmd.rec_luma_stride; x++) begin
-        if (y < height || x < width * bytes) begin
-          if (mem_byte(cmd.rec_luma + longint'(y) * cmd.rec_luma_stride + x) != FILL) begin
-            fail($sformatf("luma padding byte %0d of line %0d of picture %0d written", x, y, picture.number));
-            return;
-          end
-        end
-      end
-    end
-    for (int x = 0; x < cmd.rec_luma_stride; x++) begin
-      if (mem_byte(cmd.rec_luma + longint'(height) * cmd.rec_luma_stride + x) != FILL) begin
-        fail($sformatf("luma line below picture %0d written", picture.number));
-        return;
-      end
-    end
-    for (int y = 0; y <= height / 2; y++) begin
-      for (int x = (y < height / 2) ? width * bytes : 0; x < cmd.rec_chroma_stride; x++) begin
-        if (mem_byte(cmd.rec_chroma + longint'(y) * cmd.rec_chroma_stride + x) != FILL) begin
-          fail($sformatf("CbCr byte %0d of line %0d outside picture %0d written", x, y, picture.number));
-          return;
-        end
-      end
-    end
-  endtask
-
-  task automatic check_side(picture_c picture, int first_ctu, int last_ctu);
-    int mismatches = 0;
-    for (int address = first_ctu; address <= last_ctu; address++) begin
-      for (int i = 0; i < 128; i++) begin
-        byte unsigned got = mem_byte(picture.cmd.side + 128 * address + i);
-        byte unsigned want = picture.side[128 * address + i];
-        if (got != want) begin
-          if (mismatches < 8) begin
-            $display("side data of picture %0d CTU %0d byte %0d is %h, expected %h", picture.number, address, i, got,
-                     want);
-          end
-          mismatches++;
-        end
-      end
-    end
-    env.checks++;
-    if (mismatches != 0) fail($sformatf("%0d side-data bytes of picture %0d differ", mismatches, picture.number));
-    if (last_ctu == picture.ctus - 1) begin
-      for (int i = 0; i < 128; i++) begin
-        if (mem_byte(picture.cmd.side + 128 * picture.ctus + i) != FILL) begin
-          fail($sformatf("side data written past the last CTU of picture %0d", picture.number));
-          break;
-        end
-      end
-    end
-  endtask
-
-  // Print the beats and duration of every CTU packet of a picture index
-  function automatic void report_packets(picture_c picture);
-    int most = 0;
-    longint unsigned longest = 0;
-    foreach (env.se.ctu_log[i]) begin
-      if (env.se.ctu_log[i].index == picture.index && env.se.ctu_log[i].complete) begin
-        longint unsigned span = env.se.ctu_log[i].last_cycle - env.se.ctu_log[i].first_cycle + 1;
-        $display("  picture %0d CTU %0d: %0d beats over %0d cycles", picture.number, env.se.ctu_log[i].address,
-                 env.se.ctu_log[i].beats, span);
-        if (env.se.ctu_log[i].beats > most) most = env.se.ctu_log[i].beats;
-        if (span > longest) longest = span;
-        if (check_packet_time && span > `JV_STAGE_BOUND) begin
-          fail($sformatf("CTU %0d packet took %0d cycles with a ready sink", env.se.ctu_log[i].address, span));
-        end
-      end
-    end
-    $display("syntax beats: picture %0d at most %0d beats a CTU (model %0d), longest packet %0d cycles",
-             picture.number, most, picture.beats_max, longest);
-  endfunction
-
   // Busy cycles against the schedule table: LOAD and SEARCH exact plus fill and drain, DECIDE and RECON as bounds
   task automatic check_stages(int worst [5], int last [5], bit exact_max);
     logic [31:0] value;
@@ -615,9 +521,9 @@ module tb_top_intra;
 
   task automatic check_picture(picture_c picture);
     env.section = $sformatf("picture %0d outputs", picture.number);
-    check_recon(picture, 0, picture.ctus - 1);
-    check_side(picture, 0, picture.ctus - 1);
-    report_packets(picture);
+    env.check_recon(picture.cmd, picture.recon, picture.number, width, height, ten_bit, FILL, 0, picture.ctus - 1);
+    env.check_side(picture.cmd.side, picture.side, picture.number, picture.ctus, FILL, 0, picture.ctus - 1);
+    env.report_packets(picture.index, picture.number, picture.beats_max, check_packet_time);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -708,8 +614,9 @@ module tb_top_intra;
 
     // Every CTU with a done record has its writes in memory
     if (first.done_before_abort > 0) begin
-      check_recon(first, 0, first.done_before_abort - 1);
-      check_side(first, 0, first.done_before_abort - 1);
+      env.check_recon(first.cmd, first.recon, first.number, width, height, ten_bit, FILL,
+                      0, first.done_before_abort - 1);
+      env.check_side(first.cmd.side, first.side, first.number, first.ctus, FILL, 0, first.done_before_abort - 1);
     end
 
     // A new picture after the abort matches the model
