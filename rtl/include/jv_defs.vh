@@ -524,5 +524,16 @@
 `define JV_PRED_PLANE_CB   2'd1
 `define JV_PRED_PLANE_CR   2'd2
 `define JV_PRED_DATA_W     640
+`define JV_PRED_SATD_W     28
+`define JV_PRED_SSE_W      34
+`define JV_PRED_SCORE_DEPTH 16
+
+// Window lanes of the prediction service: lanes 2 to 5 of the six DECIDE lanes
+`define JV_PRED_LANES       6
+`define JV_PRED_LANE_SET    6'b111100
+`define JV_PRED_PHASE_W     3
+`define JV_PRED_LANE_X_W    10
+`define JV_PRED_LANE_WORD_W 7
+`define JV_PRED_LANE_DATA_W 1440
 
 `endif
