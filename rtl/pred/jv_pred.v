@@ -64,7 +64,7 @@ module jv_pred #(
   localparam integer BANK_ADDR_W = 6;
   localparam integer LANE_DATA_W = `JV_PRED_LANE_DATA_W;
   localparam [4:0] SCORE_DEPTH = `JV_PRED_SCORE_DEPTH;
-  localparam integer OUTSTANDING_W = 5;
+  localparam integer OUTSTANDING_W = 6;
 
   wire clear = aborting;
 

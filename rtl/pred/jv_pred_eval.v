@@ -212,14 +212,10 @@ module jv_pred_eval (
     1'b0
   };
 
-  reg [TAG_W-1:0] tag_pipe[1:DEPTH];
+  reg [DEPTH*TAG_W-1:0] tag_pipe;
   reg [DEPTH:1] valid_pipe;
-  integer s;
   always @(posedge clk) begin
-    tag_pipe[1] <= tag_in;
-    for (s = 2; s <= DEPTH; s = s + 1) begin
-      tag_pipe[s] <= tag_pipe[s-1];
-    end
+    tag_pipe <= {tag_pipe[(DEPTH-1)*TAG_W-1:0], tag_in};
   end
 
   always @(posedge clk) begin
@@ -231,11 +227,11 @@ module jv_pred_eval (
   end
 
   // Tag fields by stage
-  wire [TAG_W-1:0] tag_1 = tag_pipe[1];
-  wire [TAG_W-1:0] tag_2 = tag_pipe[2];
-  wire [TAG_W-1:0] tag_3 = tag_pipe[3];
-  wire [TAG_W-1:0] tag_7 = tag_pipe[7];
-  wire [TAG_W-1:0] tag_8 = tag_pipe[8];
+  wire [TAG_W-1:0] tag_1 = tag_pipe[0+:TAG_W];
+  wire [TAG_W-1:0] tag_2 = tag_pipe[TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_3 = tag_pipe[2*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_7 = tag_pipe[6*TAG_W+:TAG_W];
+  wire [TAG_W-1:0] tag_8 = tag_pipe[7*TAG_W+:TAG_W];
   wire [2:0] rotate_1 = tag_1[TAG_ROTATE+:3];
   wire [1:0] column_1 = tag_1[TAG_COLUMN+:2];
   wire       odd_2 = tag_2[TAG_ODD];
@@ -372,6 +368,6 @@ module jv_pred_eval (
   assign out_swap = tag_8[TAG_SWAP];
   assign out_quadrant = tag_8[TAG_QUADRANT+:2];
 
-  wire unused_tags = &{1'b0, tag_1, tag_2, tag_3, tag_7, tag_8};
+  wire unused_tags = &{1'b0, tag_pipe, tag_1, tag_3};
 
 endmodule
