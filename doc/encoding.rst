@@ -569,9 +569,9 @@ and the search visits the neighbors of a vector in the order ``O`` = (-1, -1), (
    quarter: h, then h + (i, j) for (i, j) in O                       q = first lowest cost
 
 Only allowed vectors take part, and ``mv0`` is always allowed. The result of the partition is ``mv_p = q`` with
-``SATD_p(q)``. The 17 positions of every partition are evaluated at 256 luma samples a cycle. jv_fme also
-produces the predictions that mode decision asks for: the luma and chroma predictions of each merge candidate
-and the chroma prediction of ``mv_p``. Chroma prediction is the chroma sample interpolation of clause
+``SATD_p(q)``. The 17 positions of every partition are evaluated at 256 luma samples a cycle. The predictions
+that mode decision asks for, the luma and chroma predictions of each merge candidate and of ``mv_p``, come
+from the prediction service jv_pred with the same interpolation. Chroma prediction is the chroma sample interpolation of clause
 8.5.3.3.3.3 with the chroma vector of clause 8.5.3.2.10 (equal to the luma vector in 4:2:0).
 
 Mode decision

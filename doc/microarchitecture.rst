@@ -444,12 +444,15 @@ cycles counted from the cycle in which DECIDE accepts the CTU (cycle 0) and give
 Predictions for mode decision
 -----------------------------
 
-``jv_fme`` also computes the inter predictions that ``jv_md`` ranks and evaluates: the luma and chroma
-predictions of each merge candidate and of ``mv_p``. ``jv_md`` asks for one CU and one vector at a time on a
-request port, and reads the result from one of two result slots, in request order. A prediction is the luma
-sample interpolation or the chroma sample interpolation of the encoding specification, section "Fractional
-refinement", with the default weighted prediction, from the CTU's reference window, so the vector must be
-allowed for the CU (encoding specification, section "Allowed vectors").
+``jv_pred`` is the prediction service of DECIDE. ``jv_md`` asks it for one CU of the DECIDE CTU and one
+quarter-sample vector at a time, and gets back either the scores of that prediction or the prediction samples.
+A prediction is the luma sample interpolation and the chroma sample interpolation of the encoding
+specification, section "Fractional refinement", with the default weighted prediction, read from the CTU's
+reference window. The vector must be allowed for the CU (encoding specification, section "Allowed vectors"),
+and the CU must lie inside the picture.
+
+Requests are taken in order. Scores come back in request order on the score port, and samples in request
+order in two result slots, which are used in turn. A score request and a sample request can be mixed freely.
 
 .. list-table:: Request port
    :header-rows: 1
@@ -474,10 +477,30 @@ allowed for the CU (encoding specification, section "Allowed vectors").
      - in
      - 11, 9
      - Vector in quarter luma samples, signed, as in the fractional-motion word
-   * - ``pred_req_luma``, ``pred_req_chroma``
+   * - ``pred_req_score``
      - in
+     - 1
+     - 1 returns the scores only, 0 returns the luma, Cb and Cr prediction samples in a slot
+
+.. list-table:: Score port
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``pred_score_valid``, ``pred_score_ready``
+     - out, in
      - 1, 1
-     - Planes wanted: the luma prediction, and the Cb and Cr predictions. At least one is set
+     - Scores of the oldest score request
+   * - ``pred_score_satd``
+     - out
+     - 28
+     - Sum of ``SATD8`` of source minus prediction over the CU's 8x8 luma blocks, as ``JV_FMV_SATD``
+   * - ``pred_score_sse_y``, ``pred_score_sse_cb``, ``pred_score_sse_cr``
+     - out
+     - 34 each
+     - ``SSE`` of source and prediction over the CU, in luma and in each ``S / 2`` x ``S / 2`` chroma block
 
 .. list-table:: Result slots
    :header-rows: 1
@@ -489,11 +512,11 @@ allowed for the CU (encoding specification, section "Allowed vectors").
    * - ``pred_valid``, ``pred_slot``
      - out
      - 1, 1
-     - The oldest request that is not yet released is complete in slot ``pred_slot``
+     - The oldest sample request that is not yet released is complete in slot ``pred_slot``
    * - ``pred_rd_en``, ``pred_rd_slot``, ``pred_rd_plane``
      - in
      - 1, 1, 2
-     - Read of a complete slot: plane 0 luma, 1 Cb, 2 Cr
+     - Read of one 8x8 block of a complete slot: plane 0 luma, 1 Cb, 2 Cr
    * - ``pred_rd_block_x``, ``pred_rd_block_y``
      - in
      - 3, 3
@@ -507,31 +530,94 @@ allowed for the CU (encoding specification, section "Allowed vectors").
      - 1
      - Pulse: free the slot of the oldest complete request. Allowed only while ``pred_valid`` is high
 
-A slot holds one request, up to 64x64 luma and two 32x32 chroma blocks. The chroma prediction of an 8x8 CU is
-4x4 and is returned in the top-left corner of block (0, 0) of each chroma plane, with zeros in the rest of the
-block. Blocks of a plane that the request did not ask for read as zero. Requests are accepted in order while
-the unit runs a CTU of a P picture that is not intra-only and at most one earlier request waits to start. A
-request starts once a slot is free and completes in the order of acceptance, so ``pred_slot`` alternates
-between the slots. ``pred_req_ready`` is low while reset is asserted and during an abort, which drops every
-request and result.
+The chroma prediction of an 8x8 CU is 4x4 and is returned in the top-left corner of block (0, 0) of each chroma
+plane, with zeros in the rest of the block. A read of a block outside the CU returns unspecified data, and so
+does a read of a slot that is not complete.
 
-The service takes window port 2 and the interpolation datapath ahead of the refinement, so its timing depends
-only on the requests and never on the picture content. A request reads its footprints from the window two rows
-a cycle, ``ceil((S + 7) / 4) * 2`` cycles for luma and ``ceil((S / 2 + 3) / 4) * 2`` for chroma (8, 12, 20 and
-36 cycles of luma and 4, 6, 10 and 18 of chroma from the 8x8 to the 64x64 CU). Its datapath cycles are
-``max(1, S * S / 256)`` for luma and ``max(1, S * S / 512)`` for chroma. A request is complete at most 16
-cycles after the sum of its window and datapath cycles, counted from its start. The refinement waits for
-every cycle that the service takes, and these cycles count as the unit's busy cycles.
+The scores need the CTU's source, which ``jv_pred`` keeps in a store of its own. The top level writes it from
+the same block-port reads that load the source store of ``jv_fme``, one 8x8 block a write, with the block
+layout of the source slots (section "Source slots"). The store holds one CTU. You write the blocks of a CTU
+after the last score of the previous CTU has left the score port, and issue a score request only once every
+block of its CU is written. Sample requests do not read the store.
 
-Mode decision asks for the predictions of a CU once every fractional-motion word that its candidates use is
-final (``fmv_count`` has passed the CU's PU and the PUs of the estimated neighbors), which is the post-order
-in which the refinement writes them. In DECIDE's schedule the service is the 5 of every 22 cycles per 16x16
-group and PU size that the encoding specification gives ``jv_fme`` beyond its 17 positions. Those 5 cycles
-count the datapath at 256 samples a cycle for three luma and four chroma predictions. The window reads are the
-tighter limit: three merge candidates and ``mv_p`` of every CU of a full CTU read 9,840 window rows, 4,920
-cycles of port 2, which the 2,900-cycle stage cannot hold beside the 820 cycles of the refinement's own
-footprints. The luma prediction of ``mv_p``, which mode decision evaluates too, adds one datapath cycle per
-group and PU size to the 5.
+.. list-table:: Source write port
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``src_wr_en``
+     - in
+     - 1
+     - Write of one block
+   * - ``src_wr_plane``
+     - in
+     - 2
+     - 0 luma, 1 Cb, 2 Cr
+   * - ``src_wr_block_x``, ``src_wr_block_y``
+     - in
+     - 3, 3
+     - 8x8 block inside the plane of the CTU (0 to 7 for luma, 0 to 3 for chroma)
+   * - ``src_wr_data``
+     - in
+     - 640
+     - The block, sample ``(y, x)`` in bits ``10*(8*y+x)+9`` to ``10*(8*y+x)``
+
+``jv_pred`` reads the reference on the DECIDE lanes of the window (section "Reference window"). It drives only
+the lanes of its parameter ``LANE_SET`` (``JV_PRED_LANE_SET``, lanes 2 to 5) and may use them in any cycle,
+so ``jv_fme`` must leave these lanes free. Its lane ports are packed by lane for all six lanes, and those
+outside the set are held at zero. You issue requests only while DECIDE holds its window grant for the CTU.
+A request reads its footprint in blocks of eight consecutive row-pair words: ``S + 7`` luma rows in 1, 2, 3 or
+5 blocks and ``S / 2 + 3`` chroma rows in 1, 1, 2 or 3 blocks, from the 8x8 to the 64x64 CU. A block takes one
+lane for eight consecutive cycles and reads one word a cycle, the one that the phase rule gives the lane in
+that cycle, so a block starts in any cycle and never waits for a phase. Each read covers 72 samples of two
+rows from the footprint's left edge (three luma samples or one chroma pair left of the block). A word past the
+last word of a plane is replaced by the word eight below it, in the same bank, because only zero filter taps
+meet it.
+
+Timing depends only on the requests and on the handshakes of the score port and the slots, never on the
+samples. The table gives the figures of ``make test`` (``pred`` run ``figures_s16``), with the score port
+always ready and a slot released in the cycle after ``pred_valid`` rises. A request's interpolation takes
+``max(1, S * S / 128)`` cycles of luma and ``max(1, S * S / 256)`` of chroma. Requests of 8x8 and 16x16 CUs
+are limited by the lanes, and sample requests of small CUs by the turn of the two slots.
+
+.. list-table:: Service figures (cycles)
+   :header-rows: 1
+
+   * - CU
+     - Score request, each in a stream
+     - Score request alone, request to score
+     - Sample request, each in a stream
+     - Sample request alone, request to ``pred_valid``
+   * - 8x8
+     - 4
+     - 33
+     - 6.2
+     - 25
+   * - 16x16
+     - 6
+     - 35
+     - 7
+     - 27
+   * - 32x32
+     - 12
+     - 50
+     - 12
+     - 42
+   * - 64x64
+     - 48
+     - 89
+     - 48
+     - 81
+
+The worst request mix of a full CTU, three merge-candidate scores for each of the 85 CUs in post-order, then one
+sample request per CU for pass 1 and one for pass 2, takes 2,664 cycles from the first request to the last
+result (``make test``, ``pred`` run ``mix_s17``): 1,422 cycles for the scores and 1,242 for the samples.
+
+``pred_req_ready`` is low while reset is asserted and during an abort, which drops every request and result,
+and ``idle`` is high once every taken request has left on the score port or been released. Up to 16 score
+requests can be outstanding, and ``pred_req_ready`` stays low while 16 are.
 
 
 Stage statistics and bounds

@@ -145,6 +145,7 @@ module tb_pred;
   task automatic fail(string text);
     errors++;
     if (errors <= ERROR_LIMIT) $display("TEST FAILED: %s (cycle %0d)", text, cycle);
+    if (errors == ERROR_LIMIT) $fatal(1, "tb_pred: stopped after %0d errors", ERROR_LIMIT);
   endtask
 
   // Request fields
@@ -609,8 +610,8 @@ module tb_pred;
   // ---------------------------------------------------------------------------------------------
   jv_watchdog #(
       .NAME("watchdog"),
-      .LIMIT(2_000_000),
-      .IDLE_LIMIT(20_000)
+      .LIMIT(100_000),
+      .IDLE_LIMIT(5_000)
   ) u_watchdog (
       .clk     (clk),
       .progress((pred_req_valid && pred_req_ready) || (pred_score_valid && pred_score_ready) || pred_release

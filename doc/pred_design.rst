@@ -1,0 +1,187 @@
+Design of jv_pred
+=================
+
+``jv_pred`` is the prediction service of the DECIDE stage. For each request of ``jv_md`` (a CU of the DECIDE CTU
+and a quarter-sample vector) it fetches the reference footprint from the window lanes, interpolates the luma
+(8-tap) and chroma (4-tap) predictions with the default weighted prediction, and returns either the luma SATD
+and the SSE of each plane against the CTU's source, or the prediction samples in one of two result slots. The
+arithmetic is that of ITU-T H.265 clauses 8.5.3.3.3.2, 8.5.3.3.3.3 and 8.5.3.3.4.2 as the encoding
+specification, sections "Fractional refinement" and "Cost measures", applies them. The ports, the rules for
+the requester and the service figures are in the microarchitecture specification, section "Predictions for
+mode decision".
+
+The unit is three stages joined by small queues. A fetch stage turns each request into blocks of eight
+row-pair words and reads them on the lanes into a footprint buffer. An evaluation stage reads a complete
+footprint back, one step a cycle, through two luma and two chroma interpolators. The results go either to the
+SATD and SSE accumulators and the score queue, or to the result slots. Every request has a fixed number of
+blocks and steps set by its CU size, and no decision depends on a sample value.
+
+Requests and buffers
+--------------------
+
+A request is taken into a queue of two entries while ``pred_req_ready`` is high. The ready also needs fewer than
+16 score requests outstanding (taken and not yet popped from the score port), so the 16-entry score queue can
+never overflow and the evaluation never stalls on a score.
+
+The footprint buffers are used in turn, four of them. The fetch takes the head of the request queue when a
+buffer is free, records the request beside the buffer and starts dispatching its blocks. The evaluation takes
+the oldest fetched buffer once its last word has landed, and a sample request also waits for a free result
+slot. The buffer is given back in the cycle of the request's last step.
+
+Fetch
+-----
+
+``jv_pred_geom`` places the footprints. The luma footprint of a CU at ``(8x, 8y)`` with vector
+``(mvx, mvy)`` starts at window row ``48 + 8y + (mvy >> 2)`` and at sample ``8x + (mvx >> 2) - 3`` of the lane
+read. The chroma footprint starts at chroma window row ``24 + 4y + (mvy >> 3)`` and at interleaved sample
+``8x + 2 * (mvx >> 3) - 2``. The first word is the row divided by two, and the row's parity is kept for the
+evaluation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CU
+     - Luma blocks
+     - Chroma blocks
+     - Lane cycles
+   * - 8x8
+     - 1
+     - 1
+     - 16
+   * - 16x16
+     - 2
+     - 1
+     - 24
+   * - 32x32
+     - 3
+     - 2
+     - 40
+   * - 64x64
+     - 5
+     - 3
+     - 64
+
+A block is given to the lowest lane of the set that is free in the next cycle, at most one block a cycle, so
+the lanes take blocks in request order. In each of its eight cycles lane ``l`` reads the word of the block
+whose bank is ``(win_phase + l + 2) mod 8``, which visits all eight words once whatever the starting phase.
+Two cycles later the word lands in footprint bank ``w mod 8``. Because the lanes of one cycle have different
+residues, the landing words of one cycle always go to different banks. Blocks take exactly eight cycles and
+are dispatched in order, so requests finish their fetch in order, and the last block of a request marks it as
+fetched.
+
+Each of the eight banks is a ``jv_ram_1r1w`` of 40 words of 1,440 bits. A buffer takes ten words of every bank:
+six for luma groups and four for chroma groups, where a group is the word index divided by eight, counted from
+the footprint's first group.
+
+Evaluation
+----------
+
+A luma step reads the eight words of rows ``8 * by`` to ``8 * by + 15`` of the footprint, one from every bank,
+and interpolates two horizontally adjacent 8x8 blocks. A chroma step reads six words (12 chroma rows) and
+interpolates one 8x8 block of Cb and of Cr from the interleaved samples. The steps of a CU run in raster order,
+luma first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the step
+     - Work
+   * - 0
+     - Footprint bank reads
+   * - 1
+     - Bank data, rotated into footprint order, 24 samples of each of 16 rows taken from the step's column group
+   * - 2
+     - Luma tiles of 16x16 into two ``jv_fme_interp`` (offset by the row parity), chroma windows of 11x11
+       selected by the parity
+   * - 3
+     - Chroma windows into two ``jv_fme_chroma``
+   * - 7
+     - Source store read of a score request
+   * - 8
+     - Predictions out: slot writes, or the score datapath
+
+The score datapath registers the predictions with their source blocks, then runs two ``jv_fme_satd`` and two
+``jv_pred_sse`` instances of six cycles each. For an 8x8 CU the second luma block is not counted, and the
+chroma source quadrant is moved to the corner of its block and only that 4x4 is summed. The accumulators are
+cleared by the first step of a request, and the last step pushes the four sums into the score queue.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Shape
+     - Contents
+   * - Footprint banks
+     - 8 x ``jv_ram_1r1w`` 40 x 1,440
+     - Four footprint buffers of ten row-pair words a bank
+   * - Source store
+     - 2 x ``jv_ram_1r1w`` 48 x 640
+     - Luma blocks of even column and Cb in bank 0, odd columns and Cr in bank 1
+   * - Result slots
+     - 2 x ``jv_ram_1r1w`` 96 x 640
+     - 48 blocks a slot in each bank, with the source store's split
+   * - Score queue
+     - 16 x 130 bits of registers
+     - SATD and the three SSEs
+
+Abort and reset
+---------------
+
+``aborting`` clears every queue, counter, lane and valid bit in its first cycle, so the lanes stop reading
+and every request and result is dropped. ``pred_req_ready`` is low while reset is asserted and while
+``aborting`` is high, and it is high again in the first cycle after either ends. The stores are RAMs and are
+not cleared, and the top level writes the source of the CTU again before it issues score requests.
+
+Verification
+------------
+
+The testbench ``dv/tests/pred`` drives ``jv_pred`` with a model of the six window lanes, a source writer, a
+requester and a consumer of scores and slots. The lane model answers every read from the slots of columns
+``n - 3`` to ``n + 3`` that ``gen.py`` writes with the reference model's ``window_slot``, two cycles after the
+read and held until the lane's next read, and fails on a read outside the phase rule, outside the window or
+outside a CTU. The source writer writes the 96 blocks of each CTU in a scattered order with gaps, and score
+requests wait until it is done. The expected scores come from the model's ``luma_pred``, ``chroma_pred``,
+``cost.satd`` and ``cost.sse``, and the expected samples from ``luma_pred`` and ``chroma_pred``. The consumer
+reads every block of every slot and compares it, including the zeros around the chroma of 8x8 CUs. Each run
+checks that every taken request got exactly one result or was dropped by an abort or a reset, that a request
+waiting at the end of a reset is taken in the first cycle after it, and that the service is idle at the end.
+The checker ``jv_pred_chk`` holds the handshake rules of the request, score and slot ports, the phase rule, the
+lane set, the word and sample ranges of every lane read, and quiet outputs in reset and abort.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs
+     - Cases
+   * - ``noise8_s1``, ``noise10_s2``, ``smooth10_s3``
+     - Random CUs of every size and random allowed vectors, often at the range limits, on noise and smooth
+       pictures at 8 and 10 bits
+   * - ``corner_tl_s4``, ``corner_tr_s5``, ``corner_bl_s6``, ``corner_br_s7``
+     - The CTU at each corner of a 200 by 120 picture, with half of the vectors pointing past that corner into
+       the padding
+   * - ``cut56_s8``
+     - A 168 by 120 picture: the last row has 56 lines and the last column 40 samples
+   * - ``stall_s9``, ``stall10_s10``, ``gaps_s11``
+     - Score port back-pressure (70 and 90 percent), slots released up to 40 and 120 cycles late, gaps between
+       slot reads and between requests
+   * - ``abort_s12``, ``abort10_s13``
+     - Abort of 6 and 2 cycles in mid-request, then the remaining requests
+   * - ``reset_s14``, ``reset10_s15``
+     - Reset of 3 cycles and of 1 cycle in mid-traffic, then the remaining requests
+   * - ``figures_s16``
+     - Sixteen requests of each kind and CU size, each group on an idle service, with the slots released at
+       once: the service figures
+   * - ``mix_s17``, ``mix_read_s18``
+     - The worst request mix of a full CTU, with slots released at once, and with every slot read
+
+Every run starts with a sample request that is waiting when reset ends. The figures runs print the cycles of
+each group, and the figures of the microarchitecture specification are those of ``figures_s16`` and
+``mix_s17``. No run compares the cycles of two pictures, so the independence of the timing from the samples
+rests on the design, in which no control path reads a sample.
+
+The mutant rows M061 to M064 (deliberate test bugs, applied to a copy) cover the request queue count, the
+step walk of the evaluation, the footprint bank addresses and the score pipe's reset, and all are killed by
+``noise8_s1``.
