@@ -176,11 +176,13 @@ lane set, the word and sample ranges of every lane read, and quiet outputs in re
        once: the service figures
    * - ``mix_s17``, ``mix_read_s18``
      - The worst request mix of a full CTU, with slots released at once, and with every slot read
+   * - ``timing_s19``
+     - The same 64 requests on three other CTUs of the picture, with no stalls: every request must be taken and
+       answered in the same cycles of its CTU as on the first of them
 
 Every run starts with a sample request that is waiting when reset ends. The figures runs print the cycles of
 each group, and the figures of the microarchitecture specification are those of ``figures_s16`` and
-``mix_s17``. No run compares the cycles of two pictures, so the independence of the timing from the samples
-rests on the design, in which no control path reads a sample.
+``mix_s17``.
 
 The mutant rows M061 to M064 (deliberate test bugs, applied to a copy) cover the request queue count, the
 step walk of the evaluation, the footprint bank addresses and the score pipe's reset, and all are killed by

@@ -168,8 +168,7 @@ module jv_pred_eval (
 
   // Source block of the step: luma blocks by bank of their column, Cb and Cr side by side
   wire [2:0] src_row = chroma_reg ? {1'b0, y_reg[2:1]} + row_reg : y_reg + row_reg;
-  wire [2:0] src_column = chroma_reg ? {1'b0, x_reg[2:1]} + {1'b0, column_reg} :
-      {1'b0, x_reg[2:1]} + {1'b0, column_reg};
+  wire [2:0] src_column = {1'b0, x_reg[2:1]} + {1'b0, column_reg};
   wire [ADDR_W-1:0] step_src_addr = chroma_reg ? {1'b1, src_row, src_column[1:0]} :
       {1'b0, src_row, src_column[1:0]};
   wire unused_src_column = &{1'b0, src_column[2]};

@@ -103,6 +103,7 @@ def main():
     count = int(options.get("requests", "24"))
     ctu_list = options.get("ctus", "random,random")
     mode = options.get("mode", "random")
+    repeat = int(options.get("repeat", "0"))
     rng = np.random.default_rng(seed)
     top = (1 << bits) - 1
 
@@ -112,6 +113,7 @@ def main():
     columns, rows = -(-width // CTU), -(-height // CTU)
 
     windows, sources, requests, scores, samples, counts = [], [], [], [], [], []
+    vectors = []
     for index, name in enumerate(ctu_list.split(",")):
         corner = name if name in CORNERS else None
         if corner is not None:
@@ -119,6 +121,8 @@ def main():
             n = 0 if corner[1] == "l" else columns - 1
         elif name == "last":
             r, n = rows - 1, columns - 1
+        elif name == "full":
+            r, n = int(rng.integers(0, height // CTU)), int(rng.integers(0, width // CTU))
         else:
             r, n = int(rng.integers(0, rows)), int(rng.integers(0, columns))
         x0, y0 = CTU * n, CTU * r
@@ -146,7 +150,9 @@ def main():
         # Requests of the CTU
         cus = inside_cus(ctu_w, ctu_h)
         plan = []
-        if mode == "mix":
+        if repeat and index > 0:
+            plan = first_plan
+        elif mode == "mix":
             plan += [(0, 1, cu) for cu in cus for _ in range(3)]
             plan += [(1, 0, cu) for cu in cus]
             plan += [(2, 0, cu) for cu in cus]
@@ -164,9 +170,13 @@ def main():
                 score = 0 if index == 0 and k == 0 else int(rng.integers(0, 2))
                 plan.append((0, score, cus[int(rng.integers(0, len(cus)))]))
 
-        for group, score, (x, y, code) in plan:
+        for number, (group, score, (x, y, code)) in enumerate(plan):
             size = 8 << code
-            mvx, mvy = random_vector(rng, corner if corner is not None and rng.integers(0, 2) else None)
+            if repeat and index > 0:
+                mvx, mvy = first_vectors[number]
+            else:
+                mvx, mvy = random_vector(rng, corner if corner is not None and rng.integers(0, 2) else None)
+                vectors.append((mvx, mvy))
             requests.append(pack_request(index, group, score, code, x, y, mvx, mvy))
             luma = motion.luma_pred(ref, x0 + 8 * x, y0 + 8 * y, size, size, mvx, mvy, bits)
             cb, cr = motion.chroma_pred(ref, (x0 + 8 * x) // 2, (y0 + 8 * y) // 2, size // 2, size // 2,
@@ -182,6 +192,8 @@ def main():
                 samples.extend(cb.ravel())
                 samples.extend(cr.ravel())
         counts.append(len(plan))
+        if index == 0:
+            first_plan, first_vectors = plan, vectors
 
     write_hex(os.path.join(rundir, "window.hex"), windows)
     write_hex(os.path.join(rundir, "source.hex"), sources)

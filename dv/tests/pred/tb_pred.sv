@@ -120,6 +120,8 @@ module tb_pred;
   int reset_cycles;
   string mode;
   bit fast_release;
+  bit timing_check;
+  int source_rate;
 
   // Model data
   logic [9:0] window_mem[MAX_CTUS*WINDOW_VALUES];
@@ -180,6 +182,8 @@ module tb_pred;
     reset_cycles = jv_plusarg_int("reset_cycles", 3);
     mode = jv_plusarg_string("mode", "random");
     fast_release = jv_plusarg_int("fast_release", 0) != 0;
+    timing_check = jv_plusarg_int("timing_check", 0) != 0;
+    source_rate = jv_plusarg_int("source_rate", 700);
     pic_ten_bit = (bits == 10);
     rng = new("pred");
 
@@ -291,7 +295,7 @@ module tb_pred;
       write_first <= rng.range(0, 95);
       source_ready <= 1'b0;
     end else if (write_count < 96) begin
-      if (rng.chance(700)) begin
+      if (rng.chance(source_rate)) begin
         automatic int block = (write_first + 37 * write_count) % 96;
         automatic int plane = block < 64 ? 0 : block < 80 ? 1 : 2;
         automatic int local_index = block < 64 ? block : block < 80 ? block - 64 : block - 80;
@@ -315,6 +319,7 @@ module tb_pred;
   int score_queue[$];
   int sample_queue[$];
   longint accept_cycle[MAX_REQUESTS];
+  longint ctu_start_cycle[MAX_CTUS];
   longint result_cycle[MAX_REQUESTS];
   bit flush = 1'b0;
 
@@ -365,6 +370,7 @@ module tb_pred;
             ctu_wait <= ctu_wait - 1;
           end else begin
             current_ctu <= field_ctu(next_request);
+            ctu_start_cycle[field_ctu(next_request)] <= cycle;
             ctu_live <= 1'b1;
             write_start <= 1'b1;
             $display("tb_pred: CTU %0d starts at cycle %0d", field_ctu(next_request), cycle);
@@ -637,6 +643,7 @@ module tb_pred;
                      scores_checked + slots_checked, dropped));
     end
     if (scores_checked + slots_checked == 0) fail("no result checked");
+    if (timing_check) check_timing();
     report_figures();
     if (errors == 0) begin
       $display("TEST PASSED: %0d requests (%0d in the first cycle after a reset), %0d scores, %0d slots (%0d samples) checked, %0d dropped",
@@ -646,6 +653,35 @@ module tb_pred;
     end
     $finish;
   end
+
+  // The same requests on other samples must be taken and answered in the same cycles of their CTU. CTU 0
+  // starts out of reset, so CTU 1 is the reference
+  task automatic check_timing();
+    int compared = 0;
+    int length = ctu_first[2] - ctu_first[1];
+    if (ctu_count < 3) begin
+      fail("the timing check needs three CTUs");
+      return;
+    end
+    for (int c = 2; c < ctu_count; c++) begin
+      if (ctu_first[c+1] - ctu_first[c] != length) begin
+        fail($sformatf("CTU %0d has %0d requests, CTU 1 has %0d", c, ctu_first[c+1] - ctu_first[c], length));
+        return;
+      end
+      for (int k = 0; k < length; k++) begin
+        longint accept_1 = accept_cycle[ctu_first[1]+k] - ctu_start_cycle[1];
+        longint result_1 = result_cycle[ctu_first[1]+k] - ctu_start_cycle[1];
+        longint accept_c = accept_cycle[ctu_first[c]+k] - ctu_start_cycle[c];
+        longint result_c = result_cycle[ctu_first[c]+k] - ctu_start_cycle[c];
+        if (accept_c != accept_1 || result_c != result_1) begin
+          fail($sformatf("request %0d of CTU %0d taken and answered in cycles %0d and %0d of its CTU, in CTU 1 %0d and %0d",
+                         k, c, accept_c, result_c, accept_1, result_1));
+        end
+        compared++;
+      end
+    end
+    $display("tb_pred: timing of %0d requests equal to that of CTU 1", compared);
+  endtask
 
   // Cycles per group of requests, from the first taken to the last result, and the first request's latency
   task automatic report_figures();
