@@ -3,31 +3,31 @@
 `include "jv_defs.vh"
 
 module jv_pred_chk (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             aborting,
-    input logic                                             idle,
-    input logic                                             pred_req_valid,
-    input logic                                             pred_req_ready,
-    input logic [                      `JV_PRED_POS_W-1:0] pred_req_x,
-    input logic [                      `JV_PRED_POS_W-1:0] pred_req_y,
-    input logic [                     `JV_PRED_SIZE_W-1:0] pred_req_size,
-    input logic [                      `JV_PRED_MVX_W-1:0] pred_req_mvx,
-    input logic [                      `JV_PRED_MVY_W-1:0] pred_req_mvy,
-    input logic                                             pred_req_score,
-    input logic                                             pred_score_valid,
-    input logic                                             pred_score_ready,
-    input logic [                     `JV_PRED_SATD_W-1:0] pred_score_satd,
-    input logic [                      `JV_PRED_SSE_W-1:0] pred_score_sse_y,
-    input logic [                      `JV_PRED_SSE_W-1:0] pred_score_sse_cb,
-    input logic [                      `JV_PRED_SSE_W-1:0] pred_score_sse_cr,
-    input logic                                             pred_valid,
-    input logic                                             pred_slot,
-    input logic                                             pred_rd_en,
-    input logic                                             pred_release,
-    input logic [                    `JV_PRED_PHASE_W-1:0] win_phase,
-    input logic [                       `JV_PRED_LANES-1:0] win_lane_rd_en,
-    input logic [                       `JV_PRED_LANES-1:0] win_lane_rd_plane,
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           aborting,
+    input logic                                           idle,
+    input logic                                           pred_req_valid,
+    input logic                                           pred_req_ready,
+    input logic [                     `JV_PRED_POS_W-1:0] pred_req_x,
+    input logic [                     `JV_PRED_POS_W-1:0] pred_req_y,
+    input logic [                    `JV_PRED_SIZE_W-1:0] pred_req_size,
+    input logic [                     `JV_PRED_MVX_W-1:0] pred_req_mvx,
+    input logic [                     `JV_PRED_MVY_W-1:0] pred_req_mvy,
+    input logic                                           pred_req_score,
+    input logic                                           pred_score_valid,
+    input logic                                           pred_score_ready,
+    input logic [                    `JV_PRED_SATD_W-1:0] pred_score_satd,
+    input logic [                     `JV_PRED_SSE_W-1:0] pred_score_sse_y,
+    input logic [                     `JV_PRED_SSE_W-1:0] pred_score_sse_cb,
+    input logic [                     `JV_PRED_SSE_W-1:0] pred_score_sse_cr,
+    input logic                                           pred_valid,
+    input logic                                           pred_slot,
+    input logic                                           pred_rd_en,
+    input logic                                           pred_release,
+    input logic [                   `JV_PRED_PHASE_W-1:0] win_phase,
+    input logic [                     `JV_PRED_LANES-1:0] win_lane_rd_en,
+    input logic [                     `JV_PRED_LANES-1:0] win_lane_rd_plane,
     input logic [   `JV_PRED_LANES*`JV_PRED_LANE_X_W-1:0] win_lane_rd_x,
     input logic [`JV_PRED_LANES*`JV_PRED_LANE_WORD_W-1:0] win_lane_rd_word
 );
@@ -62,14 +62,30 @@ module jv_pred_chk (
 
   // Handshakes hold until taken
   a_request_hold :
-  assert property (pred_req_valid && !pred_req_ready && !aborting |=> aborting || (pred_req_valid
-      && $stable(pred_req_x) && $stable(pred_req_y) && $stable(pred_req_size) && $stable(pred_req_mvx)
-      && $stable(pred_req_mvy) && $stable(pred_req_score)))
+  assert property (pred_req_valid && !pred_req_ready && !aborting |=> aborting || (pred_req_valid && $stable(
+      pred_req_x
+  ) && $stable(
+      pred_req_y
+  ) && $stable(
+      pred_req_size
+  ) && $stable(
+      pred_req_mvx
+  ) && $stable(
+      pred_req_mvy
+  ) && $stable(
+      pred_req_score
+  )))
   else $error("jv_pred_chk: request withdrawn or changed before it was taken");
   a_score_hold :
-  assert property (pred_score_valid && !pred_score_ready |=> aborting || (pred_score_valid
-      && $stable(pred_score_satd) && $stable(pred_score_sse_y) && $stable(pred_score_sse_cb)
-      && $stable(pred_score_sse_cr)))
+  assert property (pred_score_valid && !pred_score_ready |=> aborting || (pred_score_valid && $stable(
+      pred_score_satd
+  ) && $stable(
+      pred_score_sse_y
+  ) && $stable(
+      pred_score_sse_cb
+  ) && $stable(
+      pred_score_sse_cr
+  )))
   else $error("jv_pred_chk: score withdrawn or changed before it was taken");
   a_slot_hold :
   assert property (pred_valid && !pred_release |=> aborting || (pred_valid && $stable(pred_slot)))

@@ -29,7 +29,7 @@ module jv_pred_fetch #(
 
     // Footprint bank writes, bank b in field b
     output wire [       7:0] bank_we,
-    output wire [    8*6-1:0] bank_waddr,
+    output wire [   8*6-1:0] bank_waddr,
     output wire [8*1440-1:0] bank_wdata
 );
 
@@ -43,14 +43,14 @@ module jv_pred_fetch #(
 
   // Current request: blocks of eight words, luma first
   reg        current_reg;
-  reg [ 1:0] buffer_reg;
-  reg [ 2:0] block_reg;
-  reg [ 2:0] luma_blocks_reg;
-  reg [ 2:0] last_block_reg;
-  reg [ 6:0] luma_word_reg;
-  reg [ 6:0] chroma_word_reg;
-  reg [ 9:0] luma_x_reg;
-  reg [ 9:0] chroma_x_reg;
+  reg  [1:0] buffer_reg;
+  reg  [2:0] block_reg;
+  reg  [2:0] luma_blocks_reg;
+  reg  [2:0] last_block_reg;
+  reg  [6:0] luma_word_reg;
+  reg  [6:0] chroma_word_reg;
+  reg  [9:0] luma_x_reg;
+  reg  [9:0] chroma_x_reg;
 
   wire [6:0] geom_luma_word;
   wire [6:0] geom_chroma_word;
@@ -97,10 +97,10 @@ module jv_pred_fetch #(
   end
 
   // Pick the lowest lane of the set that is free next cycle
-  wire [LANES-1:0] lane_free;
-  reg  [LANES-1:0] pick;
-  reg              any_free;
-  integer k;
+  wire    [LANES-1:0] lane_free;
+  reg     [LANES-1:0] pick;
+  reg                 any_free;
+  integer             k;
   always @(*) begin
     pick     = {LANES{1'b0}};
     any_free = 1'b0;
@@ -171,33 +171,33 @@ module jv_pred_fetch #(
       if (LANE_SET[lane]) begin : g_used
         localparam [2:0] RESIDUE = lane + 2;
 
-        reg              active_reg;
-        reg [       2:0] count_reg;
-        reg [       6:0] base_reg;
-        reg              plane_reg;
-        reg [   X_W-1:0] x_reg;
-        reg [       3:0] first_reg;
-        reg [ADDR_W-1:0] addr_reg;
-        reg              last_reg;
-        reg              land0_valid;
-        reg              land1_valid;
-        reg              land0_done;
-        reg              land1_done;
-        reg [ADDR_W-1:0] land0_addr;
-        reg [ADDR_W-1:0] land1_addr;
-        reg [       2:0] land0_bank;
-        reg [       2:0] land1_bank;
+        reg               active_reg;
+        reg  [       2:0] count_reg;
+        reg  [       6:0] base_reg;
+        reg               plane_reg;
+        reg  [   X_W-1:0] x_reg;
+        reg  [       3:0] first_reg;
+        reg  [ADDR_W-1:0] addr_reg;
+        reg               last_reg;
+        reg               land0_valid;
+        reg               land1_valid;
+        reg               land0_done;
+        reg               land1_done;
+        reg  [ADDR_W-1:0] land0_addr;
+        reg  [ADDR_W-1:0] land1_addr;
+        reg  [       2:0] land0_bank;
+        reg  [       2:0] land1_bank;
 
         // Read the word of the block that the bank phase gives this lane
-        wire [2:0] offset = win_phase + RESIDUE - base_reg[2:0];
-        wire [6:0] word = base_reg + {4'd0, offset};
-        wire [6:0] last_word = plane_reg ? CHROMA_LAST_WORD : LUMA_LAST_WORD;
+        wire [       2:0] offset = win_phase + RESIDUE - base_reg[2:0];
+        wire [       6:0] word = base_reg + {4'd0, offset};
+        wire [       6:0] last_word = plane_reg ? CHROMA_LAST_WORD : LUMA_LAST_WORD;
 
         // Keep a word past the window on the same bank inside it, because only zero taps meet it
-        wire [6:0] read_word = (word > last_word) ? word - 7'd8 : word;
-        wire [3:0] group = word[6:3] - first_reg;
+        wire [       6:0] read_word = (word > last_word) ? word - 7'd8 : word;
+        wire [       3:0] group = word[6:3] - first_reg;
         wire [ADDR_W-1:0] addr = addr_reg + {3'd0, group[2:0]};
-        wire unused_group = &{1'b0, group[3]};
+        wire              unused_group = &{1'b0, group[3]};
 
         always @(posedge clk) begin
           if (!rst_n || clear) begin
@@ -270,11 +270,11 @@ module jv_pred_fetch #(
   endgenerate
 
   // Write each landing word into the bank of its word, which no other lane holds in that cycle
-  reg [           7:0] we;
-  reg [    8*ADDR_W-1:0] waddr;
-  reg [8*DATA_W-1:0] wdata;
-  integer b;
-  integer m;
+  reg     [         7:0] we;
+  reg     [8*ADDR_W-1:0] waddr;
+  reg     [8*DATA_W-1:0] wdata;
+  integer                b;
+  integer                m;
   always @(*) begin
     we    = 8'd0;
     waddr = {8 * ADDR_W{1'b0}};

@@ -26,13 +26,12 @@ module jv_pred_geom (
   wire signed [ 8:0] mvy_chroma = $signed(mvy) >>> 3;
 
   // Place the luma footprint three rows above and left of the block
-  wire signed [9:0] luma_row = $signed({4'd0, y, 3'd0}) + $signed({mvy_full[8], mvy_full}) + LUMA_TOP;
+  wire signed [ 9:0] luma_row = $signed({4'd0, y, 3'd0}) + $signed({mvy_full[8], mvy_full}) + LUMA_TOP;
   wire signed [11:0] luma_left = $signed({6'd0, x, 3'd0}) + $signed({mvx_full[10], mvx_full}) - 12'sd3;
 
   // Place the chroma footprint one row above and one pair left of the block
-  wire signed [9:0] chroma_row = $signed({5'd0, y, 2'd0}) + $signed({mvy_chroma[8], mvy_chroma}) + CHROMA_TOP;
-  wire signed [11:0] chroma_left = $signed({6'd0, x, 3'd0}) + ($signed({mvx_chroma[10], mvx_chroma}) <<< 1)
-      - 12'sd2;
+  wire signed [ 9:0] chroma_row = $signed({5'd0, y, 2'd0}) + $signed({mvy_chroma[8], mvy_chroma}) + CHROMA_TOP;
+  wire signed [11:0] chroma_left = $signed({6'd0, x, 3'd0}) + ($signed({mvx_chroma[10], mvx_chroma}) <<< 1) - 12'sd2;
 
   assign luma_word = luma_row[7:1];
   assign luma_odd = luma_row[0];

@@ -39,14 +39,14 @@ module jv_pred_slots (
   localparam integer DEPTH = 96;
 
   // Slots are taken and completed in order
-  reg       allocate_ptr_reg;
-  reg       head_reg;
-  reg [1:0] taken_reg;
-  reg [1:0] complete_reg;
+  reg        allocate_ptr_reg;
+  reg        head_reg;
+  reg  [1:0] taken_reg;
+  reg  [1:0] complete_reg;
 
-  wire write = in_valid && !in_score;
-  wire complete = write && in_last;
-  wire release_slot = pred_release && pred_valid;
+  wire       write = in_valid && !in_score;
+  wire       complete = write && in_last;
+  wire       release_slot = pred_release && pred_valid;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -66,10 +66,10 @@ module jv_pred_slots (
     end
   end
 
-  assign free_slot = (taken_reg != 2'd2) && !clear;
-  assign next_slot = allocate_ptr_reg;
-  assign pred_valid = (complete_reg != 2'd0) && !clear;
-  assign pred_slot = head_reg;
+  assign free_slot   = (taken_reg != 2'd2) && !clear;
+  assign next_slot   = allocate_ptr_reg;
+  assign pred_valid  = (complete_reg != 2'd0) && !clear;
+  assign pred_slot   = head_reg;
   assign slots_empty = (taken_reg == 2'd0);
 
   // Bank 0 holds luma blocks of even column and Cb, bank 1 odd columns and Cr, 48 blocks a slot each

@@ -255,8 +255,8 @@ module tb_pred;
             fail($sformatf("lane %0d read word %0d in phase %0d", lane, word, win_phase));
           end
           if (2 * word + 1 >= rows || x < -WINDOW_ORIGIN || x + LANE_SAMPLES > 256) begin
-            fail($sformatf("lane %0d read word %0d of plane %0d from sample %0d, outside the window", lane, word,
-                           chroma, x));
+            fail($sformatf(
+                 "lane %0d read word %0d of plane %0d from sample %0d, outside the window", lane, word, chroma, x));
           end
           if (!ctu_live) fail($sformatf("lane %0d read outside a CTU", lane));
           for (int half = 0; half < 2; half++) begin
@@ -270,7 +270,7 @@ module tb_pred;
               end
             end
           end
-          lane_stage[lane] <= data;
+          lane_stage[lane]   <= data;
           lane_pending[lane] <= 1'b1;
         end
       end
@@ -288,11 +288,11 @@ module tb_pred;
   always @(posedge clk) begin
     src_wr_en <= 1'b0;
     if (!rst_n) begin
-      write_count <= 96;
+      write_count  <= 96;
       source_ready <= 1'b0;
     end else if (write_start) begin
-      write_count <= 0;
-      write_first <= rng.range(0, 95);
+      write_count  <= 0;
+      write_first  <= rng.range(0, 95);
       source_ready <= 1'b0;
     end else if (write_count < 96) begin
       if (rng.chance(source_rate)) begin
@@ -376,8 +376,11 @@ module tb_pred;
             $display("tb_pred: CTU %0d starts at cycle %0d", field_ctu(next_request), cycle);
           end
         end
-      end else if (mode == "figures" && next_request > 0 && field_group(next_request) != field_group(next_request - 1)
-                   && !(score_queue.size() == 0 && sample_queue.size() == 0 && idle)) begin
+      end else if (mode == "figures" && next_request > 0 && field_group(
+              next_request
+          ) != field_group(
+              next_request - 1
+          ) && !(score_queue.size() == 0 && sample_queue.size() == 0 && idle)) begin
         // Start each group of the figures on an idle service
         gap <= 0;
       end else if (gap > 0) begin
@@ -415,10 +418,26 @@ module tb_pred;
         if (pred_score_satd != score_mem[offset][27:0] || pred_score_sse_y != score_mem[offset+1][33:0]
             || pred_score_sse_cb != score_mem[offset+2][33:0] || pred_score_sse_cr != score_mem[offset+3][33:0]) begin
           fail($sformatf(
-               "request %0d (size %0d mv %0d,%0d): score %0d %0d %0d %0d, expected %0d %0d %0d %0d", k,
-               8 << field_code(k), field_mvx(k), field_mvy(k), pred_score_satd,
-               pred_score_sse_y, pred_score_sse_cb, pred_score_sse_cr, score_mem[offset], score_mem[offset+1],
-               score_mem[offset+2], score_mem[offset+3]));
+               "request %0d (size %0d mv %0d,%0d): score %0d %0d %0d %0d, expected %0d %0d %0d %0d",
+               k,
+               8 << field_code(
+                   k
+               ),
+               field_mvx(
+                   k
+               ),
+               field_mvy(
+                   k
+               ),
+               pred_score_satd,
+               pred_score_sse_y,
+               pred_score_sse_cb,
+               pred_score_sse_cr,
+               score_mem[offset],
+               score_mem[offset+1],
+               score_mem[offset+2],
+               score_mem[offset+3]
+               ));
         end
         scores_checked <= scores_checked + 1;
       end
@@ -467,19 +486,37 @@ module tb_pred;
       automatic int size = 8 << code;
       automatic int plane = read_pipe_plane[2];
       automatic int plane_size = plane == 0 ? size : size / 2;
-      automatic int base = result_offset[read_request] + (plane == 0 ? 0 : plane == 1 ? size * size : size * size * 5 / 4);
+      automatic
+      int
+      base = result_offset[read_request] + (plane == 0 ? 0 : plane == 1 ? size * size : size * size * 5 / 4);
       automatic int mismatches = 0;
       for (int y = 0; y < 8; y++) begin
         for (int x = 0; x < 8; x++) begin
           automatic int py = 8 * read_pipe_y[2] + y;
           automatic int px = 8 * read_pipe_x[2] + x;
-          automatic logic [9:0] expected = (py < plane_size && px < plane_size) ? sample_mem[base+py*plane_size+px] : 10'd0;
+          automatic
+          logic [9:0]
+          expected = (py < plane_size && px < plane_size) ? sample_mem[base+py*plane_size+px] : 10'd0;
           if (pred_rd_data[SW*(8*y+x)+:SW] != expected) begin
             if (mismatches == 0) begin
-              fail($sformatf("request %0d (size %0d mv %0d,%0d) plane %0d block %0d,%0d sample %0d,%0d: %0d, expected %0d",
-                             read_request, size, field_mvx(read_request),
-                             field_mvy(read_request), plane, read_pipe_x[2], read_pipe_y[2], y, x,
-                             pred_rd_data[SW*(8*y+x)+:SW], expected));
+              fail($sformatf(
+                   "request %0d (size %0d mv %0d,%0d) plane %0d block %0d,%0d sample %0d,%0d: %0d, expected %0d",
+                   read_request,
+                   size,
+                   field_mvx(
+                       read_request
+                   ),
+                   field_mvy(
+                       read_request
+                   ),
+                   plane,
+                   read_pipe_x[2],
+                   read_pipe_y[2],
+                   y,
+                   x,
+                   pred_rd_data[SW*(8*y+x)+:SW],
+                   expected
+                   ));
             end
             mismatches++;
           end
@@ -529,7 +566,9 @@ module tb_pred;
             automatic int luma_blocks = across * across;
             automatic int chroma_blocks = chroma_across * chroma_across;
             automatic int plane = read_index < luma_blocks ? 0 : read_index < luma_blocks + chroma_blocks ? 1 : 2;
-            automatic int local_index = plane == 0 ? read_index : plane == 1 ? read_index - luma_blocks :
+            automatic
+            int
+            local_index = plane == 0 ? read_index : plane == 1 ? read_index - luma_blocks :
                 read_index - luma_blocks - chroma_blocks;
             automatic int row_blocks = plane == 0 ? across : chroma_across;
             pred_rd_en <= 1'b1;
@@ -619,7 +658,7 @@ module tb_pred;
       .LIMIT(100_000),
       .IDLE_LIMIT(5_000)
   ) u_watchdog (
-      .clk     (clk),
+      .clk(clk),
       .progress((pred_req_valid && pred_req_ready) || (pred_score_valid && pred_score_ready) || pred_release
                 || src_wr_en || driver_done)
   );
@@ -628,8 +667,8 @@ module tb_pred;
   always @(posedge clk) begin
     if (accepted >= progress_step + 64) begin
       progress_step <= accepted;
-      $display("tb_pred: %0d requests taken, %0d scores and %0d slots checked at cycle %0d", accepted,
-               scores_checked, slots_checked, cycle);
+      $display("tb_pred: %0d requests taken, %0d scores and %0d slots checked at cycle %0d", accepted, scores_checked,
+               slots_checked, cycle);
     end
   end
 
@@ -639,15 +678,17 @@ module tb_pred;
     if (!idle) fail("not idle at the end");
     if (pred_score_valid || pred_valid) fail("result left at the end");
     if (scores_checked + slots_checked + dropped != accepted) begin
-      fail($sformatf("%0d requests taken, %0d results checked and %0d dropped", accepted,
-                     scores_checked + slots_checked, dropped));
+      fail($sformatf(
+           "%0d requests taken, %0d results checked and %0d dropped", accepted, scores_checked + slots_checked, dropped
+           ));
     end
     if (scores_checked + slots_checked == 0) fail("no result checked");
     if (timing_check) check_timing();
     report_figures();
     if (errors == 0) begin
-      $display("TEST PASSED: %0d requests (%0d in the first cycle after a reset), %0d scores, %0d slots (%0d samples) checked, %0d dropped",
-               accepted, first_cycle_taken, scores_checked, slots_checked, samples_checked, dropped);
+      $display(
+          "TEST PASSED: %0d requests (%0d in the first cycle after a reset), %0d scores, %0d slots (%0d samples) checked, %0d dropped",
+          accepted, first_cycle_taken, scores_checked, slots_checked, samples_checked, dropped);
     end else begin
       $display("TEST FAILED: %0d errors", errors);
     end
@@ -674,8 +715,15 @@ module tb_pred;
         longint accept_c = accept_cycle[ctu_first[c]+k] - ctu_start_cycle[c];
         longint result_c = result_cycle[ctu_first[c]+k] - ctu_start_cycle[c];
         if (accept_c != accept_1 || result_c != result_1) begin
-          fail($sformatf("request %0d of CTU %0d taken and answered in cycles %0d and %0d of its CTU, in CTU 1 %0d and %0d",
-                         k, c, accept_c, result_c, accept_1, result_1));
+          fail($sformatf(
+               "request %0d of CTU %0d taken and answered in cycles %0d and %0d of its CTU, in CTU 1 %0d and %0d",
+               k,
+               c,
+               accept_c,
+               result_c,
+               accept_1,
+               result_1
+               ));
         end
         compared++;
       end
@@ -691,15 +739,15 @@ module tb_pred;
     int number[GROUPS];
     int sample[GROUPS];
     for (int g = 0; g < GROUPS; g++) begin
-      first[g] = -1;
-      last[g] = -1;
+      first[g]  = -1;
+      last[g]   = -1;
       number[g] = 0;
     end
     for (int k = 0; k < request_total; k++) begin
       int g = field_group(k);
       if (first[g] < 0) begin
-        first[g] = accept_cycle[k];
-        sample[g] = k;
+        first[g]   = accept_cycle[k];
+        sample[g]  = k;
         latency[g] = result_cycle[k] - accept_cycle[k];
       end
       if (result_cycle[k] > last[g]) last[g] = result_cycle[k];
@@ -708,13 +756,15 @@ module tb_pred;
     if (mode == "figures" || mode == "mix") begin
       for (int g = 0; g < GROUPS; g++) begin
         if (number[g] > 0) begin
-          $display("tb_pred: group %0d: %0d requests from a %s request of size %0d, %0d cycles, first result after %0d, then %0.1f cycles a request",
-                   g, number[g],
-                   field_score(sample[g]) ? "score" : "sample", 8 << field_code(sample[g]), last[g] - first[g] + 1,
-                   latency[g], real'(last[g] - first[g] - latency[g]) / real'(number[g] > 1 ? number[g] - 1 : 1));
+          $display(
+              "tb_pred: group %0d: %0d requests from a %s request of size %0d, %0d cycles, first result after %0d, then %0.1f cycles a request",
+              g, number[g], field_score(sample[g]) ? "score" : "sample", 8 << field_code(sample[g]),
+              last[g] - first[g] + 1, latency[g],
+              real'(last[g] - first[g] - latency[g]) / real'(number[g] > 1 ? number[g] - 1 : 1));
         end
       end
-      $display("tb_pred: all %0d requests in %0d cycles", request_total, result_cycle[request_total-1] - accept_cycle[0] + 1);
+      $display("tb_pred: all %0d requests in %0d cycles", request_total,
+               result_cycle[request_total-1] - accept_cycle[0] + 1);
     end
   endtask
 
