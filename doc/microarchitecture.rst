@@ -564,6 +564,30 @@ block of its CU is written. Sample requests do not read the store.
      - 640
      - The block, sample ``(y, x)`` in bits ``10*(8*y+x)+9`` to ``10*(8*y+x)``
 
+.. list-table:: Other ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - Clock and synchronous active-low reset
+   * - ``aborting``, ``idle``
+     - in, out
+     - 1, 1
+     - Abort level from ``jv_ctl``, and no request outstanding
+   * - ``pic_ten_bit``
+     - in
+     - 1
+     - Bit depth of the picture, 10 when set
+   * - ``win_phase``, ``win_lane_rd_*``
+     - in, out and in
+     - 3, lanes
+     - Bank phase and the six DECIDE lanes of the window, packed by lane (section "Reference window")
+
 ``jv_pred`` reads the reference on the DECIDE lanes of the window (section "Reference window"). It drives only
 the lanes of its parameter ``LANE_SET`` (``JV_PRED_LANE_SET``, lanes 2 to 5) and may use them in any cycle,
 so ``jv_fme`` must leave these lanes free. Its lane ports are packed by lane for all six lanes, and those
@@ -578,7 +602,9 @@ meet it.
 
 Timing depends only on the requests and on the handshakes of the score port and the slots, never on the
 samples. The table gives the figures of ``make test`` (``pred`` run ``figures_s16``), with the score port
-always ready and a slot released in the cycle after ``pred_valid`` rises. A request's interpolation takes
+always ready and a slot released in the cycle after ``pred_valid`` rises. A stream figure is the time from the
+first to the last result of 16 equal requests divided by 15, and the other is the latency of one request on an
+idle service. A request's interpolation takes
 ``max(1, S * S / 128)`` cycles of luma and ``max(1, S * S / 256)`` of chroma. Requests of 8x8 and 16x16 CUs
 are limited by the lanes, and sample requests of small CUs by the turn of the two slots.
 
@@ -586,29 +612,29 @@ are limited by the lanes, and sample requests of small CUs by the turn of the tw
    :header-rows: 1
 
    * - CU
-     - Score request, each in a stream
+     - Score requests in a stream, each
      - Score request alone, request to score
-     - Sample request, each in a stream
+     - Sample requests in a stream, each
      - Sample request alone, request to ``pred_valid``
    * - 8x8
-     - 4
+     - 3.9
      - 33
      - 6.2
      - 25
    * - 16x16
-     - 6
+     - 5.9
      - 35
-     - 7
+     - 7.0
      - 27
    * - 32x32
-     - 12
+     - 12.0
      - 50
-     - 12
+     - 12.0
      - 42
    * - 64x64
-     - 48
+     - 48.0
      - 89
-     - 48
+     - 48.0
      - 81
 
 The worst request mix of a full CTU, three merge-candidate scores for each of the 85 CUs in post-order, then one

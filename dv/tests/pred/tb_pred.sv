@@ -757,7 +757,7 @@ module tb_pred;
       for (int g = 0; g < GROUPS; g++) begin
         if (number[g] > 0) begin
           $display(
-              "tb_pred: group %0d: %0d requests from a %s request of size %0d, %0d cycles, first result after %0d, then %0.1f cycles a request",
+              "tb_pred: group %0d: %0d requests from a %0s request of size %0d, %0d cycles, first result after %0d, then %0.1f cycles a request",
               g, number[g], field_score(sample[g]) ? "score" : "sample", 8 << field_code(sample[g]),
               last[g] - first[g] + 1, latency[g],
               real'(last[g] - first[g] - latency[g]) / real'(number[g] > 1 ? number[g] - 1 : 1));
