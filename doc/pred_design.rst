@@ -157,11 +157,11 @@ lane set, the word and sample ranges of every lane read, and quiet outputs in re
    * - Runs
      - Cases
    * - ``noise8_s1``, ``noise10_s2``, ``smooth10_s3``
-     - Random CUs of every size and random allowed vectors, often at the range limits, on noise and smooth
-       pictures at 8 and 10 bits
+     - Random CU sizes, equally likely among those that fit, random CUs of that size and random allowed
+       vectors, often at the range limits, on noise and smooth pictures at 8 and 10 bits
    * - ``corner_tl_s4``, ``corner_tr_s5``, ``corner_bl_s6``, ``corner_br_s7``
-     - The CTU at each corner of a 200 by 120 picture, with half of the vectors pointing past that corner into
-       the padding
+     - The CTU at each corner of pictures of 200 by 120, 232 by 128 and 256 by 120 samples (cut CTUs of 56
+       lines and 40 samples), with half of the vectors pointing past that corner into the padding
    * - ``cut56_s8``
      - A 168 by 120 picture: the last row has 56 lines and the last column 40 samples
    * - ``stall_s9``, ``stall10_s10``, ``gaps_s11``

@@ -168,7 +168,10 @@ def main():
             for k in range(count):
                 # Start the run with a sample request, which needs no source, so it can go in the first cycle
                 score = 0 if index == 0 and k == 0 else int(rng.integers(0, 2))
-                plan.append((0, score, cus[int(rng.integers(0, len(cus)))]))
+                codes = sorted({cu[2] for cu in cus})
+                code = codes[int(rng.integers(0, len(codes)))]
+                fits = [cu for cu in cus if cu[2] == code]
+                plan.append((0, score, fits[int(rng.integers(0, len(fits)))]))
 
         for number, (group, score, (x, y, code)) in enumerate(plan):
             size = 8 << code
@@ -201,6 +204,9 @@ def main():
     write_hex(os.path.join(rundir, "scores.hex"), scores or [0])
     write_hex(os.path.join(rundir, "samples.hex"), samples or [0])
     write_hex(os.path.join(rundir, "counts.hex"), [len(counts)] + counts)
+    sizes = [8 << ((word >> 26) & 3) for word in requests]
+    print("gen: requests by CU size " + ", ".join(f"{size}: {sizes.count(size)}" for size in (8, 16, 32, 64)),
+          flush=True)
     print(f"gen: {len(counts)} CTUs, {len(requests)} requests, {len(scores) // 4} score results, "
           f"{len(samples)} prediction samples", flush=True)
 
