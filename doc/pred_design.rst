@@ -23,7 +23,7 @@ A request is taken into a queue of two entries while ``pred_req_ready`` is high.
 16 score requests outstanding (taken and not yet popped from the score port), so the 16-entry score queue can
 never overflow and the evaluation never stalls on a score.
 
-The footprint buffers are used in turn, four of them. The fetch takes the head of the request queue when a
+There are four footprint buffers, used in turn. The fetch takes the head of the request queue when a
 buffer is free, records the request beside the buffer and starts dispatching its blocks. The evaluation takes
 the oldest fetched buffer once its last word has landed, and a sample request also waits for a free result
 slot. The buffer is given back in the cycle of the request's last step.
@@ -62,8 +62,8 @@ evaluation.
      - 64
 
 A block is given to the lowest lane of the set that is free in the next cycle, at most one block a cycle, so
-the lanes take blocks in request order. In each of its eight cycles lane ``l`` reads the word of the block
-whose bank is ``(win_phase + l + 2) mod 8``, which visits all eight words once whatever the starting phase.
+the lanes take blocks in request order. In each of its eight cycles DECIDE lane ``l`` (0 to 5) reads the word
+of the block whose bank is ``(win_phase + l + 2) mod 8``, which visits all eight words once whatever the starting phase.
 Two cycles later the word lands in footprint bank ``w mod 8``. Because the lanes of one cycle have different
 residues, the landing words of one cycle always go to different banks. Blocks take exactly eight cycles and
 are dispatched in order, so requests finish their fetch in order, and the last block of a request marks it as
