@@ -33,6 +33,19 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# Map each distinct module once, or the whole unit flat with JV_FLAT=1. The
+# slang frontend writes one module per instance, so syn/dedup.tcl merges the
+# copies before the flow estimates module sizes.
+JV_FLAT ?= 0
+ifeq ($(JV_FLAT),1)
+export SYNTH_HIERARCHICAL = 0
+else
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_CANONICALIZE_TCL = $(JV_ROOT)/syn/dedup.tcl
+export SYNTH_MINIMUM_KEEP_SIZE = 1000
+export SYNTH_OPT_HIER = 1
+endif
+
 # RAM macros behind jv_ram_sp and jv_ram_1r1w
 JV_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 \
   fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46

@@ -1,8 +1,8 @@
 # Timing figures of one synthesized unit
 
-# Count cells and macros
-set all_cells [get_cells *]
-set macros [get_cells -quiet -filter "ref_name =~ fake*" *]
+# Count leaf cells and macros through the whole hierarchy
+set all_cells [get_cells -hierarchical -quiet -filter "is_hierarchical == 0" *]
+set macros [get_cells -hierarchical -quiet -filter "ref_name =~ fake*" *]
 puts "jv_cells [llength $all_cells]"
 puts "jv_macros [llength $macros]"
 

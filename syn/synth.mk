@@ -20,6 +20,9 @@ synth:
 	    awk -v top=$$top '{ value[$$1] = $$2 } END { printf "%-16s %10s %12s %7s %18s %18s %8s\n", top, value["cells"], \
 	      value["area_um2"], value["macros"], value["wc_setup_slack_ps"], value["bc_hold_slack_ps"], \
 	      value["total_seconds"] }' $$summary; \
+	  elif [ -f build/synth/$$top/stopped.txt ]; then \
+	    printf "%-16s %10s %12s %7s %18s %18s %8s\n" $$top - - - "stopped" "stopped" \
+	      $$(awk '{ print $$2 }' build/synth/$$top/stopped.txt); \
 	  else \
 	    printf "%-16s %10s %12s %7s %18s %18s %8s\n" $$top - - - "no result" "no result" -; \
 	  fi; \

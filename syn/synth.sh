@@ -2,7 +2,9 @@
 # Synthesize and time one unit
 #
 # Usage: syn/synth.sh <top> [--time-only]
-# With --time-only the netlist of the last run is timed again.
+# With --time-only the netlist of the last run is timed again. FLAT=1 in the
+# environment maps the unit as one flat module instead of module by module,
+# and SYNTH_LIMIT=<seconds> stops a run that takes longer.
 # Exit status 0 when timing is met, 2 when a slack is negative, 1 when the
 # run could not produce its figures.
 
@@ -14,30 +16,53 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 build=$root/build/synth/$top
 jobs=${SYNTH_JOBS:-3}
+flat=${FLAT:-0}
+if [ "$flat" = 1 ]; then mode=flat; else mode=hierarchical; fi
 
 [ -f "$root/rtl/$top.f" ] || { echo "synth: $top: rtl/$top.f not found"; exit 1; }
 command -v sta > /dev/null || { echo "synth: $top: sta not found"; exit 1; }
 [ -f "$flow_home/Makefile" ] || { echo "synth: $top: no flow in $flow_home"; exit 1; }
 
+flow_command=(nice make --no-print-directory -f "$flow_home/Makefile"
+  DESIGN_CONFIG="$root/syn/config.mk" TOP="$top" FLOW_HOME="$flow_home"
+  NUM_CORES="$jobs" JV_FLAT="$flat")
 flow() {
-  nice make --no-print-directory -f "$flow_home/Makefile" \
-    DESIGN_CONFIG="$root/syn/config.mk" TOP="$top" FLOW_HOME="$flow_home" \
-    NUM_CORES="$jobs" "$@"
+  "${flow_command[@]}" "$@"
+}
+
+# Stop a command at the run's time limit, if one is set
+limit=${SYNTH_LIMIT:-0}
+limited() {
+  local seconds=$1
+  shift
+  if [ "$seconds" -gt 0 ]; then
+    timeout "$seconds" "$@"
+  else
+    "$@"
+  fi
 }
 
 start=$SECONDS
 if [ "$time_only" = "--time-only" ]; then
   cd "$build"
   synth_seconds=$(cat synth_seconds.txt 2>/dev/null || echo unknown)
+  mode=$(cat flow_mode.txt 2>/dev/null || echo unknown)
 else
   # Start from a clean build folder
   rm -rf "$build"
   mkdir -p "$build"
   cd "$build"
+  echo "$mode" > flow_mode.txt
 
   # Run the flow's synthesis
-  echo "synth: $top: flow synthesis started $(date +%T), log $build/flow.log"
-  if ! TMPDIR=/tmp flow synth > flow.log 2>&1; then
+  echo "synth: $top: $mode flow synthesis started $(date +%T), log $build/flow.log"
+  rc=0
+  TMPDIR=/tmp limited "$limit" "${flow_command[@]}" synth > flow.log 2>&1 || rc=$?
+  if [ $rc -eq 124 ]; then
+    echo "synth: $top: flow synthesis STOPPED at the limit of $limit s"
+    echo "stopped $((SECONDS - start))" > stopped.txt
+    exit 1
+  elif [ $rc -ne 0 ]; then
     echo "synth: $top: flow synthesis FAILED after $((SECONDS - start)) s"
     grep -E "ERROR|Error|error:" flow.log | head -20 || tail -20 flow.log
     exit 1
@@ -68,7 +93,18 @@ read_sdc $sdc
 source $root/syn/report.tcl
 TCL
 echo "synth: $top: static timing at WC and BC"
-if ! sta -no_init -no_splash -exit sta.tcl > sta.log 2>&1; then
+sta_limit=0
+if [ "$limit" -gt 0 ]; then
+  sta_limit=$((limit - (SECONDS - start)))
+  [ $sta_limit -gt 60 ] || sta_limit=60
+fi
+rc=0
+limited "$sta_limit" sta -no_init -no_splash -exit sta.tcl > sta.log 2>&1 || rc=$?
+if [ $rc -eq 124 ]; then
+  echo "synth: $top: static timing STOPPED at the limit of $limit s, log $build/sta.log"
+  echo "stopped $((SECONDS - start))" > stopped.txt
+  exit 1
+elif [ $rc -ne 0 ]; then
   echo "synth: $top: static timing FAILED, log $build/sta.log"
   tail -20 sta.log
   exit 1
@@ -86,14 +122,21 @@ figure() { sed -nE "s/^jv_$1 (.*)$/\1/p" sta.log | head -1; }
 cells=$(figure cells)
 setup=$(figure setup_slack)
 hold=$(figure hold_slack)
-for value in "$cells" "$setup" "$hold"; do
+# Take the whole unit's area, which a hierarchical report gives for the top module
+stat=$build/reports/asap7/$top/base/synth_stat.txt
+area=$(sed -nE "s/^ *Chip area for top module .*: *([0-9.]+).*$/\1/p" "$stat" | head -1)
+if [ -z "$area" ]; then
+  area=$(sed -nE "s/^ *Chip area for module .*: *([0-9.]+).*$/\1/p" "$stat" | head -1)
+fi
+for value in "$cells" "$setup" "$hold" "$area"; do
   [[ "$value" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || { echo "synth: $top: figure missing in $build/sta.log"; exit 1; }
 done
 {
   echo "top $top"
+  echo "flow $mode"
   echo "cells $cells"
   echo "macros $(figure macros)"
-  echo "area_um2 $(sed -nE "s/^ *Chip area for module .*: *([0-9.]+).*$/\1/p" "$build/reports/asap7/$top/base/synth_stat.txt" | head -1)"
+  echo "area_um2 $area"
   echo "wc_setup_slack_ps $setup"
   echo "wc_setup_start $(figure setup_start)"
   echo "wc_setup_end $(figure setup_end)"
