@@ -33,11 +33,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
-# Map each distinct module once, or the whole unit flat with JV_FLAT=1. The
-# slang frontend writes one module per instance, so syn/dedup.tcl merges the
-# copies before the flow estimates module sizes.
-JV_FLAT ?= 0
-ifeq ($(JV_FLAT),1)
+# Map the unit flat, or each distinct module once with JV_HIER=1. The slang
+# frontend writes one module per instance, so syn/dedup.tcl merges the copies
+# before the flow estimates module sizes.
+JV_HIER ?= 0
+ifneq ($(JV_HIER),1)
 export SYNTH_HIERARCHICAL = 0
 else
 export SYNTH_HIERARCHICAL = 1

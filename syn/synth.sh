@@ -2,9 +2,10 @@
 # Synthesize and time one unit
 #
 # Usage: syn/synth.sh <top> [--time-only]
-# With --time-only the netlist of the last run is timed again. FLAT=1 in the
-# environment maps the unit as one flat module instead of module by module,
-# and SYNTH_LIMIT=<seconds> stops a run that takes longer.
+# With --time-only the netlist of the last run is timed again. HIER=1 in the
+# environment maps the unit module by module instead of as one flat module,
+# SYNTH_LIMIT=<seconds> stops a run that takes longer, and SYNTH_NICE sets
+# the niceness of the flow (10 by default).
 # Exit status 0 when timing is met, 2 when a slack is negative, 1 when the
 # run could not produce its figures.
 
@@ -16,16 +17,16 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 build=$root/build/synth/$top
 jobs=${SYNTH_JOBS:-3}
-flat=${FLAT:-0}
-if [ "$flat" = 1 ]; then mode=flat; else mode=hierarchical; fi
+hier=${HIER:-0}
+if [ "$hier" = 1 ]; then mode=hierarchical; else mode=flat; fi
 
 [ -f "$root/rtl/$top.f" ] || { echo "synth: $top: rtl/$top.f not found"; exit 1; }
 command -v sta > /dev/null || { echo "synth: $top: sta not found"; exit 1; }
 [ -f "$flow_home/Makefile" ] || { echo "synth: $top: no flow in $flow_home"; exit 1; }
 
-flow_command=(nice make --no-print-directory -f "$flow_home/Makefile"
+flow_command=(nice -n "${SYNTH_NICE:-10}" make --no-print-directory -f "$flow_home/Makefile"
   DESIGN_CONFIG="$root/syn/config.mk" TOP="$top" FLOW_HOME="$flow_home"
-  NUM_CORES="$jobs" JV_FLAT="$flat")
+  NUM_CORES="$jobs" JV_HIER="$hier")
 flow() {
   "${flow_command[@]}" "$@"
 }
