@@ -5,7 +5,8 @@ Every unit is synthesized on its own with the open reference flow (OpenROAD flow
 slang frontend) onto the ASAP7 PDK, and its netlist is timed with OpenSTA at the slow (WC) and fast (BC)
 corners against one clock of 2.6 ns (384 MHz). One flow configuration (``syn/config.mk``) and one SDC
 (``syn/jv.sdc``) serve every unit. The unit is named by its top module, and its sources are the file list
-``rtl/<top>.f``, with nested ``-f`` lists followed.
+``rtl/<top>.f``, with nested ``-f`` lists followed. The unit is flattened and mapped as one module unless
+hierarchical mapping is asked for, and every figure is a whole-unit figure either way.
 
 Running it
 ----------
@@ -19,6 +20,20 @@ at a time.
 times the netlist at both corners, writes ``summary.txt`` there and prints it. ``syn/synth.sh <top>
 --time-only`` times the netlist of the last run again without synthesizing it.
 
+.. list-table:: Options of ``make synth`` and ``syn/synth.sh``
+   :header-rows: 1
+
+   * - Variable
+     - Effect
+   * - ``TOP=<top>``
+     - Runs one unit (``make synth`` only)
+   * - ``HIER=1``
+     - Maps each distinct module once and keeps the netlist hierarchical (section "Hierarchical mapping")
+   * - ``SYNTH_LIMIT=<seconds>``
+     - Stops a run that takes longer, writes ``stopped.txt`` with the seconds it ran and ends with status 1
+   * - ``SYNTH_JOBS=<n>``
+     - Cores given to the flow (3 by default)
+
 .. list-table:: Exit status of ``syn/synth.sh``
    :header-rows: 1
 
@@ -30,7 +45,8 @@ times the netlist at both corners, writes ``summary.txt`` there and prints it. `
      - The WC setup slack or the BC hold slack is negative
    * - 1
      - The run could not produce its figures (flow error, refused memory, missing netlist, missing tool, an
-       unparsed report, or an unconstrained endpoint or loop found by ``check_setup``)
+       unparsed report, an unconstrained endpoint or loop found by ``check_setup``, a merged design that
+       differs from the original, or a stop at ``SYNTH_LIMIT``)
 
 ``make synth`` fails when any unit ends with a status other than 0.
 
@@ -66,6 +82,103 @@ Flow settings
      - ``2 2``, ``fake.*``, empty
 
 ``SYNTH_MEMORY_MAX_BITS`` keeps the flow's default of 4,096 bits.
+
+.. list-table:: Settings used only with ``HIER=1``
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - ``SYNTH_HIERARCHICAL``
+     - ``1``
+   * - ``SYNTH_MINIMUM_KEEP_SIZE``
+     - ``1000`` NAND2 equivalents, the PDK's default
+   * - ``SYNTH_OPT_HIER``
+     - ``1``, so constants and unused outputs are still propagated across kept boundaries
+   * - ``SYNTH_CANONICALIZE_TCL``
+     - ``syn/dedup.tcl``
+
+Hierarchical mapping
+--------------------
+
+The large units repeat a few modules many times (SATD lanes, transform stages, filter lanes), and a flat
+synthesis maps every copy again in one large ABC run. With ``HIER=1`` the flow's hierarchical mode instead
+maps each module on its own, keeps the modules estimated above 1,000 NAND2 equivalents as separate modules in
+the netlist and flattens the smaller ones into their parents.
+
+The slang frontend writes one module for every instance when it keeps the hierarchy, named after the module
+and the instance path (for example ``jv_xfm_r$jv_xfm.u_core.g_eight[0].u_r4``), so on its own the
+hierarchical mode would still map every copy. ``syn/dedup.tcl`` runs right after the design is read and merges
+these copies. ``syn/dedup.py`` numbers the internal names of each module in order of appearance, replaces
+submodule types by the module kept for them, and treats two modules as copies when the results are equal.
+It repeats this until no more modules merge, so that parents merge once their children have. Every instance
+is then pointed at the kept module, and the copies are dropped. As a check, the merged and the original
+design are both flattened and compared the same way, and the run fails if they differ. ``jv_fme``, for
+example, is read as 1,026 modules, of which 18 remain.
+
+OpenSTA reads the hierarchical netlist and times the whole unit with the same SDC, corners, libraries and
+macros as before. The cell count covers the leaf cells of every instance, and the area is the flow's figure
+for the top module over the whole hierarchy.
+
+Hierarchical mapping gives up the optimizations across the boundaries of kept modules that ``SYNTH_OPT_HIER``
+does not cover, and ABC optimizes the paths through a boundary in two parts. The figures therefore differ
+from those of a flat run. The table below gives both for two units, each measured with ``make synth
+TOP=<top>`` (with ``HIER=1`` for the hierarchical rows), the flat figures from before hierarchical mapping was
+added. ``jv_rc`` has not changed since its
+flat run. The flat ``jv_xfm`` run predates the direct 8x8 path and the beat tags of ``jv_xfm.v``, which add
+logic, so part of its difference in cells and area comes from the sources. The times are those of the whole
+run, synthesis and timing, on a machine shared with other work (load average 15 to 20 on 8 cores).
+
+.. list-table:: Flat and hierarchical mapping of the same unit
+   :header-rows: 1
+
+   * - Unit
+     - Mapping
+     - Cells
+     - Area (um2)
+     - WC setup slack (ps)
+     - BC hold slack (ps)
+     - Time (s)
+   * - ``jv_rc``
+     - Flat
+     - 11,301
+     - 2,202
+     - +744.8
+     - +4.5
+     - 70
+   * - ``jv_rc``
+     - Hierarchical
+     - 11,602
+     - 2,229
+     - +708.5
+     - +4.5
+     - 73
+   * - ``jv_xfm``
+     - Flat, earlier sources
+     - 387,711
+     - 53,650
+     - +739.8
+     - +19.6
+     - 2,052
+   * - ``jv_xfm``
+     - Hierarchical
+     - 437,330
+     - 58,635
+     - +923.3
+     - +19.6
+     - 1,789
+
+On ``jv_rc`` the two mappings agree within 3 % in cells and area and within 40 ps in setup slack. Its worst
+setup path moves from the input ``m_se_tready`` (1 level) to the path from the input ``pic_qp`` into
+``u_qp.previous_reg`` (22 levels), which crosses a kept boundary. ``jv_xfm`` gains little time, because its
+run is dominated by the ABC mapping of a few large modules that occur once (the 16-point adder tree ``u_r16``,
+the 8-point trees and ``jv_xfm_core``), not by repeated ones. ABC took 1,106 s of its 1,467 s of synthesis.
+Its worst setup path runs from ``u_core.u_r16`` to ``u_core.data_s5_reg`` (37 levels).
+
+Hierarchical mapping did not shorten the runs by a large factor on any unit measured, so the flat mapping
+stays the default. ABC took 676 s of the 1,088 s of synthesis of ``jv_src`` as well, mostly on the source store,
+which occurs once. ``jv_fme`` did not finish (section "Known misses"). The hierarchical mode also runs the
+coarse synthesis twice, once to estimate module sizes and once to map, and for ``jv_fme`` the first pass alone
+took about 24 minutes.
 
 Memories
 --------
@@ -241,25 +354,29 @@ Results
 -------
 
 The figures below were measured with ``make synth``, one unit at a time (``TOP=<top>``), on a machine shared
-with other work (load average about 14 to 20 on 8 cores), so the times are long and vary. Cells and area
-include the macros. The figures of ``jv_quant`` and ``jv_x4`` were measured on the same sources before the
-macro mapping was added, which does not touch them. A run marked stopped was ended by hand after the time
-given, with no netlist. ``jv_xfm`` was stopped once after 2,708 s and finished in a second run. ``jv_frame``
-is measured as it stands, with the stages after LOAD not connected.
-Synthesis removes the logic whose results reach no output, among it the source slots and their macros, so its
-figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
+with other work (load average about 14 to 28 on 8 cores), so the times are long and vary. The time is that of
+the whole run, synthesis and timing. Cells and area include the macros. The mapping column gives the flow
+that produced the figure. A flat figure is the latest one taken before hierarchical mapping was added, and
+it has not been taken again with hierarchical mapping. The figures of ``jv_quant`` and ``jv_x4`` were
+measured on the same sources before the macro mapping was added, which does not touch them. A run marked
+stopped was ended by hand after the time given, with no netlist, and a run marked killed was ended by the
+machine's out-of-memory handler. The ``jv_frame`` figures are those of the unit before the stages after LOAD
+were connected. Synthesis removed the logic whose results reach no output, among it the source slots and their
+macros, so those figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
 
 .. list-table:: Unit results at 384 MHz
    :header-rows: 1
 
    * - Unit
+     - Mapping
      - Cells
      - Area (um2)
      - Macros
      - WC setup slack (ps)
      - BC hold slack (ps)
-     - Synthesis time (s)
+     - Time (s)
    * - ``jv_ring``
+     - Flat
      - 29
      - 4
      - 0
@@ -267,6 +384,7 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - +20.1
      - 24
    * - ``jv_axi``
+     - Flat
      - 47,494
      - 6,696
      - 0
@@ -274,6 +392,7 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - +19.2
      - 201
    * - ``jv_rc``
+     - Flat
      - 11,301
      - 2,202
      - 3
@@ -281,6 +400,7 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - +4.5
      - 70
    * - ``jv_recw``
+     - Flat
      - 698,849
      - 96,219
      - 0
@@ -288,13 +408,15 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - +19.6
      - 2,484
    * - ``jv_src``
-     - 283,325
-     - 89,810
+     - Hierarchical
+     - 331,805
+     - 95,228
      - 192
-     - +432.1
+     - +171.7
      - +19.2
-     - 766
+     - 1,280
    * - ``jv_frame``
+     - Flat
      - 27,772
      - 3,825
      - 0
@@ -302,6 +424,7 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - +19.6
      - 122
    * - ``jv_ipre``
+     - -
      - stopped
      - stopped
      - stopped
@@ -309,6 +432,7 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - stopped
      - 5,678, out of memory
    * - ``jv_stream_src``, before LOAD shrank with cut CTUs
+     - Flat
      - 327,564
      - 585,169
      - 366
@@ -316,6 +440,7 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - +19.2
      - 1,613
    * - ``jv_quant``
+     - Flat
      - 138,553
      - 16,954
      - 0
@@ -323,6 +448,7 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - +19.2
      - 742
    * - ``jv_x4``
+     - Flat
      - 187,273
      - 22,440
      - 0
@@ -330,13 +456,15 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - +19.2
      - 1,165
    * - ``jv_xfm``
-     - 387,711
-     - 53,650
+     - Hierarchical
+     - 437,330
+     - 58,635
      - 0
-     - +739.8
+     - +923.3
      - +19.6
-     - 2,052
+     - 1,789
    * - ``jv_md``
+     - -
      - not run
      - not run
      - not run
@@ -344,6 +472,7 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - not run
      - not run
    * - ``jv_rec_syntax``
+     - Flat
      - 40,068
      - 11,916
      - 24
@@ -351,6 +480,7 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - +13.4
      - 203
    * - ``jv_rec_core``
+     - -
      - not run
      - not run
      - not run
@@ -358,6 +488,7 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - not run
      - not run
    * - ``jv_rec``
+     - -
      - not run
      - not run
      - not run
@@ -365,6 +496,7 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - not run
      - not run
    * - ``jv_refc``
+     - Flat
      - 568,916
      - 253,552
      - 130
@@ -372,6 +504,7 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - +19.5
      -
    * - ``jv_ime``
+     - Flat
      - 1,207,448
      - 174,936
      - 0
@@ -379,12 +512,13 @@ figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
      - +19.2
      - 4,451
    * - ``jv_fme``
-     - stopped
-     - stopped
-     - stopped
-     - stopped
-     - stopped
-     - stopped
+     - Hierarchical
+     - killed
+     - killed
+     - killed
+     - killed
+     - killed
+     - 3,211, out of memory at 17.2 GB
 
 The ``jv_ime`` run ended during the timing of its reset paths, so its summary holds no reset figure, and its
 netlist predates the last change of the unit, which holds two output valids low during abort.
@@ -409,8 +543,8 @@ netlist predates the last change of the unit, which holds two output valids low 
      - 1
      - ``u_fifo.write_data_reg[0]`` to ``u_fifo.u_ram`` macro pin ``wdata_in[0]``
    * - ``jv_src``
-     - input ``rd_slot[3]`` to ``u_store.g_slot[0].u_slot.g_main[0].u_ram`` macro pin ``raddr_in[3]``
-     - 7
+     - input ``rd_plane[7]`` to ``u_store.g_slot[0].u_slot.g_main[0].u_ram`` macro pin ``raddr_in[3]``
+     - 15
      - ``u_busy.stat_valid`` to ``stat_valid``
    * - ``jv_frame``
      - input ``s_apb_psel`` to ``s_apb_prdata[10]``
@@ -429,9 +563,9 @@ netlist predates the last change of the unit, which holds two output valids low 
      - 5
      - ``level_wdata_reg[0]`` to ``u_levels`` macro pin ``wdata_in[0]``
    * - ``jv_xfm``
-     - ``u_core.data_s2_reg[203]`` to ``u_core.g_four[2].u_dst.pair_reg[0][54]``
-     - 39
-     - ``u_core.size_reg[6][0]`` to output ``m_size[0]``
+     - ``u_core.u_r16`` adder-tree register ``g_output[4].g_node[1].left[0]`` to ``u_core.data_s5_reg[503]``
+     - 37
+     - ``s_ready`` to output ``s_ready``
    * - ``jv_refc``
      - input ``pic_height`` to a slot RAM enable
      - 25
@@ -447,16 +581,24 @@ Known misses
 * ``jv_rc`` met BC hold by only 4.5 ps, and missed it by 1.9 ps before its record FIFO gated the RAM write data
   with the write enable. The worst hold path now runs from the FIFO's write address register to the macro's
   ``waddr_in``, against the flat 50 ps hold time of the fake macro library.
-* ``jv_ipre`` has no figure. Its synthesis ran for 5,678 s and was then killed by the machine's out-of-memory
-  handler in the flow's ABC mapping, at a peak of 10.7 GB, while a second synthesis and several testbench builds
-  shared the 23 GB of memory. It passes the flow's memory check.
-* The ``jv_stream_src`` figures are those of the unit before its LOAD learned to read only the inside of a cut
-  CTU. That change adds per-CTU read counts and edge repetition on the slot read ports, which have not been
-  timed.
-* ``jv_md``, ``jv_rec_core`` and ``jv_rec`` have not been run. Each contains ``jv_xfm``, whose synthesis alone
-  did not finish in 45 minutes on this machine. A Yosys run by hand of the steps in which the flow counts
-  memories (``read_slang`` and ``synth -run :fine`` with the flow's options) finds no array over 4,096 bits in
-  any file list, so the flow no longer refuses a unit, but these three have no timing figure yet.
+* ``jv_fme`` has no figure. Its hierarchical run was killed by the out-of-memory handler after 3,211 s, at a
+  peak of 17.2 GB, while Yosys was in the technology mapping (``techmap``) of the ``fine`` stage, before ABC.
+  Testbench and elaboration builds shared the machine at the time. The first sizing pass had finished, and 18
+  distinct modules remained of the 1,026 instances.
+* ``jv_ipre`` has no figure. Its flat synthesis ran for 5,678 s and was then killed by the machine's
+  out-of-memory handler in the flow's ABC mapping, at a peak of 10.7 GB, while a second synthesis and several
+  testbench builds shared the 23 GB of memory. It passes the flow's memory check. It has not been run with
+  hierarchical mapping.
+* ``jv_md``, ``jv_rec_core``, ``jv_rec`` and the connected ``jv_frame`` have not been run. A Yosys run by hand of
+  the steps in which the flow counts memories (``read_slang`` and ``synth -run :fine`` with the flow's options)
+  finds no array over 4,096 bits in any file list, so the flow does not refuse them, but they have no timing
+  figure yet. ``jv_xfm`` alone takes about 25 minutes of hierarchical synthesis on this machine, and each of
+  these units contains at least one copy of it.
+* The WC setup slack of ``jv_src`` is +171.7 ps, against +432.1 ps in the flat run taken before its LOAD
+  learned to read only the inside of a cut CTU. The worst path runs from the ``rd_plane`` input through the
+  clamp of a block outside the picture and the bank address of the read port in ``jv_src_store`` to the address
+  pin of a slot RAM macro (15 levels, 7 before), and it includes the 780 ps input budget. The slack is positive,
+  so no change was made.
 
 Inputs of ``jv_x4``
 ~~~~~~~~~~~~~~~~~~~
