@@ -431,14 +431,14 @@ macros, so those figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path 
      - stopped
      - stopped
      - 5,678, out of memory
-   * - ``jv_stream_src``, before LOAD shrank with cut CTUs
-     - Flat
-     - 327,564
-     - 585,169
+   * - ``jv_stream_src``
+     - Hierarchical
+     - 355,607
+     - 588,759
      - 366
-     - +24.2
+     - +172.0
      - +19.2
-     - 1,613
+     - 1,229
    * - ``jv_quant``
      - Flat
      - 138,553
@@ -546,6 +546,10 @@ netlist predates the last change of the unit, which holds two output valids low 
      - input ``rd_plane[7]`` to ``u_store.g_slot[0].u_slot.g_main[0].u_ram`` macro pin ``raddr_in[3]``
      - 15
      - ``u_busy.stat_valid`` to ``stat_valid``
+   * - ``jv_stream_src``
+     - input ``rd_plane[1]`` to ``u_store.g_slot[0].u_slot.g_main[0].u_ram`` macro pin ``raddr_in[4]``
+     - 15
+     - ``u_busy.stat_valid`` to ``stat_valid``
    * - ``jv_frame``
      - input ``s_apb_psel`` to ``s_apb_prdata[10]``
      - 3
@@ -597,8 +601,9 @@ Known misses
 * The WC setup slack of ``jv_src`` is +171.7 ps, against +432.1 ps in the flat run taken before its LOAD
   learned to read only the inside of a cut CTU. The worst path runs from the ``rd_plane`` input through the
   clamp of a block outside the picture and the bank address of the read port in ``jv_src_store`` to the address
-  pin of a slot RAM macro (15 levels, 7 before), and it includes the 780 ps input budget. The slack is positive,
-  so no change was made.
+  pin of a slot RAM macro (15 levels, 7 before), and it includes the 780 ps input budget. ``jv_stream_src``
+  shares the store, and its worst path (+172.0 ps, against +24.2 ps in its flat run before the same change) is
+  the same one. Both slacks are positive, so no change was made.
 
 Inputs of ``jv_x4``
 ~~~~~~~~~~~~~~~~~~~

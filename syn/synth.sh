@@ -123,6 +123,7 @@ figure() { sed -nE "s/^jv_$1 (.*)$/\1/p" sta.log | head -1; }
 cells=$(figure cells)
 setup=$(figure setup_slack)
 hold=$(figure hold_slack)
+
 # Take the whole unit's area, which a hierarchical report gives for the top module
 stat=$build/reports/asap7/$top/base/synth_stat.txt
 area=$(sed -nE "s/^ *Chip area for top module .*: *([0-9.]+).*$/\1/p" "$stat" | head -1)
