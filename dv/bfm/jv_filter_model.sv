@@ -144,6 +144,18 @@ module jv_filter_model
     reports.push_back(report);
   endfunction
 
+  // Queue a report of any picture and row ahead of every report not yet presented, ready at once
+  function automatic void inject_report_first(int index, int row, bit last);
+    report_t report;
+    report.index = index;
+    report.row = row;
+    report.last = last;
+    report.spurious = 1'b1;
+    report.ready_cycle = cycle;
+    if (ref_valid_reg && reports.size() > 0) reports.insert(1, report);
+    else reports.push_front(report);
+  endfunction
+
   task automatic wait_reports_drained();
     while (reports.size() != 0) @(posedge clk);
   endtask
