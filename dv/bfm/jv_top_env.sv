@@ -759,6 +759,12 @@ module jv_top_env;
     if (rst_n && recon_check_on) begin
       if (rec_in_take && rec_in_first) begin
         recon_picture++;
+
+        // Follow the size of each picture, which may change from one command to the next
+        if (recon_picture < recon_expected.size()) begin
+          picture_width = recon_expected[recon_picture].width;
+          picture_height = recon_expected[recon_picture].height;
+        end
         for (int comp = 0; comp < 3; comp++) begin
           foreach (decoded[comp][i]) decoded[comp][i] = 1'b0;
         end
