@@ -13,6 +13,8 @@ from jvmodel import clips, encoder, md, motion  # noqa: E402
 # Flips of the pan clip, whose content moves up and left, so that the vectors leave at each corner
 CORNERS = {"br": (False, False), "bl": (True, False), "tr": (False, True), "tl": (True, True)}
 
+SCENARIOS = ("normal", "abort", "reset", "axi_error", "geometry", "ref_first")
+
 
 def plusargs(arguments):
     options = {}
@@ -40,18 +42,18 @@ def flip(planes, corner):
     return result
 
 
-def make_source(folder, kind, width, height, bitdepth, frames, step, corner, seed):
-    """Write source.yuv with the pictures of the run, frame k of the clip taken as picture k / step."""
-    raw = os.path.join(folder, "clip.yuv")
+def clip_frames(folder, kind, width, height, bitdepth, frames, step, corner, seed):
+    """Frames of the run, frame k of the clip taken as picture k / step."""
+    raw = os.path.join(folder, f"clip_{width}x{height}_{bitdepth}.yuv")
     clips.make_clip(kind, width, height, bitdepth, (frames - 1) * step + 1, raw, seed)
-    source = os.path.join(folder, "source.yuv")
+    result = []
     for number in range(frames):
         planes = clips.read_frame(raw, width, height, bitdepth, number * step)
         if corner:
             planes = flip(planes, corner)
-        clips.write_frame(source, planes, bitdepth, append=number > 0)
+        result.append([np.asarray(plane, dtype=np.int64) for plane in planes])
     os.remove(raw)
-    return source
+    return result
 
 
 def intra_decisions(planes, width, height, bitdepth, budget):
@@ -65,6 +67,44 @@ def intra_decisions(planes, width, height, bitdepth, budget):
 def write_words(path, words, digits):
     with open(path, "w") as handle:
         handle.writelines(f"{int(word):0{digits}x}\n" for word in words)
+
+
+def geometry_plan(scenario, frames, width, height, bitdepth):
+    """Size and bit depth of every picture. The geometry scenario changes the size, then the bit depth."""
+    if scenario != "geometry":
+        return [(width, height, bitdepth)] * frames
+    wider = width + 64
+    other = 10 if bitdepth == 8 else 8
+    return [(width, height, bitdepth), (wider, height, bitdepth), (wider, height, other), (wider, height, other)]
+
+
+def refresh_plan(geometries, refresh_width, refresh_first):
+    """The commanded (R0, Rw) of every picture: None for the I picture and with refresh off, else a column that
+    starts at refresh_first and advances by its width at every P picture, back to 0 past the last column."""
+    plan = [None]
+    first = refresh_first
+    for width, _, _ in geometries[1:]:
+        if refresh_width == 0:
+            plan.append(None)
+            continue
+        columns = -(-width // 64)
+        if first >= columns:
+            first = 0
+        plan.append((first, refresh_width))
+        first += refresh_width
+    return plan
+
+
+def check_rate_steps(result, number):
+    """Fail unless rate control moved the QP at every CTU once its estimates count, which the run relies on."""
+    qps = [ctu["qp"] for ctu in result["ctus"]]
+    moved = all(qps[k] != qps[k - 1] for k in range(3, len(qps)))
+    progress(f"picture {number}: QP per CTU {qps}")
+    if len(qps) < 5 or not moved:
+        print(f"gen.py: picture {number}: the QP does not change at every CTU from CTU 3 on, so the run does not "
+              "exercise rate control across the refresh column")
+        return False
+    return True
 
 
 def main():
@@ -85,16 +125,26 @@ def main():
     budget = int(options.get("budget", "2900"))
     seed = int(options.get("seed", "1"))
     scenario = options.get("scenario", "normal")
-    if scenario not in ("normal", "abort"):
+    if scenario not in SCENARIOS:
         print(f"gen.py: no scenario {scenario}")
         return 2
-    frames = 3 if scenario == "abort" else int(options.get("frames", "3"))
+    rate_control = int(options.get("rate_control", "0")) != 0
+    rate_from = int(options.get("rate_from", "0"))
+    picture_bits = int(options.get("pic_bits", "1000000"))
+    refresh_width = int(options.get("refresh_width", "0"))
+    refresh_first = int(options.get("refresh_first", "0"))
+    frames = {"abort": 3, "reset": 3, "geometry": 4}.get(scenario, int(options.get("frames", "3")))
     step = int(options.get("step", "1"))
     os.makedirs(folder, exist_ok=True)
 
-    source = make_source(folder, kind, width, height, bitdepth, frames, step, corner, seed)
-    progress(f"{kind} clip {corner or ''} {width}x{height}, {bitdepth} bits, {frames} pictures, "
-             f"clip frames {step} apart")
+    # Make the frames of every picture size
+    geometries = geometry_plan(scenario, frames, width, height, bitdepth)
+    sources = {}
+    for geometry in sorted(set(geometries)):
+        sources[geometry] = clip_frames(folder, kind, *geometry, frames, step, corner, seed)
+        progress(f"{kind} clip {corner or ''} {geometry[0]}x{geometry[1]}, {geometry[2]} bits, {frames} pictures, "
+                 f"clip frames {step} apart")
+    refreshes = refresh_plan(geometries, refresh_width, refresh_first)
 
     # Command picture 0 as I and every later one as P
     sequence = encoder.Sequence()
@@ -102,37 +152,56 @@ def main():
         handle.write(f"pictures {frames}\n")
         for number in range(frames):
             began = time.monotonic()
-            src = clips.read_frame(source, width, height, bitdepth, number)
-            planes = [np.asarray(plane, dtype=np.int64) for plane in src]
+            geometry = geometries[number]
+            picture_width, picture_height, picture_depth = geometry
+            planes = sources[geometry][number]
+            clips.write_frame(os.path.join(folder, f"pic{number}_source.yuv"), planes, picture_depth)
             commanded_p = number > 0
+            refresh = refreshes[number]
+            controlled = rate_control and number >= rate_from
+            control = encoder.RateControl(qp, picture_bits, picture_depth) if controlled else None
             options = {
                 "budget": budget,
-                "decide": intra_decisions(planes, width, height, bitdepth, budget),
+                "decide": intra_decisions(planes, picture_width, picture_height, picture_depth, budget),
                 "progress": lambda text: progress(f"picture {number}: {text}"),
+                "rate_control": control,
+                "refresh": refresh,
             }
 
-            # Encode the aborted picture outside the sequence, which then loses its reference
-            if scenario == "abort" and number == 1:
-                result = encoder.encode_picture(planes, width, height, bitdepth, qp, pic_index=sequence.pic_index,
-                                                reference=sequence.reference,
+            # Encode the aborted or reset picture outside the sequence. An abort leaves the sequence without a
+            # reference, and a reset restarts it
+            if scenario in ("abort", "reset") and number == 1:
+                result = encoder.encode_picture(planes, picture_width, picture_height, picture_depth, qp,
+                                                pic_index=sequence.pic_index, reference=sequence.reference,
                                                 since_intra=sequence.since_intra + 1, **options)
-                sequence.abort()
+                if scenario == "abort":
+                    sequence.abort()
+                else:
+                    sequence = encoder.Sequence()
             else:
-                result = sequence.encode(planes, width, height, bitdepth, qp, inter=commanded_p, **options)
+                result = sequence.encode(planes, picture_width, picture_height, picture_depth, qp,
+                                         inter=commanded_p, **options)
             encoder.write_expected(result, folder, f"pic{number}_")
+            if controlled and refresh is not None and result["inter"] and not check_rate_steps(result, number):
+                return 1
 
             # Write zero motion words for every CTU of a picture carried out as I
             count = len(result["ctus"])
             if not result["inter"]:
                 write_words(os.path.join(folder, f"pic{number}_imv.hex"), [0] * (count * motion.IMV_WORDS), 10)
                 write_words(os.path.join(folder, f"pic{number}_fmv.hex"), [0] * (count * motion.PU_COUNT), 13)
-            reads = motion.window_fetch_bytes(width, height, bitdepth) if result["inter"] else 0
-            handle.write(f"picture {number} {number} {result['pic_index']} {count} {len(result['records'])} "
-                         f"{int(commanded_p)} {reads}\n")
+            reads = motion.window_fetch_bytes(picture_width, picture_height, picture_depth) if result["inter"] else 0
+            first, columns = refresh if refresh is not None else (0, 0)
+            handle.write(f"picture {number} {number * step} {result['pic_index']} {count} {len(result['records'])} "
+                         f"{int(commanded_p)} {int(result['inter'])} {reads} {int(refresh is not None)} {first} "
+                         f"{columns} {int(controlled)} {picture_bits} {picture_width} {picture_height} "
+                         f"{picture_depth}\n")
             valid = sum(1 for ctu in result["ctus"] for word in ctu.get("fmv_words", []) if word & 1)
             coded_as = "P" if result["inter"] else "I, forced" if result["forced_intra"] else "I"
-            progress(f"picture {number} ({coded_as}): {len(result['records'])} records, {valid} fractional vectors, "
-                     f"{time.monotonic() - began:.1f} s")
+            kinds = " ".join(ctu.get("kind", "intra")[0] for ctu in result["ctus"])
+            progress(f"picture {number} ({coded_as}, {picture_width}x{picture_height}, {picture_depth} bits, "
+                     f"refresh {refresh}, CTU kinds {kinds}): {len(result['records'])} records, {valid} fractional "
+                     f"vectors, {time.monotonic() - began:.1f} s")
     return 0
 
 

@@ -10,6 +10,7 @@ module tb_top_p;
   localparam longint unsigned PICTURE_STEP = 64'h100_0000;
   localparam longint unsigned PLANE_STEP = 64'h10_0000;
   localparam byte unsigned FILL = 8'hA5;
+  localparam int RESET_CYCLES = 6;
 
   // Set when this test is the one that runs, so that its monitors stay quiet otherwise
   bit active = 1'b0;
@@ -41,6 +42,15 @@ module tb_top_p;
     int ctus;
     int records;
     bit inter;
+    bit coded_p;
+    int width;
+    int height;
+    bit ten_bit;
+    bit refresh;
+    int refresh_first;
+    int refresh_width;
+    bit rate_control;
+    int picture_bits;
     longint unsigned ref_bytes;
     longint unsigned read_bytes;
     jv_frame_cmd_t cmd;
@@ -57,6 +67,7 @@ module tb_top_p;
     bit abortable;
     bit forced;
     bit aborted;
+    bit interrupted;
     int aborted_packets;
     bit done_aborted;
     int done_before_abort;
@@ -79,6 +90,9 @@ module tb_top_p;
   bit check_packet_time;
   bit check_period;
   string scenario;
+
+  // Set while a reset drops the outputs of the picture in flight
+  bit checker_pause;
 
   // Read "name value" lines of a summary file
   function automatic void read_summary(picture_c picture, string path);
@@ -165,16 +179,22 @@ module tb_top_p;
 
   // Place each picture's buffers in their own 16 MB, with strides one burst wider than the picture. A P
   // picture refers to the reconstruction of the picture before it
-  function automatic jv_frame_cmd_t command_for(int number, bit inter);
+  function automatic jv_frame_cmd_t command_for(picture_c picture);
     jv_frame_cmd_t cmd = '{default: 0};
+    int number = picture.number;
+    bit inter = picture.inter;
     longint unsigned base = PICTURE_BASE + PICTURE_STEP * longint'(number);
     longint unsigned previous = PICTURE_BASE + PICTURE_STEP * longint'(number - 1);
-    int stride = jv_min_stride(width, ten_bit) + 32;
-    cmd.width = width;
-    cmd.height = height;
-    cmd.ten_bit = ten_bit;
+    int stride = jv_min_stride(picture.width, picture.ten_bit) + 32;
+    cmd.width = picture.width;
+    cmd.height = picture.height;
+    cmd.ten_bit = picture.ten_bit;
     cmd.qp = slice_qp;
-    cmd.bits = 32'd1_000_000;
+    cmd.bits = picture.picture_bits;
+    cmd.refresh = picture.refresh;
+    cmd.refresh_first = picture.refresh_first;
+    cmd.refresh_width = picture.refresh_width;
+    cmd.rate_control = picture.rate_control;
     cmd.src_luma = base;
     cmd.src_chroma = base + PLANE_STEP;
     cmd.inter = inter;
@@ -206,23 +226,35 @@ module tb_top_p;
       picture_c picture = new();
       int number;
       int p_picture;
-      if ($fscanf(fd, "%s %d %d %d %d %d %d %d\n", word, number, picture.frame, picture.index, picture.ctus,
-                  picture.records, p_picture, picture.ref_bytes) != 8 || word != "picture" || number != i) begin
+      int refresh;
+      int rate_control;
+      int bitdepth;
+      int coded_p;
+      if ($fscanf(fd, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n", word, number, picture.frame,
+                  picture.index, picture.ctus, picture.records, p_picture, coded_p, picture.ref_bytes, refresh,
+                  picture.refresh_first, picture.refresh_width, rate_control, picture.picture_bits, picture.width,
+                  picture.height, bitdepth) != 17 || word != "picture" || number != i) begin
         fail($sformatf("plan.txt line %0d unreadable", i + 2));
         break;
       end
       picture.number = i;
       picture.inter = p_picture != 0;
-      picture.cmd = command_for(i, picture.inter);
-      picture.recon = new(width, height, ten_bit);
+      picture.coded_p = coded_p != 0;
+      picture.refresh = refresh != 0;
+      picture.rate_control = rate_control != 0;
+      picture.ten_bit = bitdepth == 10;
+      picture.cmd = command_for(picture);
+      picture.recon = new(picture.width, picture.height, picture.ten_bit);
       if (!picture.recon.read_file($sformatf("pic%0d_recon.yuv", i), 0)) fail("expected reconstruction missing");
       read_records(picture, $sformatf("pic%0d_records.txt", i));
       read_done(picture, $sformatf("pic%0d_done.hex", i));
       read_side(picture, $sformatf("pic%0d_side.hex", i));
       read_summary(picture, $sformatf("pic%0d_summary.txt", i));
       read_motion(picture, i);
-      if (picture.ctus != columns * rows) fail($sformatf("picture %0d has %0d CTUs, expected %0d", i, picture.ctus,
-                                                         columns * rows));
+      if (picture.ctus != jv_ctu_columns(picture.width) * jv_ctu_rows(picture.height)) begin
+        fail($sformatf("picture %0d has %0d CTUs, expected %0d", i, picture.ctus,
+                       jv_ctu_columns(picture.width) * jv_ctu_rows(picture.height)));
+      end
       pictures.push_back(picture);
     end
     $fclose(fd);
@@ -231,16 +263,19 @@ module tb_top_p;
   // Put the source frame in memory and fill the output buffers with a pattern that no write leaves
   function automatic void load_picture(picture_c picture);
     jv_frame_cmd_t cmd = picture.cmd;
-    int bytes = jv_bytes_per_sample(ten_bit);
-    if (!env.mem.load_picture_file("source.yuv", picture.frame, width, height, ten_bit, cmd.src_luma, cmd.src_chroma,
-                               cmd.src_luma_stride, cmd.src_chroma_stride)) begin
-      fail($sformatf("cannot load frame %0d of source.yuv", picture.frame));
+    int bytes = jv_bytes_per_sample(picture.ten_bit);
+    string path = $sformatf("pic%0d_source.yuv", picture.number);
+    if (!env.mem.load_picture_file(path, 0, picture.width, picture.height, picture.ten_bit, cmd.src_luma,
+                                   cmd.src_chroma, cmd.src_luma_stride, cmd.src_chroma_stride)) begin
+      fail($sformatf("cannot load %s", path));
     end
-    env.mem.fill(cmd.rec_luma, longint'(cmd.rec_luma_stride) * (height + 1), FILL);
-    env.mem.fill(cmd.rec_chroma, longint'(cmd.rec_chroma_stride) * (height / 2 + 1), FILL);
+    env.mem.fill(cmd.rec_luma, longint'(cmd.rec_luma_stride) * (picture.height + 1), FILL);
+    env.mem.fill(cmd.rec_chroma, longint'(cmd.rec_chroma_stride) * (picture.height / 2 + 1), FILL);
     env.mem.fill(cmd.side, 128 * (picture.ctus + 1), FILL);
-    env.flt.set_picture_size_for(picture.index, width, height);
-    if (width * bytes + 32 > int'(PLANE_STEP / longint'(height + 1))) fail("picture too large for the buffer plan");
+    env.flt.set_picture_size_for(picture.index, picture.width, picture.height);
+    if (picture.width * bytes + 32 > int'(PLANE_STEP / longint'(picture.height + 1))) begin
+      fail("picture too large for the buffer plan");
+    end
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -306,7 +341,7 @@ module tb_top_p;
   endfunction
 
   always @(posedge env.clk) begin
-    if (active) begin
+    if (active && !checker_pause) begin
       while (env.se.records.size() > 0) check_record(env.se.records.pop_front());
     end
   end
@@ -342,7 +377,7 @@ module tb_top_p;
   endfunction
 
   always @(posedge env.clk) begin
-    if (active) begin
+    if (active && !checker_pause) begin
       while (done_seen < env.flt.done_log.size()) begin
         check_done(env.flt.done_log[done_seen].data);
         done_seen++;
@@ -397,12 +432,21 @@ module tb_top_p;
   endfunction
 
   // The CTU of a descriptor as a position in the expected words, -1 for a picture index outside the plan
-  function automatic int motion_ctu(logic [`JV_DESC_W-1:0] desc);
+  // Pictures before a reset are left out, because the picture index starts again at 0
+  int motion_first;
+
+  function automatic picture_c picture_of(logic [`JV_DESC_W-1:0] desc);
     int index = int'(desc[`JV_DESC_PIC]);
-    foreach (pictures[i]) begin
-      if (pictures[i].index == index) return motion_start[i] + int'(desc[`JV_DESC_ADDR]);
+    for (int i = motion_first; i < pictures.size(); i++) begin
+      if (pictures[i].index == index) return pictures[i];
     end
-    return -1;
+    return null;
+  endfunction
+
+  function automatic int motion_ctu(logic [`JV_DESC_W-1:0] desc);
+    picture_c picture = picture_of(desc);
+    if (picture == null) return -1;
+    return motion_start[picture.number] + int'(desc[`JV_DESC_ADDR]);
   endfunction
 
   function automatic string ctu_text(logic [`JV_DESC_W-1:0] desc);
@@ -441,6 +485,9 @@ module tb_top_p;
           for (int pu = 0; pu < IMV_WORDS; pu++) begin
             automatic logic [`JV_IMV_W-1:0] got = imv_words[pu*`JV_IMV_W+:`JV_IMV_W];
             automatic logic [`JV_IMV_W-1:0] want = expected_imv[IMV_WORDS * ctu + pu];
+            if (pu < `JV_PU_COUNT && got[`JV_IMV_VALID]) begin
+              check_clean(refine_ctu, pu, 4 * int'($signed(got[`JV_IMV_X])), "integer");
+            end
             env.checks++;
             if (got !== want) begin
               imv_mismatches++;
@@ -471,7 +518,10 @@ module tb_top_p;
           for (int pu = 0; pu < `JV_PU_COUNT; pu++) begin
             automatic logic [`JV_FMV_W-1:0] want = expected_fmv[`JV_PU_COUNT * ctu + pu];
             env.checks++;
-            if (fmv_got[pu][0]) vectors_seen++;
+            if (fmv_got[pu][0]) begin
+              vectors_seen++;
+              check_clean(fme_ctu, pu, int'($signed(fmv_got[pu][`JV_FMV_X])), "fractional");
+            end
             if (fmv_got[pu] !== want) begin
               fmv_mismatches++;
               if (fmv_mismatches <= 8) begin
@@ -485,21 +535,145 @@ module tb_top_p;
     end
   end
 
+
+  // ---------------------------------------------------------------------------------------------
+  // Clean-area limit of the CTUs left of the refresh column, on every integer and fractional vector
+  // ---------------------------------------------------------------------------------------------
+
+  longint unsigned clean_vectors;
+  longint unsigned clean_near;
+  longint unsigned clean_errors;
+
+  // Position and size of a PU in its CTU: the 64x64 PU, then the 32x32, 16x16 and 8x8 PUs, each in z-order
+  function automatic void pu_place(int pu, output int x, output int y, output int size);
+    int k;
+    if (pu == 0) begin
+      k = 0;
+      size = 64;
+    end else if (pu < 5) begin
+      k = pu - 1;
+      size = 32;
+    end else if (pu < 21) begin
+      k = pu - 5;
+      size = 16;
+    end else begin
+      k = pu - 21;
+      size = 8;
+    end
+    x = 0;
+    y = 0;
+    for (int level = 0; level < 3; level++) begin
+      x += ((k >> (2 * level)) & 1) << level;
+      y += ((k >> (2 * level + 1)) & 1) << level;
+    end
+    x *= size;
+    y *= size;
+  endfunction
+
+  // The last column that the luma 8-tap filter (4 samples right of the integer position) and the chroma 4-tap
+  // filter (2 samples right) read must lie left of the columns that the in-loop filter can change from across
+  // Xc. Luma deblocking reads and changes the 4 columns left of Xc and chroma deblocking 1, and SAO spreads each
+  // by one more column.
+  function automatic void check_clean(logic [`JV_DESC_W-1:0] desc, int pu, int mvx, string kind);
+    picture_c picture = picture_of(desc);
+    int column = int'(desc[`JV_DESC_COL]);
+    int clean_x;
+    int x;
+    int y;
+    int size;
+    int luma_last;
+    int chroma_last;
+    if (picture == null || !picture.coded_p || !picture.refresh || column >= picture.refresh_first) return;
+    clean_x = 64 * picture.refresh_first;
+    pu_place(pu, x, y, size);
+    x += 64 * column;
+    luma_last = x + size - 1 + (mvx >>> 2) + ((mvx & 3) != 0 ? 4 : 0);
+    chroma_last = x / 2 + size / 2 - 1 + (mvx >>> 3) + ((mvx & 7) != 0 ? 2 : 0);
+    clean_vectors++;
+    env.checks++;
+    if (luma_last > clean_x - 5 - 1 || chroma_last > clean_x / 2 - 2 - 1) begin
+      clean_errors++;
+      fail($sformatf("clean %s PU %0d (%0dx%0d at x %0d) has the %s vector x %0d quarter samples, which reads luma column %0d and chroma column %0d, clean edge %0d",
+                     ctu_text(desc), pu, size, size, x, kind, mvx, luma_last, chroma_last, clean_x));
+    end
+    if (luma_last > clean_x - 6 - 8) clean_near++;
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Reference reads on AXI ID 0 of each picture, counted from its pic_start
   // ---------------------------------------------------------------------------------------------
 
   int read_picture;
 
+  // First picture after the last reset
+  int read_first;
+
   always @(posedge env.clk) begin
     if (!env.rst_n) begin
-      read_picture <= -1;
+      read_picture <= read_first - 1;
     end else if (active) begin
       if (pic_start) read_picture <= read_picture + 1;
       if (env.m_axi_arvalid && env.m_axi_arready && env.m_axi_arid == 0) begin
-        if (read_picture < 0 || read_picture >= pictures.size()) fail("a reference read outside a picture");
-        else pictures[read_picture].read_bytes += 32 * (longint'(env.m_axi_arlen) + 1);
+        if (read_picture < 0 || read_picture >= pictures.size()) begin
+          fail("a reference read outside a picture");
+        end else begin
+          pictures[read_picture].read_bytes += 32 * (longint'(env.m_axi_arlen) + 1);
+          check_reported(pictures[read_picture], env.m_axi_araddr,
+                         env.m_axi_araddr + 32 * (longint'(env.m_axi_arlen) + 1) - 1);
+        end
       end
+    end
+  end
+
+  // Rows reported on s_ref_* per picture index. A reset or an abort drops the reports of every picture.
+  bit reported [int][int];
+  longint unsigned reference_reads_checked;
+
+  always @(posedge env.clk) begin
+    if (!env.rst_n) begin
+      reported.delete();
+    end else if (active && env.s_ref_tvalid && env.s_ref_tready) begin
+      reported[int'(env.s_ref_tdata[`JV_REF_PIC])][int'(env.s_ref_tdata[`JV_REF_ROW])] = 1'b1;
+    end
+  end
+
+  // A reference read must lie in CTU rows that the filter engine has reported for the reference picture
+  function automatic void check_reported(picture_c picture, longint unsigned first, longint unsigned last);
+    picture_c reference;
+    jv_frame_cmd_t cmd = picture.cmd;
+    longint unsigned addresses [2] = '{first, last};
+    if (picture.number == 0 || cmd.ref_complete) return;
+    reference = pictures[picture.number - 1];
+    foreach (addresses[i]) begin
+      int row;
+      longint unsigned address = addresses[i];
+      if (address >= cmd.ref_luma && address < cmd.ref_luma + longint'(cmd.ref_luma_stride) * picture.height) begin
+        row = int'((address - cmd.ref_luma) / cmd.ref_luma_stride) / 64;
+      end else if (address >= cmd.ref_chroma &&
+                   address < cmd.ref_chroma + longint'(cmd.ref_chroma_stride) * picture.height / 2) begin
+        row = int'((address - cmd.ref_chroma) / cmd.ref_chroma_stride) / 32;
+      end else begin
+        fail($sformatf("picture %0d reads %h on ID 0, outside its reference planes", picture.number, address));
+        return;
+      end
+      reference_reads_checked++;
+      env.checks++;
+      if (!(reported.exists(reference.index) && reported[reference.index].exists(row))) begin
+        fail($sformatf("picture %0d reads %h in CTU row %0d of its reference (index %0d) before that row was reported",
+                       picture.number, address, row, reference.index));
+      end
+    end
+  endfunction
+
+  // Count write bursts in flight
+  int writes_in_flight;
+
+  always @(posedge env.clk) begin
+    if (!env.rst_n) begin
+      writes_in_flight <= 0;
+    end else begin
+      writes_in_flight <= writes_in_flight + int'(env.m_axi_awvalid && env.m_axi_awready) -
+                          int'(env.m_axi_bvalid && env.m_axi_bready);
     end
   end
 
@@ -694,7 +868,7 @@ module tb_top_p;
     env.section = "registers";
     foreach (worst[stage]) worst[stage] = 0;
     foreach (pictures[i]) begin
-      if (!pictures[i].aborted) begin
+      if (!pictures[i].aborted && !pictures[i].interrupted && i >= read_first) begin
         for (int stage = 0; stage < 5; stage++) begin
           if (pictures[i].stage_max[stage] > worst[stage]) worst[stage] = pictures[i].stage_max[stage];
         end
@@ -720,7 +894,8 @@ module tb_top_p;
 
   task automatic check_picture(picture_c picture);
     env.section = $sformatf("picture %0d outputs", picture.number);
-    env.check_recon(picture.cmd, picture.recon, picture.number, width, height, ten_bit, FILL, 0, picture.ctus - 1);
+    env.check_recon(picture.cmd, picture.recon, picture.number, picture.width, picture.height, picture.ten_bit, FILL,
+                    0, picture.ctus - 1);
     env.check_side(picture.cmd.side, picture.side, picture.number, picture.ctus, FILL, 0, picture.ctus - 1);
     env.report_packets(picture.index, picture.number, picture.beats_max, check_packet_time);
   endtask
@@ -730,6 +905,10 @@ module tb_top_p;
   // ---------------------------------------------------------------------------------------------
 
   task automatic run_normal();
+    run_normal_with(5'h0);
+  endtask
+
+  task automatic run_normal_with(logic [4:0] err_cause);
     program_block();
     foreach (pictures[i]) begin
       if (i >= `JV_QUEUE_DEPTH) wait_picture(pictures[i - `JV_QUEUE_DEPTH], i - `JV_QUEUE_DEPTH + 1);
@@ -737,7 +916,7 @@ module tb_top_p;
     end
     foreach (pictures[i]) wait_picture(pictures[i], i + 1);
     foreach (pictures[i]) check_picture(pictures[i]);
-    check_completion(pictures[pictures.size() - 1], pictures.size(), 5'h0);
+    check_completion(pictures[pictures.size() - 1], pictures.size(), err_cause);
   endtask
 
   task automatic wait_abort_done();
@@ -754,12 +933,36 @@ module tb_top_p;
     end
   endtask
 
-  // Abort a P picture once a CTU is done and reference reads are in flight, then run a P command that the
-  // invalid reference turns into an I picture
+  // Bit counts on s_bits_* per picture index
+  int counts_sent [int];
+
+  always @(posedge env.clk) begin
+    if (!env.rst_n) begin
+      counts_sent.delete();
+    end else if (active && env.s_bits_tvalid && env.s_bits_tready) begin
+      automatic int index = int'(env.s_bits_tdata[`JV_BITS_PIC]);
+      counts_sent[index] = counts_sent.exists(index) ? counts_sent[index] + 1 : 1;
+    end
+  end
+
+  // CTU packets of a picture index that the sink has taken whole and not yet counted
+  function automatic int counts_lagging(int index);
+    int complete = 0;
+    foreach (env.se.ctu_log[i]) begin
+      if (env.se.ctu_log[i].index == index && env.se.ctu_log[i].complete) complete++;
+    end
+    return complete - (counts_sent.exists(index) ? counts_sent[index] : 0);
+  endfunction
+
+  // Abort a P picture once a CTU is done while reference reads, write bursts and bit counts of finished CTUs
+  // are all outstanding, then run a P command that the invalid reference turns into an I picture
   task automatic run_abort();
     picture_c first = pictures[0];
     picture_c second = pictures[1];
     picture_c third = pictures[2];
+    int lagging;
+    int counted;
+    int late;
     second.abortable = 1'b1;
     third.forced = 1'b1;
     program_block();
@@ -767,12 +970,20 @@ module tb_top_p;
     push_picture(second);
     wait_picture(first, 1);
     while (done_position < second.done_start + 1) @(posedge env.clk);
-    while (reference_reads == 0 && done_position < second.done_start + second.ctus - 1) @(posedge env.clk);
+    while ((reference_reads == 0 || writes_in_flight == 0 || counts_lagging(second.index) == 0) &&
+           done_position < second.done_start + second.ctus - 1) begin
+      @(posedge env.clk);
+    end
     env.section = "abort";
-    $display("[%0d] abort with %0d reference reads in flight, %0d done records and %0d records in", env.cycle,
-             reference_reads, done_position - second.done_start, record_position - second.record_start);
-    env.checks++;
+    lagging = counts_lagging(second.index);
+    counted = counts_sent.exists(second.index) ? counts_sent[second.index] : 0;
+    $display("[%0d] abort with %0d reference reads and %0d write bursts in flight, %0d bit counts outstanding, %0d done records and %0d records in",
+             env.cycle, reference_reads, writes_in_flight, lagging, done_position - second.done_start,
+             record_position - second.record_start);
+    env.checks += 3;
     if (reference_reads == 0) fail("no reference read in flight at the abort, the picture is too small");
+    if (writes_in_flight == 0) fail("no write burst in flight at the abort, the picture is too small");
+    if (lagging == 0) fail("no bit count of a finished CTU outstanding at the abort");
     write_reg(`JV_REG_CTRL, 32'h1);
     wait_abort_done();
     repeat (4) @(posedge env.clk);
@@ -785,16 +996,146 @@ module tb_top_p;
              second.aborted_packets, second.done_before_abort);
     check_picture(first);
     if (second.done_before_abort > 0) begin
-      env.check_recon(second.cmd, second.recon, second.number, width, height, ten_bit, FILL,
+      env.check_recon(second.cmd, second.recon, second.number, second.width, second.height, second.ten_bit, FILL,
                       0, second.done_before_abort - 1);
       env.check_side(second.cmd.side, second.side, second.number, second.ctus, FILL, 0, second.done_before_abort - 1);
     end
 
-    // The next P command runs as an I picture and matches the model
+    // The next P command runs as an I picture and matches the model, while the late counts are dropped without
+    // an error. With rate control on, a late count booked against it would also move its QPs.
     push_picture(third);
     wait_picture(third, 2);
+    late = (counts_sent.exists(second.index) ? counts_sent[second.index] : 0) - counted;
+    $display("[%0d] %0d bit counts of aborted picture %0d arrived after the abort", env.cycle, late, second.index);
+    env.checks++;
+    if (late == 0) fail("no bit count of the aborted picture came after the abort");
     check_picture(third);
     check_completion(third, 2, 5'h0);
+  endtask
+
+  // Reset once a CTU of the P picture is done while reference reads and write bursts are in flight. The picture
+  // index starts again at 0 and no reference is valid, so the next P command runs as an I picture.
+  task automatic run_reset();
+    picture_c first = pictures[0];
+    picture_c second = pictures[1];
+    picture_c third = pictures[2];
+    third.forced = 1'b1;
+    program_block();
+    push_picture(first);
+    push_picture(second);
+    wait_picture(first, 1);
+    while (done_position < second.done_start + 1) @(posedge env.clk);
+    while ((reference_reads == 0 || writes_in_flight == 0) && done_position < second.done_start + second.ctus - 1) begin
+      @(posedge env.clk);
+    end
+    env.section = "reset";
+    $display("[%0d] reset with %0d reference reads and %0d write bursts in flight, %0d done records and %0d records in",
+             env.cycle, reference_reads, writes_in_flight, done_position - second.done_start,
+             record_position - second.record_start);
+    env.checks += 2;
+    if (reference_reads == 0) fail("no reference read in flight at the reset, the picture is too small");
+    if (writes_in_flight == 0) fail("no write burst in flight at the reset, the picture is too small");
+    @(negedge env.clk);
+    checker_pause = 1'b1;
+    while (env.se.records.size() > 0) check_record(env.se.records.pop_front());
+    while (done_seen < env.flt.done_log.size()) begin
+      check_done(env.flt.done_log[done_seen].data);
+      done_seen++;
+    end
+    second.interrupted = 1'b1;
+    motion_first = third.number;
+    read_first = third.number;
+    env.assert_reset();
+    repeat (RESET_CYCLES) @(posedge env.clk);
+
+    // Resume the checkers at the next picture, then access APB in the first cycle after reset
+    env.se.records.delete();
+    done_seen = env.flt.done_log.size();
+    record_position = third.record_start;
+    done_position = third.done_start;
+    env.release_reset();
+    checker_pause = 1'b0;
+    env.apb_immediate();
+    expect_reg("ID in the first cycle after reset", `JV_REG_ID, `JV_ID_VALUE);
+    expect_reg("STATUS after reset", `JV_REG_STATUS, 32'h0);
+    expect_reg("PIC_DONE_COUNT after reset", `JV_REG_PIC_DONE_COUNT, 32'h0);
+    check_picture(first);
+
+    // The P command after the reset matches the model as an I picture with index 0
+    program_block();
+    push_picture(third);
+    wait_picture(third, 1);
+    check_picture(third);
+    check_completion(third, 1, 5'h0);
+  endtask
+
+  // Answer reference reads of the P picture in luma line 8 of CTU column 1 with SLVERR and the side-data write of
+  // its CTU 1 with DECERR. The data is used as returned, so every output still matches the model.
+  task automatic run_axi_error();
+    picture_c second = pictures[1];
+    int bytes = jv_bytes_per_sample(second.ten_bit);
+    longint unsigned read_low;
+    longint unsigned read_high;
+    longint unsigned write_low;
+    logic [31:0] low_word;
+    logic [31:0] high_word;
+    longint unsigned error_address;
+    logic [`JV_DONE_DATA_W-1:0] flagged;
+    if (second.ctus < 2 || !second.coded_p) begin
+      fail("the error scenario needs a P picture of at least two CTUs");
+      return;
+    end
+    read_low = second.cmd.ref_luma + 8 * second.cmd.ref_luma_stride + 64 * bytes;
+    read_high = read_low + 64 * bytes - 1;
+    write_low = second.cmd.side + 128;
+    env.mem.add_error_range(read_low, read_high, JV_RESP_SLVERR, 1'b1, 1'b0);
+    env.mem.add_error_range(write_low, write_low + 127, JV_RESP_DECERR, 1'b0, 1'b1);
+    flagged = expected_done[second.done_start + 1];
+    flagged[`JV_DONE_ERROR] = 1'b1;
+    expected_done[second.done_start + 1] = flagged;
+    $display("errors: reads of %h..%h answer SLVERR, writes of %h..%h DECERR", read_low, read_high, write_low,
+             write_low + 127);
+    run_normal_with(5'b00011);
+
+    // The reference read comes first, so ERR_ADDR holds the address of a burst that covers it
+    read_reg(`JV_REG_ERR_ADDR_LO, low_word);
+    read_reg(`JV_REG_ERR_ADDR_HI, high_word);
+    error_address = {high_word[7:0], low_word};
+    env.checks += 2;
+    if (error_address > read_high || error_address + 16 * 32 <= read_low) begin
+      fail($sformatf("ERR_ADDR %h is no burst over the read error at %h..%h", error_address, read_low, read_high));
+    end
+    if (env.mem.rd_error_bursts[0] == 0 || env.mem.wr_error_bursts[3] == 0) begin
+      fail($sformatf("%0d reference reads and %0d side-data writes were answered with an error, expected some of each",
+                     env.mem.rd_error_bursts[0], env.mem.wr_error_bursts[3]));
+    end
+    $display("ERR_ADDR %h, %0d reference read bursts and %0d side-data write bursts answered with an error",
+             error_address, env.mem.rd_error_bursts[0], env.mem.wr_error_bursts[3]);
+  endtask
+
+  // Report every row of the P picture being encoded ahead of the reference rows, which the filter engine holds
+  // back, so that the reference reads must wait for the reference's own reports
+  int pic_starts;
+
+  always @(posedge env.clk) begin
+    if (!env.rst_n) pic_starts <= 0;
+    else if (active && pic_start) pic_starts <= pic_starts + 1;
+  end
+
+  task automatic report_current_first();
+    picture_c second = pictures[1];
+    int rows_of = jv_ctu_rows(second.height);
+    int reference_rows = 0;
+    while (pic_starts < 2) @(posedge env.clk);
+    env.section = "reports";
+    for (int row = 0; row < rows_of; row++) begin
+      if (reported.exists(pictures[0].index) && reported[pictures[0].index].exists(row)) reference_rows++;
+    end
+    for (int row = rows_of - 1; row >= 0; row--) env.flt.inject_report_first(second.index, row, row == rows_of - 1);
+    $display("[%0d] picture %0d started with %0d of %0d reference rows reported, its own %0d rows reported first",
+             env.cycle, second.number, reference_rows, rows_of, rows_of);
+    env.checks++;
+    if (reference_rows == rows_of) fail("every reference row was reported before the P picture started");
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -827,6 +1168,13 @@ module tb_top_p;
     imv_mismatches = 0;
     fmv_mismatches = 0;
     vectors_seen = 0;
+    checker_pause = 1'b0;
+    motion_first = 0;
+    read_first = 0;
+    clean_vectors = 0;
+    clean_near = 0;
+    clean_errors = 0;
+    reference_reads_checked = 0;
     columns = jv_ctu_columns(width);
     rows = jv_ctu_rows(height);
     read_plan();
@@ -842,10 +1190,24 @@ module tb_top_p;
     env.power_up();
 
     foreach (pictures[i]) load_picture(pictures[i]);
+
+    // Hold the sink for a programmed stall inside the first P picture
+    if (jv_plusarg_int("stall_p_ctu", -1) >= 0 && pictures.size() > 1) begin
+      env.se.add_stall_at_ctu(pictures[1].index, jv_plusarg_int("stall_p_ctu", -1),
+                              jv_plusarg_int("stall_p_len", 10000));
+    end
     if (env.failures == 0) begin
       case (scenario)
-        "normal": run_normal();
+        "normal", "geometry": run_normal();
         "abort": run_abort();
+        "reset": run_reset();
+        "axi_error": run_axi_error();
+        "ref_first": begin
+          fork
+            report_current_first();
+          join_none
+          run_normal();
+        end
         default: fail($sformatf("unknown scenario %s", scenario));
       endcase
     end
@@ -873,22 +1235,43 @@ module tb_top_p;
       int ctus;
       ctus = 0;
       foreach (pictures[i]) ctus += pictures[i].ctus;
-      if (scenario == "normal" && (imv_ctus_checked != ctus || fmv_ctus_checked != ctus)) begin
+      if ((scenario == "normal" || scenario == "geometry" || scenario == "axi_error" || scenario == "ref_first") &&
+          (imv_ctus_checked != ctus || fmv_ctus_checked != ctus)) begin
         fail($sformatf("motion words of %0d and %0d CTUs compared, the plan has %0d", imv_ctus_checked,
                        fmv_ctus_checked, ctus));
       end
+    end
+
+    // Clean-area limits and reported rows
+    $display("clean CTUs: %0d vectors checked against the clean edge, %0d of them within 8 samples of it, %0d past it",
+             clean_vectors, clean_near, clean_errors);
+    $display("reference reads: %0d burst ends checked against the reported rows", reference_reads_checked);
+    foreach (pictures[i]) begin
+      env.checks++;
+      if (pictures[i].coded_p && pictures[i].refresh && pictures[i].refresh_first > 0 && clean_vectors == 0) begin
+        fail($sformatf("picture %0d has clean CTUs, but no vector of them was checked", i));
+      end
+      if (pictures[i].coded_p && !pictures[i].aborted && !pictures[i].interrupted &&
+          reference_reads_checked == 0) begin
+        fail("no reference read was checked against the reported rows");
+      end
+    end
+    if (jv_plusarg_int("stall_p_ctu", -1) >= 0) begin
+      env.checks++;
+      $display("sink stall: %0d cycles with tready held low", env.se.stall_cycles);
+      if (env.se.stall_cycles < jv_plusarg_int("stall_p_len", 10000)) fail("the programmed sink stall did not run");
     end
 
     // Reference reads of each picture against the reference size and the model's fetch plan
     foreach (pictures[i]) begin
       longint unsigned size;
       real ratio;
-      size = longint'(width) * height * 3 / 2 * jv_bytes_per_sample(ten_bit);
+      size = longint'(pictures[i].width) * pictures[i].height * 3 / 2 * jv_bytes_per_sample(pictures[i].ten_bit);
       ratio = real'(pictures[i].read_bytes) / real'(size);
       env.checks += 2;
       $display("picture %0d (%s): %0d bytes read on ID 0, %0.3f times the reference, model %0d bytes", i,
                pictures[i].inter ? "P" : "I", pictures[i].read_bytes, ratio, pictures[i].ref_bytes);
-      if (!pictures[i].aborted && pictures[i].read_bytes != pictures[i].ref_bytes) begin
+      if (!pictures[i].aborted && !pictures[i].interrupted && pictures[i].read_bytes != pictures[i].ref_bytes) begin
         fail($sformatf("picture %0d read %0d bytes on ID 0, the model fetches %0d", i, pictures[i].read_bytes,
                        pictures[i].ref_bytes));
       end
