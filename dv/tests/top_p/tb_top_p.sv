@@ -1256,10 +1256,18 @@ module tb_top_p;
         fail("no reference read was checked against the reported rows");
       end
     end
-    if (jv_plusarg_int("stall_p_ctu", -1) >= 0) begin
+    // The stalled CTU packet must span the programmed stall
+    if (jv_plusarg_int("stall_p_ctu", -1) >= 0 && pictures.size() > 1) begin
+      longint unsigned span = 0;
+      foreach (env.se.ctu_log[i]) begin
+        if (env.se.ctu_log[i].index == pictures[1].index && env.se.ctu_log[i].address == jv_plusarg_int("stall_p_ctu", -1)) begin
+          span = env.se.ctu_log[i].last_cycle - env.se.ctu_log[i].first_cycle + 1;
+        end
+      end
       env.checks++;
-      $display("sink stall: %0d cycles with tready held low", env.se.stall_cycles);
-      if (env.se.stall_cycles < jv_plusarg_int("stall_p_len", 10000)) fail("the programmed sink stall did not run");
+      $display("sink stall: CTU %0d of picture 1 took %0d cycles, %0d cycles with tready low in the run",
+               jv_plusarg_int("stall_p_ctu", -1), span, env.se.stall_cycles);
+      if (span < jv_plusarg_int("stall_p_len", 10000)) fail("the programmed sink stall did not hold the CTU's packet");
     end
 
     // Reference reads of each picture against the reference size and the model's fetch plan
