@@ -5,8 +5,8 @@ The plan was reviewed by working concrete cases through it: operations that meet
 queues, errors and resets in mid-operation, and the cycle budgets. Each fault below was shown with its failing
 case, and the plan was changed to fix it. The fixes are part of the interface specification and the encoding
 specification. The interfaces of the reference window and of the motion-search units were reviewed the same way
-before those units were built, and their findings close the table. A covering test that does not exist yet is
-marked "Not yet run", with the run that is planned for it.
+before those units were built, and their findings close the table. Where no test covers a finding yet, its row
+says why.
 
 .. list-table:: Design review findings
    :header-rows: 1
@@ -27,8 +27,10 @@ marked "Not yet run", with the run that is planned for it.
        complete flag, and check that no column is granted before its rows are reported, with every read
        compared with the model. Top level: every ``top_p`` run queues an I picture and P pictures back to back
        while the filter-engine model reports each row after its done records, and
-       ``top_p/late_rows_10b_q22_three`` reports them 2,000 to 8,000 cycles late. Every motion word and the
-       bytes read on ID 0 are compared with the model
+       ``top_p/late_rows_10b_q22_three`` reports them 2,000 to 8,000 cycles late. ``top_p/ref_first_8b_q30``
+       holds the reference rows back 15,000 to 20,000 cycles and reports the rows of the P picture being coded
+       first. Every ``top_p`` run checks that each reference read lies in a CTU row already reported for the
+       reference, and compares every motion word and the bytes read on ID 0 with the model
    * - In the stream build, row ``r`` needs line 63 of row ``r - 1`` as above neighbors, but that line lives in
        the row-store half that row ``r + 1`` is written into. A back-to-back source or a 12,000-cycle sink
        stall lets row ``r + 1`` overwrite it before the last CTUs of row ``r`` are loaded.
@@ -37,8 +39,8 @@ marked "Not yet run", with the run that is planned for it.
        half is freed only when every CTU of its row is loaded.
      - Unit level: the ``stream`` runs ``sink_stall_s16`` and ``sink_stall_48_s17`` hold one CTU for 12,000
        cycles mid-row under a back-to-back source and compare every slot with the model, and ``make formal``
-       (``stream``) proves that no row half is written before LOAD frees it. Planned at the top level: the
-       same cases in ``jv_stream``
+       (``stream``) proves that no row half is written before LOAD frees it. The top-level case waits for the
+       stream build's top level ``jv_stream``, which is not built
    * - The first 32x32 CU of a CTU is skip and the second carries the QP delta, so a decoder gives the skip CU
        the predicted QP, not the CTU's QP. Ten CTUs without residual while rate control steps down by 3 leave a
        delta of -30 at 8 bits, outside -26 to 25.
@@ -48,8 +50,9 @@ marked "Not yet run", with the run that is planned for it.
      - Unit level: the ``rec_syntax`` runs of CTUs without residual, with QPs from -12 to 51, check the coded
        delta and the side-data QP against the model, whose own tests cover the worked cases. At the top level,
        every ``top_intra`` run compares the records and the side-data QP of ``jv_frame`` with the model at slice
-       QPs from -12 to 51, with one QP per picture because rate control is not built. The case with skip CUs
-       waits for inter prediction
+       QPs from -12 to 51, and ``top_intra/rc_on_8b_q30`` and ``top_p/refresh_rc_8b_q30`` do so with rate
+       control moving the QP at every CTU from the fourth on. The case with skip CUs waits for inter
+       decisions, because ``jv_md`` decides every CU as intra
    * - An abort at CTU 998 while bit counts lag to CTU 992. The late counts of CTUs 993 to 998 are booked
        against the next picture, and the filter engine waits for the rest of the aborted picture.
      - Medium-high
@@ -59,7 +62,11 @@ marked "Not yet run", with the run that is planned for it.
        aborted picture without error and checks the abort record. ``top_intra/abort_8b_q22`` aborts a
        twelve-CTU picture after its first CTU is done, with reads in flight and the sink's bit counts lagging by
        up to three CTUs. It checks the done records before the abort record, the abort PIC_END, the memory of
-       every acknowledged CTU, no bit-count error, and a following picture against the model
+       every acknowledged CTU, no bit-count error, and a following picture against the model.
+       ``top_p/abort_8b_q30`` aborts a P picture while reference reads, write bursts and bit counts of finished
+       CTUs are all outstanding and requires late counts of the aborted picture after the abort.
+       ``top_p/abort_lag_rc_10b_q30`` does the same with counts lagging by up to six CTUs and rate control on in
+       the next picture, whose QPs a late count booked against it would move
    * - A P picture at 1280x720 after a 1920x1080 picture reads a crop of the old reference, and a width of
        4096 overruns the line buffers.
      - Medium
@@ -67,15 +74,16 @@ marked "Not yet run", with the run that is planned for it.
        picture, with a status flag, when its size or bit depth changed or no valid reference exists. Rate
        control restarts from the slice QP at every picture.
      - ``top_regs/commands_s3`` checks every command rule at both boundaries, and ``top_regs/picture_s4`` a P
-       command after reset carried out as I. Size and bit-depth changes between P pictures and a P command after
-       an abort need a completing picture: not yet run
+       command after reset carried out as I. ``top_p/geometry_8b_q30`` runs a P command after a size change and
+       one after a bit-depth change, both carried out as I, then a P picture, and ``top_p/abort_8b_q30`` and
+       ``top_p/reset_10b_q37`` a P command after an abort and after a reset, each compared with the model
    * - The 48-line last row of a 2160-line picture lands 136,500 cycles after row 32, while row 32 still needs
        about 174,000 cycles, so the last row's last syntax element leaves about 28,000 cycles late.
      - High: the latency target is missed on every 4K60 picture
      - Mode decision's budget scales with the CTU's valid 8x8 blocks and the other stages shrink with the CTU.
        The last row starts on the picture's last line.
-     - Not yet run. Planned: a stream test that keeps the 4K60 ratio of line time to CTU time, with a 48-line
-       last row, measuring the latency of every row
+     - None yet, because the case needs the stream build's top level ``jv_stream``, which is not built. At unit
+       level the ``stream`` runs with 48-line last rows start the last row on the picture's last line
    * - SEARCH also reads the decimated window columns, so the four stages hold all nine column slots and each
        column is fetched only after RECON frees one. With 1.5 us of memory latency the pipeline falls below
        one CTU per 3,000 cycles while the busy-cycle assertions, which exclude AXI waits, still pass.
@@ -85,9 +93,11 @@ marked "Not yet run", with the run that is planned for it.
        cycles of read latency, and the largest grant wait once the pipeline is full is 2 cycles. Top level:
        ``top_p`` ``long_runs`` run ``lat576_8b_q30`` waits at most 1 cycle for a grant at 576 cycles of read
        latency once the pipeline is full, with a memory that accepts 64 outstanding reads. There every stage
-       boundary takes a CTU every 2,874 to 2,878 cycles, as at the default latency (``period``, run
-       ``pan_lat576_8b_q30`` and the long runs). The largest gap between two done records is 3,473 cycles,
-       because RECON's busy count varies by CTU (README known issues)
+       boundary takes a CTU every 2,874 to 2,878 cycles, as at the default latency (``period`` long runs
+       ``lat576_8b_q30``, ``lat_default_8b_q30`` and ``pan_lat576_8b_q30``, run by ``make test-long``). The
+       largest gap between two done records is 3,473 cycles, because RECON's busy count varies by CTU (README
+       known issues). In ``make test`` the unit run above covers the latency and ``period/intra_640_8b_q30``
+       the interval checks at the top level
    * - In DECIDE, engine A takes 16 residual samples a cycle, jv_fme reads every PU's luma and chroma, and the
        intra candidates need source neighbors, about 58,000 samples in 2,900 cycles through a 32-sample port.
      - Low: pass 2 is cut short on intra content
@@ -121,7 +131,7 @@ marked "Not yet run", with the run that is planned for it.
        picture's last row starts on the picture's last line.
      - Unit level: the ``stream`` run ``row_end_stall_s5`` stalls the source for 500 cycles before the CbCr line
        that ends each row and compares every slot with the model, and the proof and the checker show that LOAD
-       reads only a complete half. Planned at the top level: the same case in ``jv_stream``
+       reads only a complete half. The top-level case waits for ``jv_stream``, which is not built
    * - A low budget register, or a partial CTU whose scaled budget no longer covers the FME lead and the
        closing decision, stops mode decision inside pass 1, so some CUs have no evaluated option.
      - High: no defined decision for those CUs
@@ -139,8 +149,8 @@ marked "Not yet run", with the run that is planned for it.
      - The above-line buffer holds three luma and CbCr line pairs in a ring, and a pair is freed only when
        every CTU of the row below it has been loaded.
      - Unit level: ``sink_stall_s16`` and ``sink_stall_48_s17`` (as above), and ``make formal`` (``stream``)
-       proves that no above-line pair is written while held. Planned at the top level: the same cases in
-       ``jv_stream``
+       proves that no above-line pair is written while held. The top-level case waits for ``jv_stream``, which
+       is not built
    * - Rate control uses whatever bit counts have arrived when it chooses a CTU's QP, so the latency of the
        CABAC engine changes the chosen QPs and no untimed model can predict the output.
      - Medium: the output cannot be checked against the model
@@ -148,21 +158,25 @@ marked "Not yet run", with the run that is planned for it.
        decision's estimates up to ``n - 3``. The pipeline waits when either is late.
      - Unit level: ``rc_qp/latency_s2`` runs each picture under count latencies of 10 to 60 and 800 to 2,500
        cycles, and the QPs match each other and the model. ``rc_qp/late_count_s3`` holds one count back by
-       4,000 cycles, so CTUs wait before SEARCH, and still matches the model. Not yet run at the top level
-
+       4,000 cycles, so CTUs wait before SEARCH, and still matches the model. At the top level the sink returns
+       each count after a random lag of up to three CTUs (six in ``top_p/abort_lag_rc_10b_q30``), and
+       ``top_intra/rc_on_8b_q30``, ``top_p/refresh_rc_8b_q30`` and ``top_p/abort_lag_rc_10b_q30`` compare every
+       record, and with it every QP, with the untimed model
    * - The window's bank phase lets port ``p`` read row ``k`` only where ``(k + win_phase) mod 4 = p``, so a
        port reading ascending rows one a cycle never meets its phase again, and 80 ascending rows take about
        240 cycles instead of 80.
      - High: the refinement and FME schedules fail, and units built to different readings do not connect
      - Bank ``b`` serves the port whose number is ``(b - win_phase) mod 4``, so ascending runs keep the phase.
      - ``refc`` runs read ascending runs under the rule, and the checkers of ``jv_refc``, ``jv_ime`` and
-       ``jv_fme`` assert it. The top level is not yet run
+       ``jv_fme`` assert it. The same checkers are bound in the shared top-level build, so every ``top_p`` run
+       reads the window under them
    * - ``jv_ipre`` reads block port 0 in cycles 1 to 64 after the SEARCH accept, and ``jv_ime`` was to read
        the decimated luma in cycles 64 to 67, so in cycle 64 one of the two reads is lost.
      - High: a wrong block without any error
      - ``jv_ime`` reads in cycles 65 to 68, with the accept as cycle 0.
-     - ``ime`` runs check the read cycles against the SEARCH accept. The shared port is not yet run at the
-       top level
+     - ``ime`` runs check the read cycles against the SEARCH accept. At the top level the connection checker
+       of ``jv_frame`` fails any cycle in which ``jv_ipre`` and the coarse search both read block port 0, in
+       every ``top_intra`` and ``top_p`` run
    * - FME needs ``S + 8`` window rows for each PU of size ``S``, 1,640 rows for a full CTU, while window port 2
        gives one row a cycle and the schedule gives jv_fme 1,408 cycles.
      - High: DECIDE misses its schedule

@@ -405,6 +405,9 @@ it. Injected and early reports do not fire it.
    * - ``inject_report(index, row, last)``
      -
      - Queue any report behind the queued ones
+   * - ``inject_report_first(index, row, last)``
+     -
+     - Queue any report ahead of every report not yet presented, ready at once
    * - ``check``, ``verbose``
      - 1, 0
      - Order checks; print messages of a quiet model
@@ -711,16 +714,18 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - Records in order with picture start and end, 10,000-cycle stall, aborts
      - passed
    * - Top-level intra
-     - ``top_intra``: 22 runs, 1 of them known failing
+     - ``top_intra``: 23 runs; ``long_runs``: 1 run outside ``make test``
      - ``jv_frame`` intra pictures against the model: records, reconstruction, side data, done records, MD_PASSES
        and the completion registers, at 8 and 10 bits, slice QPs -12 to 51, a 56-line last row, a width of 200,
        budget 1,728, noise with every packet within one stage time, AXI stress, a 10,000-cycle sink stall, AXI
        errors, abort and reset under traffic. The three invariants are checked inside the run: each TU's
        neighbor availability against the units a decoder holds in z-order, each TU's reconstruction against
-       the model as RECON writes it, and every stage's busy count against 3,000 and the schedule table
-     - passed, 1 known failing (README)
+       the model as RECON writes it, and every stage's busy count against 3,000 and the schedule table. Rate
+       control on, with the QP moving at every CTU from the fourth on (a run of two pictures at 10 bits is in
+       ``long_runs``)
+     - passed
    * - Top-level P pictures
-     - ``top_p``: 10 runs; ``long_runs``: 3 runs outside ``make test``, all known failing
+     - ``top_p``: 19 runs; ``long_runs``: 4 runs outside ``make test``, 3 of them known failing
      - ``jv_frame`` on an I picture followed by P pictures, each on the reconstruction of the picture before it,
        at 8 and 10 bits: records, reconstruction, side data, done records, MD_PASSES and the completion registers
        against the model's encoder, which codes the P pictures with every CTU decided from its intra candidates
@@ -728,20 +733,35 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        fractional-motion words (as ``jv_fme`` writes its store) against the encoder's motion search. Panning whose vectors
        leave the picture at each corner, scrolling, noise, a 56-line last row, AXI stress, late reference rows,
        and an abort of a P picture followed by a P command that runs as an I picture. The bytes read on ID 0
-       equal the model's fetch plan and stay under 2.6 times the reference. The unit checkers of ``jv_refc``,
+       equal the model's fetch plan and stay under 2.6 times the reference, and every reference read must lie
+       in a CTU row that ``s_ref_*`` has reported for the reference picture's index. Column intra refresh
+       moves one column a picture across two CTU columns and two columns a picture across three (one column
+       across three in ``long_runs``). In every clean CTU, each integer and fractional vector is held against
+       the clean edge ``Xc`` from the encoding specification alone: the last luma column that the 8-tap filter
+       reads (4 right of the integer position for a fractional vector) must lie left of the 4 columns that luma
+       deblocking changes and the 1 that SAO adds, and the last chroma column of the 4-tap filter (2 right) left
+       of the 1 column of chroma deblocking and the 1 of SAO. Rate control moves the QP at every CTU from the
+       fourth on across a refresh column. The review cases: reference rows held back while the rows of the
+       picture being coded are reported first, an abort with reference reads, write bursts and bit counts of
+       finished CTUs outstanding (also with counts lagging six CTUs and rate control on in the next picture), a
+       reset with reads and writes in flight and an APB access in the first cycle after it, SLVERR on reference
+       reads and DECERR on a side-data write, a 10,000-cycle sink stall in the middle of a row, and P commands
+       after a size change, a bit-depth change, an abort and a reset, each carried out as I. The unit checkers of
+       ``jv_refc``,
        ``jv_ime`` and ``jv_fme`` and a checker of the connection (shared block ports, the grant of block port 2,
        stage joins, slot releases, window port 3, the 3,000-cycle bound of every stage) are bound inside the
        shared build, so they also watch ``top_intra`` and ``top_regs``.
        ``long_runs`` holds runs at 576 cycles and at the default read latency that check the CTU period once the
        pipeline is full against 3,137 cycles, the CTU time of 4K60 at 384 MHz
-     - passed, the 3 long runs known failing (README)
+     - passed, 3 long runs known failing (README)
    * - CTU period
-     - ``period``: 2 runs; ``long_runs``: 2 runs outside ``make test``
-     - ``jv_frame`` on the P-picture testbench and its model checks, an I picture of ten CTUs a row and a P
-       picture at 576 cycles of read latency. From the sixth CTU of each picture on, the interval between two
+     - ``period``: 1 run; ``long_runs``: 3 runs outside ``make test``
+     - ``jv_frame`` on the P-picture testbench and its model checks, an I picture of ten CTUs a row, and in
+       ``long_runs`` P pictures at 576 cycles and at the default read latency. From the sixth CTU of each picture
+       on, the interval between two
        CTUs accepted at each stage boundary (SEARCH, REFINE, DECIDE and RECON) must stay within 3,137 cycles,
        the CTU time of 4K60 at 384 MHz, and so must the mean interval of the done records
-     - passed, 1 known failing (README)
+     - passed
    * - Reference window
      - ``refc``: 14 runs
      - Every window read of the four ports and of DECIDE's second lane against the model, requested bytes against
@@ -774,17 +794,18 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        mid-row on a 4K60 line timing with a 48-line last row, both compared with the model
      - not yet run
    * - Reference progress
-     - ``top_p``: runs ``late_rows_10b_q22_three`` and ``abort_8b_q30``
+     - ``top_p``: runs ``late_rows_10b_q22_three``, ``ref_first_8b_q30`` and ``abort_8b_q30``
      - Review case: a filter-engine model that follows every row report with one for the next picture index,
-       back-to-back P pictures with reports 2,000 to 8,000 cycles late, and an abort of a P picture with
-       reference reads in flight, compared with the model
+       back-to-back P pictures with reports 2,000 to 8,000 cycles late, reference rows held back while the rows
+       of the picture being coded are reported first, and an abort of a P picture with reference reads in
+       flight, compared with the model
      - see ``top_p``
    * - Rate control
      - ``rc_qp``: 13 runs
      - ``QP_n`` of every CTU against the model under two bit-count latencies, a late count that makes CTUs wait,
        both QP limits at 8 and 10 bits, QP moving at every CTU, abort with counts returning late, stray counts,
-       rate control off, budgets under 32 bits, 1080p and 2160p grids. Review case covered at unit level, not
-       yet at the top level
+       rate control off, budgets under 32 bits, 1080p and 2160p grids. The review case also runs at the top
+       level in ``top_intra/rc_on_8b_q30``, ``top_p/refresh_rc_8b_q30`` and ``top_p/abort_lag_rc_10b_q30``
      - passed, 1 known failing (README)
    * - Mode decision budget
      - ``md`` runs at budget 1,728

@@ -62,7 +62,9 @@ and `jv_ime` and `jv_fme` search every CTU into the integer-motion ring and the 
 decision does not read the motion results yet, so P pictures are still decided and coded as intra, with the
 header bits of a P picture. Each unit has its own testbench. `top_intra` compares every output of `jv_frame`
 with the reference model on I pictures, and `top_p` does the same on P pictures and also compares every motion
-word at the rings. The reference model in `dv/model` covers transforms, quantization, intra preselection, motion
+word at the rings. `top_p` also sweeps the column intra refresh across narrow pictures, holds every vector of a
+clean CTU against the clean edge, and runs the design-review cases of P pictures (abort, reset, AXI errors, a
+sink stall, reference rows reported late and out of order, and P commands carried out as I). The reference model in `dv/model` covers transforms, quantization, intra preselection, motion
 search, mode decision with inter candidates, and RECON with inter CUs, and writes the expected files of both
 top-level tests. For `top_p` it is told to decide P pictures from intra candidates only, as `jv_md` does today.
 
@@ -88,7 +90,7 @@ testbench build, `dv/tests/top`.
 | `make lint` | Verilator `-Wall` and slang (Verilog-2005, warnings as errors) on every file list `rtl/<top>.f` |
 | `make test` | The reference model's unit tests (one process per test class, two at a time) beside every testbench in `dv/tests/` on its fixed seeds, with assertions on and random initial state. Testbenches compile at -O0 and recompile only changed generated files. `make test T=name` runs one |
 | `make elab` | Yosys reads each file list and fails on a latch, a combinational loop, an undriven or a multiply driven net. Lint and elab run the builds in parallel |
-| `make test-long` | The runs of each test's `long_runs` file, outside CI |
+| `make test-long` | The runs of each test's `long_runs` file, outside CI (`make test-long T=name` for one test) |
 | `make formal` | The SymbiYosys proofs in `dv/formal/` (outside CI) |
 | `make synth` | Synthesis and pre-placement timing of each unit with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc` (outside CI, `TOP=<unit>` for one) |
 | `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs the one named run of its test, built from the unmutated test's objects. The mutants share the CPUs, so a compile runs on several, and the longest of the last run start first. A row counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent` |
@@ -98,6 +100,25 @@ On an 8-core machine with 23 GB of memory, `.ci/run` took 28 minutes 28 seconds 
 model tests, 56 mutants as expected), with one synthesis running beside it. The aim is ten minutes, which this
 misses: the four top-level tests share one build but their runs take 1 to 6 minutes each at -O0, and the
 mutants of the top level and of `jv_md` rebuild large generated files.
+
+The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
+pictures is in its test's `long_runs` file, and every requirement that a long run measures also has a short run
+in `make test`:
+
+| Long runs (`make test-long`) | What they measure | Short run in `make test` |
+| --- | --- | --- |
+| `refc`: `uhd_10bit_s11`, `uhd_8bit_s12` | Reference reads of 3840x2160 pictures | `refc/fast_1080p_s9` |
+| `stream`: `uhd_10bit_s21`, `uhd_8bit_s22` | 3840-wide stream input | `stream/wide_s15` |
+| `top_intra`: `rc_on_10b_q22` | Rate control over two pictures of eight CTUs at 10 bits | `top_intra/rc_on_8b_q30` |
+| `top_p`: `lat576_8b_q30`, `lat576_reads32_8b_q30`, `lat_default_8b_q30` | Gap between done records over 42 CTUs | `period/intra_640_8b_q30`, `refc/period_576_s10` |
+| `top_p`: `refresh_w1_wide_8b_q30` | Refresh column swept one column a picture across three CTU columns | `top_p/refresh_w1_8b_q30` (two columns) |
+| `period`: `lat_default_8b_q30`, `lat576_8b_q30`, `pan_lat576_8b_q30` | CTU period of P pictures at the default and at 576 cycles of read latency | `period/intra_640_8b_q30`, `refc/period_576_s10` |
+
+The runs added to `top_p` for the refresh sweep, rate control across the refresh column and the P-picture review
+cases take 128 to 250 CPU seconds each at -O0 (Verilator's own count, without `gen.py`), and `top_p/abort_8b_q30`
+takes 553. `make test` and `make mutants` were not timed again after these changes, because the machine ran at a
+load of 15 to 28 on 8 cores at the time, so a wall time would not compare with the figure above. No mutant row
+or the run that a row names changed.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and SciPy, and
 ffmpeg.
@@ -143,6 +164,8 @@ slow corner for setup and fast corner for hold).
 | CTU period of `jv_frame` once the pipeline is full, I picture of ten CTUs a row: interval between CTUs at every stage boundary and mean interval of the done records (`period`, run `intra_640_8b_q30`) | 3,137 cycles | 2,874 to 2,878 at every boundary, done records 2,860 on average (single gaps 2,587 to 3,182) |
 | Integer-motion and fractional-motion words of every CTU in `jv_frame` against the model (`top_p`, every run) | equal | equal, 0 differing words |
 | Reference reads of `jv_frame` on a P picture (`top_p`, runs `lines120_8b_q30` and `late_rows_10b_q22_three`) | under 2.6 times the reference, equal to the model's bytes | 1.844 (128x120) and 1.792 (128x128), equal to the model's bytes |
+| Integer and fractional vectors of clean CTUs past the clean edge of the encoding specification, luma 8-tap and chroma 4-tap footprints (`top_p`, runs `refresh_w1_8b_q30`, `refresh_w2_10b_q22` and `refresh_rc_8b_q30`) | none | 0 of 934, 436 of them within 8 samples of the edge |
+| Reference reads in a CTU row not yet reported for the reference on `s_ref_*` (`top_p`, runs `ref_first_8b_q30`, which holds the reference rows back 15,000 to 20,000 cycles, `refresh_*`, `geometry_8b_q30`, `axi_error_8b_q30`, `abort_8b_q30`, `pan_bl_10b_q30`, `pan_tr_8b_q37` and `pan_tl_10b_q22`) | none | none |
 | SEARCH busy cycles of `jv_ime`, full, 56-line and 8-line CTUs (`ime`) | 3,000 (schedule 1,694 + 64) | 1,699, 1,694, 1,697 |
 | REFINE busy cycles of `jv_ime`, full and 56-line CTUs (`ime`) | 3,000 (schedule 2,376 + 64) | 2,393 |
 | DECIDE busy cycles of `jv_fme`, full, 56-line, 48-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792, 704 and 88, each + 64) | 1,388, 825, 750, 143 |
@@ -197,9 +220,10 @@ Features not built yet:
   inside of a cut CTU.
 - The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) and the stream source's
   3840-wide runs are outside `make test` and run by `make test-long`.
-- The `top_p` and `period` long runs (`long_runs` of each, 42 CTUs each) are outside `make test` and run by
-  `make test-long T=top_p` and `make test-long T=period`, which were not run since both tests moved to the
-  shared top-level build.
+- The `top_p` and `period` long runs of 42 CTUs, `period/pan_lat576_8b_q30` and `top_intra/rc_on_10b_q22` are
+  outside `make test` and run by `make test-long`. The 42-CTU runs were not run since both tests moved to the
+  shared top-level build, and `period/pan_lat576_8b_q30` and `top_intra/rc_on_10b_q22` were moved unchanged
+  from `make test` and not run after the move.
 
 Missed targets:
 
