@@ -115,10 +115,10 @@ in `make test`:
 | `period`: `lat_default_8b_q30`, `lat576_8b_q30`, `pan_lat576_8b_q30` | CTU period of P pictures at the default and at 576 cycles of read latency | `period/intra_640_8b_q30`, `refc/period_576_s10` |
 
 The runs added to `top_p` for the refresh sweep, rate control across the refresh column and the P-picture review
-cases take 128 to 250 CPU seconds each at -O0 (Verilator's own count, without `gen.py`), and `top_p/abort_8b_q30`
-takes 553. `make test` and `make mutants` were not timed again after these changes, because the machine ran at a
-load of 15 to 28 on 8 cores at the time, so a wall time would not compare with the figure above. No mutant row
-or the run that a row names changed.
+cases simulate 30,660 to 100,958 cycles each and took 128 to 429 CPU seconds each at -O0 (Verilator's own count,
+without `gen.py`, on a loaded machine), about 230 cycles a CPU second. `make test` and `make mutants` were not
+timed again after these changes, because the machine ran at a load of 10 to 28 on 8 cores at the time, so a wall
+time would not compare with the figure above. No mutant row or the run that a row names changed.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and SciPy, and
 ffmpeg.
@@ -165,7 +165,7 @@ slow corner for setup and fast corner for hold).
 | Integer-motion and fractional-motion words of every CTU in `jv_frame` against the model (`top_p`, every run) | equal | equal, 0 differing words |
 | Reference reads of `jv_frame` on a P picture (`top_p`, runs `lines120_8b_q30` and `late_rows_10b_q22_three`) | under 2.6 times the reference, equal to the model's bytes | 1.844 (128x120) and 1.792 (128x128), equal to the model's bytes |
 | Integer and fractional vectors of clean CTUs past the clean edge of the encoding specification, luma 8-tap and chroma 4-tap footprints (`top_p`, runs `refresh_w1_8b_q30`, `refresh_w2_10b_q22` and `refresh_rc_8b_q30`) | none | 0 of 934, 436 of them within 8 samples of the edge |
-| Reference reads in a CTU row not yet reported for the reference on `s_ref_*` (`top_p`, runs `ref_first_8b_q30`, which holds the reference rows back 15,000 to 20,000 cycles, `refresh_*`, `geometry_8b_q30`, `axi_error_8b_q30`, `abort_8b_q30`, `pan_bl_10b_q30`, `pan_tr_8b_q37` and `pan_tl_10b_q22`) | none | none |
+| Reference reads in a CTU row not yet reported for the reference on `s_ref_*` (`top_p`, runs `ref_first_8b_q30`, which holds the reference rows back 15,000 to 20,000 cycles, `late_rows_10b_q22_three`, `refresh_*`, `geometry_8b_q30`, `axi_error_8b_q30`, `abort_8b_q30`, `reset_10b_q37`, `sink_stall_8b_q22`, `axi_stress_10b_q30` and the `pan_*` runs) | none | none |
 | SEARCH busy cycles of `jv_ime`, full, 56-line and 8-line CTUs (`ime`) | 3,000 (schedule 1,694 + 64) | 1,699, 1,694, 1,697 |
 | REFINE busy cycles of `jv_ime`, full and 56-line CTUs (`ime`) | 3,000 (schedule 2,376 + 64) | 2,393 |
 | DECIDE busy cycles of `jv_fme`, full, 56-line, 48-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792, 704 and 88, each + 64) | 1,388, 825, 750, 143 |
