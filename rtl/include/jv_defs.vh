@@ -448,7 +448,7 @@
 `define JV_REC_CU_MODES         39:16
 
 // RECON: prediction job of one TU, with the availability of its neighbors
-`define JV_REC_JOB_W            55
+`define JV_REC_JOB_W            56
 `define JV_REC_JOB_X            5:0
 `define JV_REC_JOB_Y            11:6
 `define JV_REC_JOB_LOG2         14:12
@@ -457,6 +457,7 @@
 `define JV_REC_JOB_LEFT         37:22
 `define JV_REC_JOB_CORNER       38
 `define JV_REC_JOB_TOP          54:39
+`define JV_REC_JOB_SKIP         55
 
 // RECON: source fetch of one TU
 `define JV_REC_FETCH_W          15

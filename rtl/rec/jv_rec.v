@@ -13,6 +13,7 @@ module jv_rec (
     input  wire [`JV_DIM_W-1:0]         pic_height,
     input  wire                         pic_ten_bit,
     input  wire                         pic_constrained_intra,
+    input  wire                         pic_inter,
     input  wire [`JV_QP_W-1:0]          pic_qp,
 
     // CTUs from DECIDE
@@ -30,6 +31,19 @@ module jv_rec (
     output wire [2:0]                   src_rd_block_y,
     input  wire [639:0]                 src_rd_data,
     output wire                         src_release,
+
+    // Window port 3
+    output wire                         win_req,
+    output wire [`JV_CTU_COL_W-1:0]     win_req_col,
+    output wire [`JV_CTU_ROW_W-1:0]     win_req_row,
+    input  wire                         win_grant,
+    output wire                         win_free,
+    output wire                         win_rd_en,
+    output wire                         win_rd_plane,
+    output wire [7:0]                   win_rd_col,
+    output wire [6:0]                   win_rd_word,
+    input  wire [2*192*10-1:0]          win_rd_data,
+    input  wire [2:0]                   win_phase,
 
     // Decision words
     output wire                         dec_rd_en,
@@ -87,6 +101,9 @@ module jv_rec (
   wire [15:0]                cu_cbf_y;
   wire [15:0]                cu_cbf_cb;
   wire [15:0]                cu_cbf_cr;
+  wire [15:0]                cu_mv_x;
+  wire [15:0]                cu_mv_y;
+  wire [1:0]                 cu_merge_idx;
   wire                       ctu_start_valid;
   wire                       ctu_start_ready;
   wire [`JV_DESC_W-1:0]      ctu_desc;
@@ -106,6 +123,7 @@ module jv_rec (
       .pic_height           (pic_height),
       .pic_ten_bit          (pic_ten_bit),
       .pic_constrained_intra(pic_constrained_intra),
+      .pic_inter            (pic_inter),
       .in_valid             (in_valid),
       .in_ready             (in_ready),
       .in_desc              (in_desc),
@@ -118,6 +136,17 @@ module jv_rec (
       .src_rd_block_y       (src_rd_block_y),
       .src_rd_data          (src_rd_data),
       .src_release          (src_release),
+      .win_req              (win_req),
+      .win_req_col          (win_req_col),
+      .win_req_row          (win_req_row),
+      .win_grant            (win_grant),
+      .win_free             (win_free),
+      .win_rd_en            (win_rd_en),
+      .win_rd_plane         (win_rd_plane),
+      .win_rd_col           (win_rd_col),
+      .win_rd_word          (win_rd_word),
+      .win_rd_data          (win_rd_data),
+      .win_phase            (win_phase),
       .dec_rd_en            (dec_rd_en),
       .dec_rd_slot          (dec_rd_slot),
       .dec_rd_block         (dec_rd_block),
@@ -152,6 +181,9 @@ module jv_rec (
       .cu_cbf_y             (cu_cbf_y),
       .cu_cbf_cb            (cu_cbf_cb),
       .cu_cbf_cr            (cu_cbf_cr),
+      .cu_mv_x              (cu_mv_x),
+      .cu_mv_y              (cu_mv_y),
+      .cu_merge_idx         (cu_merge_idx),
       .ctu_start_valid      (ctu_start_valid),
       .ctu_start_ready      (ctu_start_ready),
       .ctu_desc             (ctu_desc),
@@ -207,5 +239,8 @@ module jv_rec (
   );
 
   assign idle = core_idle && syntax_idle;
+
+  // The syntax side takes the vector and merge index of each CU once it codes inter CUs
+  wire unused_motion = &{1'b0, cu_mv_x, cu_mv_y, cu_merge_idx};
 
 endmodule

@@ -13,6 +13,7 @@ module jv_rec_core (
     input  wire [`JV_DIM_W-1:0]         pic_height,
     input  wire                         pic_ten_bit,
     input  wire                         pic_constrained_intra,
+    input  wire                         pic_inter,
 
     // CTUs from DECIDE
     input  wire                         in_valid,
@@ -29,6 +30,19 @@ module jv_rec_core (
     output wire [2:0]                   src_rd_block_y,
     input  wire [639:0]                 src_rd_data,
     output wire                         src_release,
+
+    // Window port 3
+    output wire                         win_req,
+    output wire [`JV_CTU_COL_W-1:0]     win_req_col,
+    output wire [`JV_CTU_ROW_W-1:0]     win_req_row,
+    input  wire                         win_grant,
+    output wire                         win_free,
+    output wire                         win_rd_en,
+    output wire                         win_rd_plane,
+    output wire [7:0]                   win_rd_col,
+    output wire [6:0]                   win_rd_word,
+    input  wire [2*192*10-1:0]          win_rd_data,
+    input  wire [2:0]                   win_phase,
 
     // Decision words
     output wire                         dec_rd_en,
@@ -69,6 +83,9 @@ module jv_rec_core (
     output wire [15:0]                  cu_cbf_y,
     output wire [15:0]                  cu_cbf_cb,
     output wire [15:0]                  cu_cbf_cr,
+    output wire [15:0]                  cu_mv_x,
+    output wire [15:0]                  cu_mv_y,
+    output wire [1:0]                   cu_merge_idx,
     output wire                         ctu_start_valid,
     input  wire                         ctu_start_ready,
     output wire [`JV_DESC_W-1:0]        ctu_desc,
@@ -95,6 +112,13 @@ module jv_rec_core (
   wire [6:0]               unused_ctu_width;
   wire [6:0]               unused_ctu_height;
   wire [CU_SLOTS*`JV_REC_CU_W-1:0] table_cu;
+  wire [CU_SLOTS*32-1:0]   table_mv;
+  wire                     ctl_idle;
+  wire                     ctl_in_ready;
+  wire                     window_ready;
+  wire                     window_granted;
+  wire                     window_idle;
+  wire                     mc_idle;
   wire [8:0]               table_count;
   wire [63:0]              flags_ctu;
   wire [7:0]               flags_left;
@@ -114,9 +138,9 @@ module jv_rec_core (
       .clk            (clk),
       .rst_n          (rst_n),
       .abort          (aborting),
-      .idle           (idle),
-      .in_valid       (in_valid),
-      .in_ready       (in_ready),
+      .idle           (ctl_idle),
+      .in_valid       (in_valid && window_ready),
+      .in_ready       (ctl_in_ready),
       .in_desc        (in_desc),
       .in_src_slot    (in_src_slot),
       .in_dec_slot    (in_dec_slot),
@@ -147,6 +171,9 @@ module jv_rec_core (
       .cu_cbf_y       (cu_cbf_y),
       .cu_cbf_cb      (cu_cbf_cb),
       .cu_cbf_cr      (cu_cbf_cr),
+      .cu_mv_x        (cu_mv_x),
+      .cu_mv_y        (cu_mv_y),
+      .cu_merge_idx   (cu_merge_idx),
       .lv_bank_free   (lv_bank_free),
       .side_done      (side_done),
       .run            (run),
@@ -159,6 +186,7 @@ module jv_rec_core (
       .ctu_width      (unused_ctu_width),
       .ctu_height     (unused_ctu_height),
       .table_cu       (table_cu),
+      .table_mv       (table_mv),
       .table_count    (table_count),
       .flags_ctu      (flags_ctu),
       .flags_left     (flags_left),
@@ -177,6 +205,29 @@ module jv_rec_core (
   );
 
   wire flush = aborting || !active;
+
+  // Hold the window for each CTU of a P picture from the accept to the commit
+  assign in_ready = ctl_in_ready && window_ready;
+
+  jv_rec_win u_win (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .aborting   (aborting),
+      .pic_inter  (pic_inter),
+      .start      (in_valid && in_ready),
+      .start_col  (in_desc[`JV_DESC_COL]),
+      .start_row  (in_desc[`JV_DESC_ROW]),
+      .finish     (ro_commit),
+      .ready      (window_ready),
+      .granted    (window_granted),
+      .win_req    (win_req),
+      .win_req_col(win_req_col),
+      .win_req_row(win_req_row),
+      .win_grant  (win_grant),
+      .win_free   (win_free),
+      .idle       (window_idle)
+  );
+
 
   // Generate the TUs of each component
   wire [2:0]      job_valid;
@@ -443,6 +494,36 @@ module jv_rec_core (
       .beat_count (src_count)
   );
 
+  // Predict the inter CUs from the window
+  wire         mc_read;
+  wire [319:0] mc_data;
+  wire [17:0]  mc_count;
+
+  jv_rec_mc #(
+      .CU_SLOTS(CU_SLOTS)
+  ) u_mc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .ten_bit     (pic_ten_bit),
+      .table_cu    (table_cu),
+      .table_mv    (table_mv),
+      .table_count (table_count),
+      .ctu_col     (ctu_col),
+      .granted     (window_granted),
+      .win_rd_en   (win_rd_en),
+      .win_rd_plane(win_rd_plane),
+      .win_rd_col  (win_rd_col),
+      .win_rd_word (win_rd_word),
+      .win_rd_data (win_rd_data),
+      .win_phase   (win_phase),
+      .pred_read   (mc_read),
+      .pred_comp   (beat_comp),
+      .pred_data   (mc_data),
+      .pred_count  (mc_count),
+      .idle        (mc_idle)
+  );
+
   // Issue jobs and predict
   wire         x4_in_valid;
   wire [159:0] x4_in_source;
@@ -475,6 +556,7 @@ module jv_rec_core (
       .job_pop    (job_pop),
       .chain_free (chain_free),
       .src_count  (src_count),
+      .mc_count   (mc_count),
       .x4_room    (x4_room),
       .luma_left  (luma_left),
       .luma_top   (luma_top),
@@ -488,6 +570,8 @@ module jv_rec_core (
       .beat_read  (beat_read),
       .beat_comp  (beat_comp),
       .beat_data  (beat_data),
+      .mc_read    (mc_read),
+      .mc_data    (mc_data),
       .issue_valid(issue_valid),
       .issue_comp (issue_comp),
       .issue_x    (issue_x),
@@ -656,11 +740,13 @@ module jv_rec_core (
   assign datapath_idle = (chain_busy_reg == 3'b000) && !pred_busy && level_idle && out_idle;
   assign engines_idle  = feed_idle && (x4_flight_reg == 9'd0);
   assign lv_wr_bank    = bank;
+  assign idle          = ctl_idle && window_idle && mc_idle;
 
   wire unused_ok = &{1'b0, unused_ctu_width, unused_ctu_height, unused_x4_rate, unused_x4_dist, issue_intra,
                      x4_out_user[`JV_REC_USER_INTRA], luma_job[`JV_REC_JOB_LOG2], luma_job[`JV_REC_JOB_MODE],
                      luma_job[`JV_REC_JOB_INTRA], cb_job[`JV_REC_JOB_LOG2], cb_job[`JV_REC_JOB_MODE],
                      cb_job[`JV_REC_JOB_INTRA], cr_job[`JV_REC_JOB_LOG2], cr_job[`JV_REC_JOB_MODE],
-                     cr_job[`JV_REC_JOB_INTRA]};
+                     cr_job[`JV_REC_JOB_INTRA], luma_job[`JV_REC_JOB_SKIP], cb_job[`JV_REC_JOB_SKIP],
+                     cr_job[`JV_REC_JOB_SKIP]};
 
 endmodule

@@ -15,6 +15,7 @@ module jv_rec_pred (
     output wire [2:0]        job_pop,
     input  wire [2:0]        chain_free,
     input  wire [3*6-1:0]    src_count,
+    input  wire [3*6-1:0]    mc_count,
     input  wire              x4_room,
 
     // Substituted reference samples of each component's next job
@@ -32,6 +33,10 @@ module jv_rec_pred (
     output wire              beat_read,
     output wire [1:0]        beat_comp,
     input  wire [319:0]      beat_data,
+
+    // Motion-compensated beats of inter TUs
+    output wire              mc_read,
+    input  wire [319:0]      mc_data,
 
     // Issued job
     output wire              issue_valid,
@@ -110,16 +115,19 @@ module jv_rec_pred (
   reg [5:0]  job_mode_reg;
   reg [2:0]  job_log2_reg;
   reg        job_intra_reg;
+  reg        job_skip_reg;
   reg        job_smooth_reg;
 
   // Pick the next job, luma first
   wire [3*3-1:0] job_log2;
+  wire [2:0]     job_intra;
 
   genvar comp;
   generate
     for (comp = 0; comp < 3; comp = comp + 1) begin : g_job
       wire [`JV_REC_JOB_W-1:0] job = job_data[`JV_REC_JOB_W*comp+:`JV_REC_JOB_W];
       assign job_log2[3*comp+:3] = job[`JV_REC_JOB_LOG2];
+      assign job_intra[comp] = job[`JV_REC_JOB_INTRA];
       wire unused_job = &{1'b0, job};
     end
   endgenerate
@@ -131,6 +139,7 @@ module jv_rec_pred (
     for (c = 0; c < 3; c = c + 1) begin
       eligible[c] = enable && job_valid[c] && chain_free[c]
           && (src_count[6*c+:6] >= job_beats(job_log2[3*c+:3]))
+          && (job_intra[c] || (mc_count[6*c+:6] >= job_beats(job_log2[3*c+:3])))
           && ((job_log2[3*c+:3] != 3'd2) || x4_room);
     end
   end
@@ -149,7 +158,8 @@ module jv_rec_pred (
   wire [2:0] picked_log2 = picked[`JV_REC_JOB_LOG2];
   wire [5:0] picked_mode = picked[`JV_REC_JOB_MODE];
   wire picked_smooth = smooth(picked_mode, picked_log2, pick == 2'd0);
-  wire picked_stage_b = picked_log2[2] && (picked_mode == DC);
+  wire picked_intra = picked[`JV_REC_JOB_INTRA];
+  wire picked_stage_b = picked_intra && picked_log2[2] && (picked_mode == DC);
 
   // Stage A: capture the substituted references and their smoothed copy
   reg [64*10-1:0] pick_left;
@@ -223,7 +233,8 @@ module jv_rec_pred (
       job_comp_reg   <= pick;
       job_mode_reg   <= picked_mode;
       job_log2_reg   <= picked_log2;
-      job_intra_reg  <= picked[`JV_REC_JOB_INTRA];
+      job_intra_reg  <= picked_intra;
+      job_skip_reg   <= picked[`JV_REC_JOB_SKIP];
       job_smooth_reg <= picked_smooth;
     end
   end
@@ -360,6 +371,10 @@ module jv_rec_pred (
     end
   end
 
+  // Inter TUs take the motion-compensated beat, and a skip CU codes it against itself, so its residual is zero
+  wire [319:0] beat_pred = job_intra_reg ? pred_beat : mc_data;
+  wire [319:0] beat_source = job_skip_reg ? mc_data : beat_data;
+
   // Register the 4x4 block with its source
   reg [159:0] out_pred_reg;
   reg [159:0] out_source_reg;
@@ -368,8 +383,8 @@ module jv_rec_pred (
 
   always @(posedge clk) begin
     if (c_advance && c_x4) begin
-      out_pred_reg   <= pred_beat[159:0];
-      out_source_reg <= beat_data[159:0];
+      out_pred_reg   <= beat_pred[159:0];
+      out_source_reg <= beat_source[159:0];
       out_comp_reg   <= job_comp_reg;
       out_intra_reg  <= job_intra_reg;
     end
@@ -379,6 +394,7 @@ module jv_rec_pred (
   assign job_pop     = {3{issue}} & {pick == 2'd2, pick == 2'd1, pick == 2'd0};
   assign beat_read   = next_from_issue || b_valid_reg || (c_advance && !c_last);
   assign beat_comp   = next_from_issue ? pick : job_comp_reg;
+  assign mc_read     = beat_read && !(next_from_issue ? picked_intra : job_intra_reg);
   assign issue_valid = issue;
   assign issue_comp  = pick;
   assign issue_x     = picked[`JV_REC_JOB_X];
@@ -392,8 +408,8 @@ module jv_rec_pred (
   assign x4_comp     = out_comp_reg;
   assign x4_intra    = out_intra_reg;
   assign fwd_valid   = c_active_reg && !c_x4;
-  assign fwd_pred    = pred_beat;
-  assign fwd_source  = beat_data;
+  assign fwd_pred    = beat_pred;
+  assign fwd_source  = beat_source;
   assign fwd_log2    = job_log2_reg;
   assign fwd_last    = c_last;
   assign fwd_comp    = job_comp_reg;

@@ -178,6 +178,7 @@ module jv_rec_tu #(
   assign job_word[`JV_REC_JOB_LEFT]   = avail_left;
   assign job_word[`JV_REC_JOB_CORNER] = avail_corner;
   assign job_word[`JV_REC_JOB_TOP]    = avail_top;
+  assign job_word[`JV_REC_JOB_SKIP]   = (cu_pred == `JV_PRED_SKIP);
 
   assign fetch_word[`JV_REC_FETCH_X]    = tu_x;
   assign fetch_word[`JV_REC_FETCH_Y]    = tu_y;
