@@ -234,8 +234,10 @@ module jv_frame (
   wire                       decide_ready;
   wire                       recon_in_valid;
   wire                       recon_in_ready;
-  wire                       recon_hold_ready;
-  wire                       recon_hold_idle;
+  wire                       recon_win_rd_en;
+  wire                       recon_win_rd_plane;
+  wire [                7:0] recon_win_rd_col;
+  wire [                6:0] recon_win_rd_word;
   wire [     `JV_DESC_W-1:0] decide_desc;
   wire [                2:0] decide_src_slot;
   wire                       decide_dec_slot;
@@ -362,7 +364,7 @@ module jv_frame (
 
   // Abort completes when every unit is idle
   assign units_idle = axi_idle && src_idle && refc_idle && ipre_idle && ime_idle && fme_idle && md_idle &&
-                      recon_hold_idle && rec_idle && recw_idle && rc_idle;
+                      rec_idle && recw_idle && rc_idle;
 
   // Stage statistics
   assign stat_valid  = {recon_stat_valid, decide_stat_valid, refine_stat_valid, search_stat_valid, load_stat_valid};
@@ -395,9 +397,9 @@ module jv_frame (
   assign src_rd_block_x[8:6] = fme_rd_grant ? fme_rd_block_x : md_rd_block_x;
   assign src_rd_block_y[8:6] = fme_rd_grant ? fme_rd_block_y : md_rd_block_y;
 
-  // Let RECON take a CTU once window port 3 has freed the last one
-  assign recon_in_valid = decide_valid && recon_hold_ready;
-  assign decide_ready   = recon_in_ready && recon_hold_ready;
+  // RECON holds window port 3 itself and takes a CTU once it has freed the last one
+  assign recon_in_valid = decide_valid;
+  assign decide_ready   = recon_in_ready;
 
   // REFINE reads no neighbor lines
   assign src_nb_en[1]         = 1'b0;
@@ -411,7 +413,8 @@ module jv_frame (
   assign src_nb_line[11:9]    = 3'd0;
   assign src_nb_group[19:15]  = 5'd0;
 
-  // Tie off the window reads of RECON and the plane of port 0
+  // Tie off the window reads of RECON, which read row-pair words that this window does not serve, and the plane
+  // of port 0. Mode decision sends no inter CU yet, so RECON never reads.
   assign win_rd_en[3]                       = 1'b0;
   assign win_rd_plane[3]                    = 1'b0;
   assign win_rd_col[3*`JV_WIN_COL_W+:`JV_WIN_COL_W] = {`JV_WIN_COL_W{1'b0}};
@@ -421,7 +424,8 @@ module jv_frame (
   // Collect the outputs that no unit consumes yet
   wire unused_outputs = &{1'b0, ref_r_error, src_cons_valid, src_cons_slot, src_nb_data[319:240],
                           src_nb_data[159:80], win_rd_data[4*`JV_WIN_DATA_W-1:3*`JV_WIN_DATA_W],
-                          win_rd_data[`JV_WIN_DATA_W-1:`JV_WIN_DEC_DATA_W], fmv_rd_data, fmv_count};
+                          win_rd_data[`JV_WIN_DATA_W-1:`JV_WIN_DEC_DATA_W], fmv_rd_data, fmv_count,
+                          recon_win_rd_en, recon_win_rd_plane, recon_win_rd_col, recon_win_rd_word};
 
   jv_ctl #(
       .STREAM_BUILD(0)
@@ -932,6 +936,7 @@ module jv_frame (
       .pic_height           (pic_height),
       .pic_ten_bit          (pic_ten_bit),
       .pic_constrained_intra(pic_constrained_intra),
+      .pic_inter            (pic_inter),
       .pic_qp               (pic_qp),
       .in_valid             (recon_in_valid),
       .in_ready             (recon_in_ready),
@@ -945,6 +950,17 @@ module jv_frame (
       .src_rd_block_y       (src_rd_block_y[11:9]),
       .src_rd_data          (src_rd_data[2559:1920]),
       .src_release          (src_release),
+      .win_req              (win_req[3]),
+      .win_req_col          (win_req_col[3*`JV_CTU_COL_W+:`JV_CTU_COL_W]),
+      .win_req_row          (win_req_row[3*`JV_CTU_ROW_W+:`JV_CTU_ROW_W]),
+      .win_grant            (win_grant[3]),
+      .win_free             (win_free[3]),
+      .win_rd_en            (recon_win_rd_en),
+      .win_rd_plane         (recon_win_rd_plane),
+      .win_rd_col           (recon_win_rd_col),
+      .win_rd_word          (recon_win_rd_word),
+      .win_rd_data          ({2 * `JV_WIN_DATA_W{1'b0}}),
+      .win_phase            ({1'b0, win_phase}),
       .dec_rd_en            (dec_rd_en),
       .dec_rd_slot          (dec_rd_slot),
       .dec_rd_block         (dec_rd_block),
@@ -970,25 +986,6 @@ module jv_frame (
       .se_last              (se_last),
       .stat_valid           (recon_stat_valid),
       .stat_cycles          (recon_stat_cycles)
-  );
-
-  // RECON window port
-  jv_win_hold u_recon_window (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .aborting   (abort_units),
-      .pic_inter  (pic_inter),
-      .start      (recon_in_valid && recon_in_ready),
-      .start_col  (decide_desc[`JV_DESC_COL]),
-      .start_row  (decide_desc[`JV_DESC_ROW]),
-      .finish     (recon_stat_valid),
-      .ready      (recon_hold_ready),
-      .win_req    (win_req[3]),
-      .win_req_col(win_req_col[3*`JV_CTU_COL_W+:`JV_CTU_COL_W]),
-      .win_req_row(win_req_row[3*`JV_CTU_ROW_W+:`JV_CTU_ROW_W]),
-      .win_grant  (win_grant[3]),
-      .win_free   (win_free[3]),
-      .idle       (recon_hold_idle)
   );
 
   // Reconstruction and side-data writer
