@@ -123,10 +123,10 @@ module jv_rec_chk (
   assert property (cu_valid |-> owned && !ended && cu_bank == owned_bank)
   else $error("jv_rec_chk: CU event outside the CTU or for the other bank");
 
-  // Only intra CUs are reconstructed in this build
-  a_intra_only :
-  assert property (cu_valid |-> cu_payload[75:73] == 3'd3 || cu_payload[75:73] == 3'd4)
-  else $error("jv_rec_chk: CU event of an inter CU, which RECON does not reconstruct yet");
+  // Every CU event carries one of the five prediction codes
+  a_pred_code :
+  assert property (cu_valid |-> cu_payload[75:73] <= 3'd4)
+  else $error("jv_rec_chk: CU event with prediction code %0d", cu_payload[75:73]);
 
   // One TU per component in flight, so the neighbors of the next TU are final
   a_chain :

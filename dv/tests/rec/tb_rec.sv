@@ -17,6 +17,7 @@ module tb_rec;
   logic [11:0]          pic_height;
   logic                 pic_ten_bit;
   logic                 pic_constrained_intra;
+  logic                 pic_inter;
   logic [6:0]           pic_qp;
   logic                 in_valid;
   logic                 in_ready;
@@ -30,6 +31,17 @@ module tb_rec;
   logic [2:0]           src_rd_block_y;
   logic [639:0]         src_rd_data;
   logic                 src_release;
+  logic                 win_req;
+  logic [5:0]           win_req_col;
+  logic [5:0]           win_req_row;
+  logic                 win_grant;
+  logic                 win_free;
+  logic                 win_rd_en;
+  logic                 win_rd_plane;
+  logic [7:0]           win_rd_col;
+  logic [6:0]           win_rd_word;
+  logic [3839:0]        win_rd_data;
+  logic [2:0]           win_phase;
   logic                 dec_rd_en;
   logic                 dec_rd_slot;
   logic [5:0]           dec_rd_block;
@@ -65,6 +77,7 @@ module tb_rec;
       .pic_height           (pic_height),
       .pic_ten_bit          (pic_ten_bit),
       .pic_constrained_intra(pic_constrained_intra),
+      .pic_inter            (pic_inter),
       .pic_qp               (pic_qp),
       .in_valid             (in_valid),
       .in_ready             (in_ready),
@@ -78,6 +91,17 @@ module tb_rec;
       .src_rd_block_y       (src_rd_block_y),
       .src_rd_data          (src_rd_data),
       .src_release          (src_release),
+      .win_req              (win_req),
+      .win_req_col          (win_req_col),
+      .win_req_row          (win_req_row),
+      .win_grant            (win_grant),
+      .win_free             (win_free),
+      .win_rd_en            (win_rd_en),
+      .win_rd_plane         (win_rd_plane),
+      .win_rd_col           (win_rd_col),
+      .win_rd_word          (win_rd_word),
+      .win_rd_data          (win_rd_data),
+      .win_phase            (win_phase),
       .dec_rd_en            (dec_rd_en),
       .dec_rd_slot          (dec_rd_slot),
       .dec_rd_block         (dec_rd_block),
@@ -124,6 +148,9 @@ module tb_rec;
   wire [15:0]  cu_cbf_y = dut.cu_cbf_y;
   wire [15:0]  cu_cbf_cb = dut.cu_cbf_cb;
   wire [15:0]  cu_cbf_cr = dut.cu_cbf_cr;
+  wire [15:0]  cu_mv_x = dut.cu_mv_x;
+  wire [15:0]  cu_mv_y = dut.cu_mv_y;
+  wire [1:0]   cu_merge_idx = dut.cu_merge_idx;
   wire         ctu_start_valid = dut.ctu_start_valid;
   wire         ctu_start_ready = dut.ctu_start_ready;
   wire [63:0]  ctu_desc = dut.ctu_desc;
@@ -183,6 +210,7 @@ module tb_rec;
   int height;
   int bitdepth;
   int constrained;
+  int inter;
   logic [6:0] slice_qp;
   logic [127:0] expect_side[];
   int cols;
@@ -191,6 +219,7 @@ module tb_rec;
   logic [6:0]  ctu_qp[$];
   logic [9:0]  source[3][];
   logic [9:0]  expect_recon[3][];
+  logic [9:0]  reference[3][];
   logic [63:0] words[];
   logic [15:0] expect_level[];
   typedef struct packed {
@@ -203,6 +232,9 @@ module tb_rec;
     logic [15:0] cbf_y;
     logic [15:0] cbf_cb;
     logic [15:0] cbf_cr;
+    logic [15:0] mv_x;
+    logic [15:0] mv_y;
+    logic [1:0]  merge_idx;
   } cu_event_t;
   cu_event_t expect_cu[$][$];
 
@@ -219,6 +251,8 @@ module tb_rec;
   int max4x4;
   int max8x8;
   int schedule;
+  int syntax;
+  int grant_delay;
 
   // State
   longint cycle;
@@ -238,11 +272,12 @@ module tb_rec;
     int handle;
     int count;
     int value;
-    int fields[9];
+    int fields[12];
     string name;
     handle = $fopen("rec_params.txt", "r");
     if (handle == 0) $fatal(1, "TEST FAILED: cannot open rec_params.txt");
-    if ($fscanf(handle, "%d %d %d %d %d %d %h\n", width, height, bitdepth, constrained, cols, rows, slice_qp) != 7)
+    if ($fscanf(handle, "%d %d %d %d %d %d %h %d\n", width, height, bitdepth, constrained, cols, rows, slice_qp,
+                inter) != 8)
       $fatal(1, "TEST FAILED: unreadable rec_params.txt");
     ctus = cols * rows;
     for (int n = 0; n < ctus; n++) begin
@@ -263,6 +298,20 @@ module tb_rec;
           if ($fscanf(handle, "%h\n", value) != 1) $fatal(1, "TEST FAILED: short file %s", name);
           if (file == 0) source[plane][i] = value[9:0];
           else expect_recon[plane][i] = value[9:0];
+        end
+      end
+      $fclose(handle);
+    end
+
+    if (inter != 0) begin
+      handle = $fopen("rec_ref.hex", "r");
+      if (handle == 0) $fatal(1, "TEST FAILED: cannot open rec_ref.hex");
+      for (int plane = 0; plane < 3; plane++) begin
+        count = plane_width(plane) * plane_height(plane);
+        reference[plane] = new[count];
+        for (int i = 0; i < count; i++) begin
+          if ($fscanf(handle, "%h\n", value) != 1) $fatal(1, "TEST FAILED: short rec_ref.hex");
+          reference[plane][i] = value[9:0];
         end
       end
       $fclose(handle);
@@ -316,11 +365,11 @@ module tb_rec;
       if ($fscanf(handle, "%h\n", count) != 1) $fatal(1, "TEST FAILED: short rec_cus.hex");
       for (int i = 0; i < count; i++) begin
         cu_event_t event_value;
-        if ($fscanf(handle, "%h %h %h %h %h %h %h %h %h\n", fields[0], fields[1], fields[2], fields[3], fields[4],
-                    fields[5], fields[6], fields[7], fields[8]) != 9)
+        if ($fscanf(handle, "%h %h %h %h %h %h %h %h %h %h %h %h\n", fields[0], fields[1], fields[2], fields[3],
+                    fields[4], fields[5], fields[6], fields[7], fields[8], fields[9], fields[10], fields[11]) != 12)
           $fatal(1, "TEST FAILED: unreadable CU line in rec_cus.hex");
         event_value = '{fields[0], fields[1], fields[2], fields[3], fields[4], fields[5], fields[6], fields[7],
-                        fields[8]};
+                        fields[8], fields[9], fields[10], fields[11]};
         list.push_back(event_value);
       end
       expect_cu.push_back(list);
@@ -464,6 +513,120 @@ module tb_rec;
   assign dec_rd_data = dec_pipe[1];
   assign src_rd_data = src_pipe[1];
 
+  // Window port 3: CTU handshake with a random grant delay, and row-pair reads of the padded reference
+  int  win_errors;
+  int  win_reads;
+  int  win_held;
+  int  win_pending;
+  int  win_wait;
+  int  win_next;
+  logic          win_pipe_valid;
+  logic [3839:0] win_pipe_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) win_phase <= 3'd0;
+    else win_phase <= win_phase + 3'd1;
+  end
+
+  function automatic logic [9:0] reference_sample(int plane, int x, int y);
+    int w = plane_width(plane);
+    int h = plane_height(plane);
+    if (x < 0) x = 0;
+    if (x >= w) x = w - 1;
+    if (y < 0) y = 0;
+    if (y >= h) y = h - 1;
+    return reference[plane][y*w+x];
+  endfunction
+
+  always @(posedge clk) begin
+    logic [3839:0] data;
+    int n;
+    int column;
+    data = 'x;
+    if (clear_models || !rst_n || abort) begin
+      win_grant <= 1'b0;
+      win_held = -1;
+      win_pending = -1;
+      win_next = 0;
+      if (clear_models) win_reads = 0;
+      if (clear_errors) win_errors = 0;
+    end else begin
+      win_grant <= 1'b0;
+
+      // Take a request, which must name the next CTU in raster order, and grant it after a delay
+      if (win_req && win_pending < 0 && win_held < 0) begin
+        n = int'(win_req_row) * cols + int'(win_req_col);
+        if (inter == 0 || n != win_next) begin
+          win_errors++;
+          $display("ERROR cycle %0d: window request for CTU %0d, expected %0s", cycle, n,
+                   inter == 0 ? "none in an I picture" : $sformatf("CTU %0d", win_next));
+        end
+        win_pending = n;
+        win_wait = grant_delay > 0 ? $urandom_range(grant_delay, 0) : 0;
+      end
+      if (win_pending >= 0) begin
+        if (!win_req) begin
+          win_errors++;
+          $display("ERROR cycle %0d: window request of CTU %0d dropped before its grant", cycle, win_pending);
+        end
+        if (win_wait == 0) begin
+          win_grant <= 1'b1;
+          win_held = win_pending;
+          win_pending = -1;
+          win_next++;
+        end else begin
+          win_wait--;
+        end
+      end
+      if (win_free) begin
+        if (win_held < 0) begin
+          win_errors++;
+          $display("ERROR cycle %0d: window freed while not held", cycle);
+        end
+        win_held = -1;
+      end
+
+      // Answer a read and check its column range, word range and bank phase
+      if (win_rd_en) begin
+        n = win_held;
+        column = $signed(win_rd_col);
+        win_reads++;
+        if (n < 0) begin
+          win_errors++;
+          $display("ERROR cycle %0d: window read without a grant", cycle);
+        end else begin
+          if (column < n % cols - 2 || column > n % cols + 2) begin
+            win_errors++;
+            $display("ERROR cycle %0d: window read of column %0d for CTU %0d", cycle, column, n);
+          end
+          if (((int'(win_rd_word) - int'(win_phase)) & 7) != 1) begin
+            win_errors++;
+            $display("ERROR cycle %0d: window word %0d read at phase %0d", cycle, win_rd_word, win_phase);
+          end
+          if (win_rd_word > (win_rd_plane ? 40 : 82)) begin
+            win_errors++;
+            $display("ERROR cycle %0d: window word %0d of plane %0d out of range", cycle, win_rd_word, win_rd_plane);
+          end
+          for (int half = 0; half < 2; half++) begin
+            automatic int row = 2 * int'(win_rd_word) + half;
+            for (int j = 0; j < 192; j++) begin
+              if (!win_rd_plane)
+                data[1920*half+10*j+:10] = reference_sample(0, 64 * (column - 1) + j, 64 * (n / cols) - 51 + row);
+              else
+                data[1920*half+10*j+:10] = reference_sample(1 + j % 2, 32 * (column - 1) + j / 2,
+                                                            32 * (n / cols) - 25 + row);
+            end
+          end
+        end
+      end
+    end
+
+    // Data two cycles after the read, held until the next
+    win_pipe_valid <= rst_n && win_rd_en;
+    win_pipe_data <= data;
+    if (win_pipe_valid) win_rd_data <= win_pipe_data;
+  end
+
   // Recon-out ring of two slots, each drained after a random hold
   logic [10:0] ro_buffer[2][3][4096];
   int ro_count;
@@ -527,7 +690,7 @@ module tb_rec;
           $display("ERROR cycle %0d: commit without a free slot", cycle);
         end
         check_recon(ro_write_ptr, int'(ro_desc[15:0]));
-        check_side(ro_write_ptr, int'(ro_desc[15:0]));
+        if (syntax != 0) check_side(ro_write_ptr, int'(ro_desc[15:0]));
         poison_slot(ro_write_ptr);
         side_written[ro_write_ptr] = 4'd0;
         ro_write_ptr = 1 - ro_write_ptr;
@@ -683,7 +846,9 @@ module tb_rec;
       if (se_hold > 0 && cycle == se_hold_at) hold_left = se_hold;
       if (hold_left > 0) hold_left--;
       se_ready <= (hold_left == 0) && ((se_stall == 0) || ($urandom_range(99, 0) >= se_stall));
-      if (se_valid && se_ready) begin
+      if (se_valid && se_ready && syntax == 0) begin
+        record_index++;
+      end else if (se_valid && se_ready) begin
         if (record_index >= expect_type.size()) begin
           record_errors++;
           $display("ERROR cycle %0d: record %0d beyond the %0d expected", cycle, record_index, expect_type.size());
@@ -709,13 +874,15 @@ module tb_rec;
       return;
     end
     want = expect_cu[n][index];
-    got = '{cu_x8, cu_y8, cu_log2, cu_pred, cu_tu_split, cu_modes, cu_cbf_y, cu_cbf_cb, cu_cbf_cr};
+    got = '{cu_x8, cu_y8, cu_log2, cu_pred, cu_tu_split, cu_modes, cu_cbf_y, cu_cbf_cb, cu_cbf_cr, cu_mv_x, cu_mv_y,
+            cu_merge_idx};
     if (got !== want) begin
       syntax_errors++;
-      $display("ERROR cycle %0d: CTU %0d CU %0d: got x8 %0d y8 %0d log2 %0d pred %0d split %0d modes %h cbf %h %h %h, expected x8 %0d y8 %0d log2 %0d pred %0d split %0d modes %h cbf %h %h %h",
+      $display("ERROR cycle %0d: CTU %0d CU %0d: got x8 %0d y8 %0d log2 %0d pred %0d split %0d modes %h cbf %h %h %h mv %0d %0d merge %0d, expected x8 %0d y8 %0d log2 %0d pred %0d split %0d modes %h cbf %h %h %h mv %0d %0d merge %0d",
                cycle, n, index, got.x8, got.y8, got.log2, got.pred, got.split, got.modes, got.cbf_y, got.cbf_cb,
-               got.cbf_cr, want.x8, want.y8, want.log2, want.pred, want.split, want.modes, want.cbf_y, want.cbf_cb,
-               want.cbf_cr);
+               got.cbf_cr, $signed(got.mv_x), $signed(got.mv_y), got.merge_idx, want.x8, want.y8, want.log2,
+               want.pred, want.split, want.modes, want.cbf_y, want.cbf_cb, want.cbf_cr, $signed(want.mv_x),
+               $signed(want.mv_y), want.merge_idx);
     end
   endtask
 
@@ -841,6 +1008,8 @@ module tb_rec;
     if (!$value$plusargs("max4x4=%d", max4x4)) max4x4 = 0;
     if (!$value$plusargs("max8x8=%d", max8x8)) max8x8 = 0;
     if (!$value$plusargs("schedule=%d", schedule)) schedule = 0;
+    if (!$value$plusargs("syntax=%d", syntax)) syntax = 1;
+    if (!$value$plusargs("grant_delay=%d", grant_delay)) grant_delay = 0;
     void'($urandom(seed));
     load_vectors();
     $display("tb_rec: %0dx%0d, %0d bits, %0d CTUs, %0d records, seed %0d, sink stall %0d%%, hold %0d, gap %0d",
@@ -850,6 +1019,8 @@ module tb_rec;
     pic_height = 12'(height);
     pic_ten_bit = (bitdepth == 10);
     pic_constrained_intra = constrained[0];
+    pic_inter = inter[0];
+    if (syntax == 0) $display("tb_rec: syntax records and side data are not compared in this run");
     pic_qp = slice_qp;
     cycle = 0;
     abort = 1'b0;
@@ -898,16 +1069,22 @@ module tb_rec;
     end
 
     // Wait for the records of the last CTUs, which may follow the commit
-    while (record_index < expect_type.size() && cycle - last_progress < PROGRESS_LIMIT) @(posedge clk);
+    while (syntax != 0 && record_index < expect_type.size() && cycle - last_progress < PROGRESS_LIMIT) @(posedge clk);
+    while (syntax == 0 && !idle && cycle - last_progress < PROGRESS_LIMIT) @(posedge clk);
     repeat (20) @(posedge clk);
-    errors = port_errors + ro_errors + syntax_errors + schedule_errors + record_errors;
-    if (record_index != expect_type.size()) begin
+    errors = port_errors + ro_errors + syntax_errors + schedule_errors + record_errors + win_errors;
+    if (inter != 0) $display("tb_rec: %0d window reads", win_reads);
+    if (inter != 0 && win_held >= 0) begin
+      errors++;
+      $display("ERROR: the window of CTU %0d is still held after the last CTU", win_held);
+    end
+    if (syntax != 0 && record_index != expect_type.size()) begin
       errors++;
       $display("ERROR: %0d records received, %0d expected", record_index, expect_type.size());
     end
     if (!idle) begin
       errors++;
-      $display("ERROR: not idle after the last CTU");
+      $display("ERROR: not idle after the last CTU (core %0d, syntax %0d)", dut.core_idle, dut.syntax_idle);
     end
     if (stat_count != ctus) begin
       errors++;
