@@ -29,6 +29,11 @@ module jv_rec_chk (
     input logic        dec_rd_en,
     input logic        src_rd_en,
     input logic        stat_valid,
+    input logic        win_granted,
+    input logic        win_rd_en,
+    input logic        win_rd_plane,
+    input logic [6:0]  win_rd_word,
+    input logic [2:0]  win_phase,
 
     // Internal events
     input logic        issue_valid,
@@ -128,6 +133,19 @@ module jv_rec_chk (
   assert property (cu_valid |-> cu_payload[75:73] <= 3'd4)
   else $error("jv_rec_chk: CU event with prediction code %0d", cu_payload[75:73]);
 
+  // Window reads only under the grant, in the bank of reader 1 and inside the rows of the plane
+  a_window_grant :
+  assert property (win_rd_en |-> win_granted)
+  else $error("jv_rec_chk: window read without the grant");
+
+  a_window_phase :
+  assert property (win_rd_en |-> win_rd_word[2:0] - win_phase == 3'd1)
+  else $error("jv_rec_chk: window word %0d read at phase %0d", win_rd_word, win_phase);
+
+  a_window_word :
+  assert property (win_rd_en |-> win_rd_word <= (win_rd_plane ? 7'd40 : 7'd82))
+  else $error("jv_rec_chk: window word %0d beyond the plane", win_rd_word);
+
   // One TU per component in flight, so the neighbors of the next TU are final
   a_chain :
   assert property (issue_valid |-> chain_free[issue_comp])
@@ -206,6 +224,11 @@ bind jv_rec_core jv_rec_chk u_jv_rec_chk (
     .dec_rd_en       (dec_rd_en),
     .src_rd_en       (src_rd_en),
     .stat_valid      (stat_valid),
+    .win_granted     (u_win.granted),
+    .win_rd_en       (win_rd_en),
+    .win_rd_plane    (win_rd_plane),
+    .win_rd_word     (win_rd_word),
+    .win_phase       (win_phase),
     .issue_valid     (issue_valid),
     .issue_comp      (issue_comp),
     .chain_free      (chain_free),

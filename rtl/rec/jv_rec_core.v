@@ -119,6 +119,7 @@ module jv_rec_core (
   wire                     window_granted;
   wire                     window_idle;
   wire                     mc_idle;
+  wire                     grant_wait;
   wire [8:0]               table_count;
   wire [63:0]              flags_ctu;
   wire [7:0]               flags_left;
@@ -199,7 +200,7 @@ module jv_rec_core (
       .line_load      (line_load),
       .line_store     (line_store),
       .line_store_done(line_store_done),
-      .external_stall (external_stall),
+      .external_stall (external_stall || grant_wait),
       .stat_valid     (stat_valid),
       .stat_cycles    (stat_cycles)
   );
@@ -521,6 +522,7 @@ module jv_rec_core (
       .pred_comp   (beat_comp),
       .pred_data   (mc_data),
       .pred_count  (mc_count),
+      .grant_wait  (grant_wait),
       .idle        (mc_idle)
   );
 

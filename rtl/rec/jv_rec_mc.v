@@ -31,6 +31,7 @@ module jv_rec_mc #(
     output wire [319:0]                     pred_data,
     output wire [3*6-1:0]                   pred_count,
 
+    output wire                             grant_wait,
     output wire                             idle
 );
 
@@ -252,6 +253,7 @@ module jv_rec_mc #(
   assign win_rd_plane = block_chroma_reg;
   assign win_rd_col   = column_reg;
   assign win_rd_word  = word_read;
+  assign grant_wait   = !reading_reg && cu_present && !cu_intra && !granted;
   assign idle         = !reading_reg && buffer_idle && (valid_reg == 2'b00);
 
   wire unused_bits = &{1'b0, luma_start[11:6], chroma_start[11:5], first_row[8], column_step[11:8], mv_x[15:14],
