@@ -1,9 +1,10 @@
 Design of the RECON core
 ========================
 
-The RECON core (``jv_rec_core``) rebuilds every intra TU of a CTU exactly as a decoder does and hands the
-levels and CU information to the syntax side. It reads the decision words of the CTU, walks its CUs in
-z-order, predicts each TU from reconstructed neighbors, codes the residual on the dedicated 4x4 path
+The RECON core (``jv_rec_core``) rebuilds every TU of a CTU exactly as a decoder does and hands the levels and
+CU information to the syntax side. It reads the decision words of the CTU, walks its CUs in z-order, predicts
+each intra TU from reconstructed neighbors and each inter TU from the reference window, codes the residual on
+the dedicated 4x4 path
 (``jv_x4``) or on transform engine B (``jv_xfm``) with its quantizer (``jv_quant``), and writes the
 reconstruction into the recon-out slot. The syntax records and the side data are built by ``jv_rec_syntax``
 and the ``jv_rec_side`` inside it, which the RECON top ``jv_rec`` instantiates next to the core. Their design is
@@ -40,6 +41,14 @@ Structure
      - Level writes of both paths to the syntax side
    * - ``jv_rec_out``
      - Reconstruction writes to the recon-out port
+   * - ``jv_rec_mc``
+     - Inter blocks of the CU table, window reads of port 3
+   * - ``jv_rec_mc_filter``
+     - Interpolation datapath, two rows a cycle
+   * - ``jv_rec_mc_buf``
+     - Two block banks and the queue of prediction beats
+   * - ``jv_rec_win``
+     - CTU handshake of window port 3
    * - ``jv_rec_fifo``, ``jv_rec_regfifo``
      - RAM queue with a visible head, and register queue
 
@@ -83,7 +92,11 @@ of blocks whose words arrive later.
      - ``min(size, 32) / 2``, four or sixteen
      - half the luma size, one per luma TU, or one 4x4 for an 8x8 CU
 
-Chroma uses the mode of PU 0. Every TU list is in z-order, and the cbf bits of the CU event follow that order.
+Intra chroma uses the mode of PU 0. Every TU list is in z-order, and the cbf bits of the CU event follow that
+order. Merge and AMVP CUs use the same two rows with the decided TU split, and every inter TU takes the DCT,
+4x4 luma included. A skip CU also runs through these TUs (see Inter prediction), so its CU event carries
+cbf bits that are all zero and its level positions are written with zeros. The CU event also carries the
+vector and the merge index of the decision word (``cu_mv_x``, ``cu_mv_y``, ``cu_merge_idx``).
 
 Chains and job issue
 ~~~~~~~~~~~~~~~~~~~~
@@ -119,6 +132,64 @@ and beat, including the projection of the side line by ``invAngle``. The boundar
 
 The stage A gather reads the next state of the neighbor buffers, so a TU can be issued in the cycle in which
 the previous TU's reconstruction is written.
+
+Inter prediction
+~~~~~~~~~~~~~~~~
+
+``jv_rec_mc`` follows the CU table with a pointer of its own, passes over intra CUs and predicts each inter
+CU by H.265 clause 8.5.3.3 from its vector, with the default weighted prediction at 8 and 10 bits. It works
+in blocks of ``min(size, 32)`` luma samples, so a 64x64 CU is four 32x32 quarters in z-order, and takes
+each luma block and then the chroma block of the same quarter. Every block holds exactly one TU of its
+component or the four TUs of a split, so the beats leave in the order in which the TU generators issue them.
+
+A block reads its footprint from window port 3 as consecutive row-pair words: ``S / 2 + 4`` words for a luma
+block of ``S`` samples (three rows above and four below) and ``S / 4 + 2`` words for its chroma block (one
+above and two below), Cb and Cr together from the interleaved rows. The first read waits until
+``(w - win_phase) mod 8 = 1`` for its word ``w``, which takes at most seven cycles, and the others follow one
+a cycle. A read covers the three columns around its middle column, which is chosen so that the footprint
+starts in the first 128 samples of the 192, and it lies between ``n - 2`` and ``n + 2`` for every allowed
+vector. Near the bottom of the window a vector with a zero vertical fraction can ask for a word past the last
+one (82 for luma, 40 for chroma). Its rows carry zero weight, so the block reads the word eight below, which
+has the same phase.
+
+.. list-table:: Interpolation pipeline
+   :header-rows: 1
+
+   * - Cycles after the read
+     - Step
+   * - 2
+     - Row pair arrives, 40 samples of each row picked from the first sample of the footprint
+   * - 3
+     - Horizontal 8-tap (luma) or 4-tap (Cb, Cr) filter of both rows, shifted by ``BitDepth - 8``, into a
+       shift register of the last ten intermediate rows
+   * - 4
+     - Vertical filter of two output rows from nine of the ten rows
+   * - 5
+     - ``(v + 2^(19 - BitDepth)) >> (20 - BitDepth)`` and clipping, which is the second shift and the
+       default weighted prediction in one step
+   * - 6
+     - Two rows written into the block bank
+
+The filter always runs both passes. A zero fraction selects the tap 64, and because ``64 >> (BitDepth - 8)``
+is a whole power of two the result equals the copy and single-pass cases of clause 8.5.3.3.3. A footprint row
+with an odd window row is handled by a ninth vertical weight, so every block starts on an even row. A word
+completes an output row pair from the fifth word on (luma) or the third (chroma).
+
+There are two block banks of 32 rows of 32 samples, so the reads of a block can start while the previous block
+is drained. The drain writes each TU's beats, in the lane order of the source beats, into a RAM queue with 64
+beats of luma and 32 each of Cb and Cr, one beat a cycle and Cb before Cr. A TU of an inter CU is issued only
+when the queue of its component holds all its beats, and stage C then takes the prediction beat from the queue
+in place of the intra lanes. A skip CU takes the same beat as its source, so its residual, its levels and its
+cbf bits are zero and its reconstruction is the prediction, written into the neighbor buffers and the
+recon-out slot like any TU.
+
+Window hold
+~~~~~~~~~~~
+
+In a P picture ``jv_rec_win`` requests window port 3 for the CTU at its accept, and ``jv_rec_mc`` reads only
+after the grant. The window is freed in the cycle of the commit, or at the grant if the CTU, which then has no
+inter CU, has already committed. The core takes the next CTU only once the window is freed, and reports
+``idle`` only then. In an I picture the port is not requested.
 
 Neighbor buffers
 ~~~~~~~~~~~~~~~~
@@ -162,7 +233,10 @@ Availability
 The TU generator decides the availability of each 4-sample unit of the neighbors (8 luma samples for chroma)
 from positions alone: inside the picture, inside the CTU row, and before the TU in z-order by a comparison of
 the interleaved 4x4 coordinates. Units in the left CTU and in the CTUs above are available when they are inside
-the picture. With ``pic_constrained_intra``, a unit of a CU that is not intra is unavailable. Substitution
+the picture. With ``pic_constrained_intra``, a unit of a CU that is not intra is unavailable. The intra flag of
+each 8x8 block comes from the walk for the CTU, from the right column of the left CTU and from a line of flags
+per 8x8 column for the CTUs above, corner and above-right included, so skip, merge and AMVP neighbors are all
+excluded. Substitution
 fills each missing unit with the last sample of the nearest available unit before it in the search order, or
 with the first sample of the first available unit, by two prefix networks of six levels.
 
@@ -252,6 +326,9 @@ The core has the ports of ``jv_rec`` that are not driven by the syntax side, and
    * - ``side_done``
      - in
      - The side data of the CTU is written. Taken as a pulse at any time after the start event
+   * - ``cu_mv_x``, ``cu_mv_y``, ``cu_merge_idx``
+     - out
+     - Vector (16 bits each, signed) and merge index (2 bits) of the CU's decision word, with the CU event
 
 .. list-table:: Other ports of the core
    :header-rows: 1
@@ -260,8 +337,15 @@ The core has the ports of ``jv_rec`` that are not driven by the syntax side, and
      - Description
    * - ``aborting``, ``idle``
      - Abort request, and nothing outstanding
-   * - ``pic_width``, ``pic_height``, ``pic_ten_bit``, ``pic_constrained_intra``
-     - Picture parameters
+   * - ``pic_width``, ``pic_height``, ``pic_ten_bit``, ``pic_constrained_intra``, ``pic_inter``
+     - Picture parameters (``pic_inter`` set in a P picture)
+   * - ``win_req``, ``win_req_col``, ``win_req_row``, ``win_grant``, ``win_free``
+     - CTU handshake of window port 3
+   * - ``win_rd_en``, ``win_rd_plane``, ``win_rd_col``, ``win_rd_word``
+     - Read of window port 3: plane (0 luma, 1 CbCr), middle column (signed, 8 bits), row-pair word (7 bits)
+   * - ``win_rd_data``, ``win_phase``
+     - Rows ``2w`` (bits 1,919 to 0) and ``2w + 1`` of the three columns two cycles after the read, and the
+       3-bit bank phase
    * - ``in_valid``, ``in_ready``, ``in_desc``, ``in_src_slot``, ``in_dec_slot``
      - CTU from DECIDE
    * - ``src_rd_*``, ``src_release``
@@ -285,7 +369,8 @@ Busy count
 ~~~~~~~~~~
 
 The count starts at the accept. A cycle is not counted while the core waits for the recon-out slot or the
-level bank before the start event, or while ``external_stall`` is high. ``jv_rec`` drives ``external_stall``
+level bank before the start event, while ``external_stall`` is high, or while ``jv_rec_mc`` has an inter CU to
+predict and waits for the window grant. ``jv_rec`` drives ``external_stall``
 while the syntax port holds a record that the sink does not take.
 
 Abort and reset
@@ -306,9 +391,40 @@ It compares with the RECON model (``rec_ctu`` of the model package): the reconst
 sample, every record in order, the side data, and, at the interface of the core, the levels of each bank and
 every CU event. It also checks the busy count of every CTU. During an abort the sink keeps taking records and
 drops them, as the packer does. The checker ``jv_rec_chk`` asserts the handshakes, the ownership of the
-recon-out slot and the level bank, one TU per component in flight, intra-only CU events and that no queue
-without backpressure overflows. The checkers of ``jv_xfm``, ``jv_tpm``, ``jv_quant``, ``jv_x4``, ``jv_busy``
+recon-out slot and the level bank, one TU per component in flight, a valid prediction code in every CU event,
+window reads only under the grant, in the phase of reader 1 and within the rows of the plane, and that no
+queue without backpressure overflows. The checkers of ``jv_xfm``, ``jv_tpm``, ``jv_quant``, ``jv_x4``, ``jv_busy``
 and ``jv_rec_syntax`` are bound as well.
+
+The runs named ``inter_*`` code P pictures. ``gen.py`` makes a reference picture and gives it to the model
+(``PictureState`` with its reference), and either draws random skip, merge and AMVP decisions with allowed
+vectors or takes the decisions of the mode-decision model after its motion search. A window model in the
+testbench grants port 3 after a random delay, checks that requests follow the CTUs in raster order, and
+answers each read from the padded reference two cycles later, checking the grant, the column range
+``n - 2`` to ``n + 2``, the word range and the phase rule. These runs compare the reconstruction, the levels
+and the CU events, vectors and merge indices included, but not the syntax records and the side data, because
+the syntax side does not code inter CUs yet. They wait until the syntax side is idle after the last CTU.
+
+.. list-table:: P-picture runs
+   :header-rows: 1
+
+   * - Run
+     - Stimulus
+   * - ``inter_random_8``, ``inter_cut_8``
+     - Random inter and intra CUs with any allowed vector, often at the range limits. Cut CTUs of 8 and 56
+       lines and 8 columns
+   * - ``inter_corners_10``
+     - Every vector points at the nearest picture corner at the range limit, with random fractions
+   * - ``inter_qpm12_10``, ``inter_qp51_10``
+     - QP -12 and 51 at 10 bits
+   * - ``inter_constrained_10``, ``inter_constrained_8``
+     - Constrained intra prediction, intra CUs next to inter CUs in the same and in neighboring CTUs
+   * - ``inter_cu*``
+     - Inter CUs of one size and TU split, noise at QP 0, with the schedule checked
+   * - ``inter_md_8``
+     - A panned picture decided by the mode-decision model with its motion search
+   * - ``inter_abort_10``
+     - Abort while the window is held
 
 .. list-table:: Results of ``make test T=rec``
    :header-rows: 1
@@ -341,6 +457,38 @@ and ``jv_rec_syntax`` are bound as well.
      - ``md_8``
      - 2,441
      - 2,624
+   * - Busy cycles, every CU an inter 8x8 with 8x8 TUs, noise at QP 0
+     - ``inter_cu8_8``
+     - 2,602
+     - 2,624
+   * - Busy cycles, every CU an inter 8x8 with 4x4 luma TUs
+     - ``inter_cu8_split_10``
+     - 2,599
+     - 2,624
+   * - Busy cycles, every CU an inter 16x16 with one 16x16 TU
+     - ``inter_cu16_10``
+     - 1,416
+     - 2,624
+   * - Busy cycles, every CU an inter 16x16 with 8x8 TUs
+     - ``inter_cu16_8``
+     - 2,609
+     - 2,624
+   * - Busy cycles, every CU an inter 32x32 with one 32x32 TU
+     - ``inter_cu32_10``
+     - 1,073
+     - 2,624
+   * - Busy cycles, every CU an inter 32x32 with 16x16 TUs
+     - ``inter_cu32_split_8``
+     - 1,434
+     - 2,624
+   * - Busy cycles, an inter 64x64 CU with 32x32 TUs
+     - ``inter_cu64_10``
+     - 1,073
+     - 2,624
+   * - Busy cycles, an inter 64x64 CU with 16x16 TUs
+     - ``inter_cu64_8``
+     - 1,440
+     - 2,624
 
 The runs ``worst4x4_8``, ``worst4x4_10``, ``worst8x8_10`` and ``chain8x8_8`` fail on a CTU above the schedule
 of the encoding specification (``40 * n8 + 64`` busy cycles) and on a TU above the latency limit, and ``md_8``
@@ -355,8 +503,15 @@ These runs check the reconstruction and the records, not the schedule.
 Limits
 ------
 
-Inter CUs are not reconstructed yet. The job descriptor, the queues and the engine path already carry the
-prediction mode of the CU, and a motion-compensated source will take the place of the intra lanes in stage C.
+The inter figures are set by the TU chains, as for intra CUs: a component still has one TU in flight, and a
+skip CU costs as much as a coded CU of its TU split. The interpolation runs ahead of the chains, limited by the
+four CU table entries and the beat queue. A chain of inter TUs does not need the previous TU's reconstruction,
+so inter TUs could overlap, which this design does not do.
+
+The syntax side does not code inter CUs yet. It receives their CU events, vectors and merge indices and
+finishes every CTU, but its records and side data of P pictures are not compared with the model.
+
 The longest paths are stage A (next-state neighbor arrays, gather, substitution and smoothing) and stage C
 (two 129-input taps and four small products per lane, and for engine B the residual and the engine's input
-multiplexer). They have not been synthesized for timing yet.
+multiplexer), and in the interpolation the 40-sample pick from 192 samples and the 8-tap horizontal filter,
+each in one cycle. They have not been synthesized for timing yet.
