@@ -618,9 +618,9 @@ handshake waits for both the output of ``jv_ipre`` and the coarse result of ``jv
 larger of its two units' busy counts for each CTU. DECIDE ends a CTU once ``jv_md`` has committed its decision
 and ``jv_fme`` has raised ``done``, and frees the integer-motion slot in that cycle.
 
-RECON does not read the window yet, but it holds window port 3 as a reading RECON would. In a P picture the top
-level requests the port for the CTU that RECON accepts, keeps the grant until RECON reports the CTU's busy
-count, and then frees it. RECON takes its next CTU only after the port has freed the last one.
+RECON holds window port 3 itself. In a P picture it requests the port for the CTU that it accepts, reads the
+footprints of its inter CUs as row-pair words after the grant, and frees the port at the CTU's commit. It takes
+its next CTU only after the port has freed the last one.
 
 The descriptor from LOAD to SEARCH passes through ``jv_rc``, which holds the CTU until its QP is chosen and
 writes that QP into the descriptor. ``jv_rc`` takes ``R_ctu`` from ``jv_md`` and the bit counts that ``jv_ctl``

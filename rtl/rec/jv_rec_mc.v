@@ -60,21 +60,21 @@ module jv_rec_mc #(
   wire cu_present = (cu_reg != table_count);
   wire cu_intra = (cu_pred == `JV_PRED_INTRA) || (cu_pred == `JV_PRED_INTRA_NXN);
 
-  // Block of the CU: a 64x64 CU is predicted as four 32x32 quarters
+  // Split a 64x64 CU into four 32x32 quarters
   wire [2:0] block_log2 = (cu_log2 == 3'd6) ? 3'd5 : cu_log2;
   wire [1:0] part_last = (cu_log2 == 3'd6) ? 2'd3 : 2'd0;
   wire [6:0] block_x = {1'b0, cu_x8, 3'b000} + {1'b0, part_reg[0], 5'd0};
   wire [6:0] block_y = {1'b0, cu_y8, 3'b000} + {1'b0, part_reg[1], 5'd0};
   wire [2:0] chroma_tu = (cu_tu == 3'd2) ? 3'd2 : cu_tu - 3'd1;
 
-  // Luma footprint: three samples left and above the block
+  // Find the luma footprint, three samples left of and above the block
   wire signed [11:0] luma_start = $signed({5'd0, block_x}) + $signed(mv_x[13:2]) - 12'sd3;
   wire signed [11:0] luma_column = (luma_start >>> 6) + 12'sd1;
   wire               luma_clamp = (luma_column > 12'sd2);
   wire [6:0]         luma_offset = {luma_clamp, luma_start[5:0]};
   wire [8:0]         luma_row = {2'd0, block_y} + {{2{mv_y[15]}}, mv_y[8:2]} + 9'd48;
 
-  // Chroma footprint: one sample left and above, the column counted in CbCr pairs
+  // Find the chroma footprint, one sample left and above, its column in CbCr pairs
   wire [5:0] chroma_x = block_x[6:1];
   wire [5:0] chroma_y = block_y[6:1];
   wire signed [11:0] chroma_start = $signed({6'd0, chroma_x}) + $signed(mv_x[14:3]) - 12'sd1;

@@ -156,7 +156,7 @@ module jv_rec_mc_buf (
     end
   end
 
-  // Queue with a region per component: luma 64 beats, Cb and Cr 32 each
+  // Queue the beats in a region per component, 64 for luma and 32 each for Cb and Cr
   reg [5:0] write_ptr_reg [0:2];
   reg [5:0] read_ptr_reg [0:2];
 
@@ -209,7 +209,7 @@ module jv_rec_mc_buf (
       .rdata(rd_data)
   );
 
-  // Counts, saturated at 63 beats
+  // Saturate the counts at 63 beats
   genvar comp;
   generate
     for (comp = 0; comp < 3; comp = comp + 1) begin : g_count

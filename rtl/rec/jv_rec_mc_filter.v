@@ -86,7 +86,7 @@ module jv_rec_mc_filter (
     end
   endfunction
 
-  // Stage 1: pick the 40 samples of each row from the first sample of the footprint
+  // Pick 40 samples of each row from the first sample of the footprint
   reg [SELECT*10-1:0] select_reg [0:1];
   reg       s1_valid_reg;
   reg       s1_chroma_reg;
@@ -119,7 +119,7 @@ module jv_rec_mc_filter (
     s1_last_reg   <= in_last;
   end
 
-  // Stage 2: horizontal filter of both rows into the shift of the last ten rows
+  // Filter both rows across into the shift of the last ten rows
   reg signed [15:0] window_reg [0:9][0:31];
   reg        s2_valid_reg;
   reg        s2_chroma_reg;
@@ -186,7 +186,7 @@ module jv_rec_mc_filter (
     s2_last_reg   <= s1_last_reg;
   end
 
-  // Stage 3: vertical filter of two output rows
+  // Filter two output rows down
   reg signed [24:0] vertical_reg [0:1][0:31];
   reg               s3_valid_reg;
   reg [3:0]         s3_pair_reg;
@@ -220,7 +220,7 @@ module jv_rec_mc_filter (
     s3_last_reg <= s2_last_reg;
   end
 
-  // Stage 4: the second shift and the default weighted prediction folded into one rounding shift
+  // Round once for the second shift and the default weighted prediction
   wire [9:0] maximum = ten_bit ? 10'd1023 : 10'd255;
   reg signed [24:0] rounded;
   reg [2*32*10-1:0] clipped;
@@ -250,7 +250,7 @@ module jv_rec_mc_filter (
     out_last <= s3_last_reg;
   end
 
-  // Valid flags
+  // Advance the valid flags
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       s1_valid_reg <= 1'b0;

@@ -49,7 +49,7 @@ units carry them:
 | `jv_ime` | SEARCH, REFINE | Decimated full search and full-pel refinement of all 85 partitions, with the coarse and integer-motion rings |
 | `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, and the chroma interpolation that mode decision will use |
 | `jv_md` | DECIDE | Mode decision from the intra candidates on transform engine A, with the decision ring |
-| `jv_rec` | RECON | Exact intra reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers |
+| `jv_rec` | RECON | Exact intra and inter reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers and motion compensation from window port 3 |
 | `jv_rec_syntax`, `jv_rec_side` | RECON | Syntax records, QpY per CU with the modular QP delta, deblocking side data |
 | `jv_recw` | RECON | Recon-out ring, reconstruction (ID 2) and side-data (ID 3) writes, done records |
 | `jv_rc` | LOAD to SEARCH, RECON | CTU rate control, which sets each CTU's QP before SEARCH, and the syntax-element FIFO and packer with the picture records |
@@ -73,8 +73,8 @@ connected in `jv_stream`:
 | --- | --- | --- |
 | `jv_stream_src` | LOAD | The stream build's source: `s_axis_*` intake, two-CTU-row store, above-line ring of three pairs, and LOAD into the same source slots as `jv_src` |
 
-Not built yet: the predictions that `jv_fme` serves to mode decision, inter candidates in `jv_md`, inter
-reconstruction in RECON, and the stream build `jv_stream`.
+Not built yet: the predictions that `jv_fme` serves to mode decision, inter candidates in `jv_md`, the inter
+syntax of RECON, and the stream build `jv_stream`.
 
 ## Running the checks
 
@@ -143,6 +143,7 @@ slow corner for setup and fast corner for hold).
 | CTU period of `jv_frame` once the pipeline is full, I picture of ten CTUs a row: interval between CTUs at every stage boundary and mean interval of the done records (`period`, run `intra_640_8b_q30`) | 3,137 cycles | 2,874 to 2,878 at every boundary, done records 2,860 on average (single gaps 2,587 to 3,182) |
 | Integer-motion and fractional-motion words of every CTU in `jv_frame` against the model (`top_p`, every run) | equal | equal, 0 differing words |
 | Reference reads of `jv_frame` on a P picture (`top_p`, runs `lines120_8b_q30` and `late_rows_10b_q22_three`) | under 2.6 times the reference, equal to the model's bytes | 1.844 (128x120) and 1.792 (128x128), equal to the model's bytes |
+| RECON busy cycles with inter CUs, every CU of one size and TU split, noise at QP 0 (`rec`, runs `inter_cu*`) | 3,000 (schedule 2,560) | 8x8: 2,602 and 2,599 (4x4 TUs); 16x16: 1,416 and 2,609 (8x8 TUs); 32x32: 1,073 and 1,434; 64x64: 1,073 and 1,440 |
 | SEARCH busy cycles of `jv_ime`, full, 56-line and 8-line CTUs (`ime`) | 3,000 (schedule 1,694 + 64) | 1,699, 1,694, 1,697 |
 | REFINE busy cycles of `jv_ime`, full and 56-line CTUs (`ime`) | 3,000 (schedule 2,376 + 64) | 2,393 |
 | DECIDE busy cycles of `jv_fme`, full, 56-line, 48-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792, 704 and 88, each + 64) | 1,388, 825, 750, 143 |
@@ -174,10 +175,13 @@ Each line is a feature not built yet, a missed target, a known failing test run 
 
 Features not built yet:
 
-- P pictures are still decided as intra. Inter candidates in `jv_md`, inter reconstruction in RECON and the
-  predictions that `jv_fme` serves to mode decision are not built, so `jv_md` decides every CU from its intra
-  candidates although the motion units search every CTU of a P picture. RECON holds window port 3 for each CTU
-  but does not read the window.
+- P pictures are still decided as intra. Inter candidates in `jv_md` and the predictions that `jv_fme` serves
+  to mode decision are not built, so `jv_md` decides every CU from its intra candidates although the motion
+  units search every CTU of a P picture. RECON reconstructs inter CUs in its own testbench (`make test T=rec`,
+  runs `inter_*`), but in `jv_frame` its port-3 reads are tied off, because the window serves rows, not the
+  row-pair words that RECON reads.
+- The syntax side of RECON does not code inter CUs yet. The P-picture runs of `rec` compare the
+  reconstruction, the levels and the CU events with the model, but not the syntax records and the side data.
 - The predictions that `jv_fme` serves to mode decision need more window rows than port 2 delivers: three
   merge candidates and `mv_p` for every CU of a full CTU read 9,840 rows, 4,920 cycles of port 2 at two rows a
   cycle, beside the refinement's 820 (microarchitecture specification, section "Predictions for mode
@@ -253,6 +257,10 @@ Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected 
   no consumer can observe.
 - M019 (`jv_rec_side`): the boundary-strength rule for nonzero levels is only reachable with inter CUs, which do
   not exist yet. It becomes testable with inter prediction.
+- M069 (`jv_rec_mc_filter`): the mutant sets `s2_valid_reg` in every cycle of a flush. Its row pair is written
+  only if the flush lasts under four cycles while a block's words are in the filter, and RECON's flush between
+  CTUs and the testbench's abort both last longer. No proof or test covers it yet, which makes it a third
+  waiver, over the limit of two.
 - M022 and M023 (`jv_ctl_seq`) are not waivers: `make mutants` proves M022 equivalent with eqy
   (`dv/mutants/equivalent/M022.eqy`) and M023 equivalent from reset with a SymbiYosys miter and PDR, unbounded
-  (`dv/mutants/equivalent/M023.sby`). Two mutants are waived, the requirements' limit.
+  (`dv/mutants/equivalent/M023.sby`). Three mutants are waived, one over the requirements' limit of two.
