@@ -648,7 +648,7 @@ module jv_top_env;
   wire         rec_in_take = `JV_TOP_CORE.decide_valid && `JV_TOP_CORE.decide_ready;
   wire         rec_in_first = `JV_TOP_CORE.decide_desc[`JV_DESC_FIRST];
   wire [2:0]   rec_job_pop = `JV_TOP_CORE.u_rec.u_core.job_pop;
-  wire [164:0] rec_job_data = `JV_TOP_CORE.u_rec.u_core.job_data;
+  wire [3*`JV_REC_JOB_W-1:0] rec_job_data = `JV_TOP_CORE.u_rec.u_core.job_data;
   wire [2:0]   rec_nb_wr_en = `JV_TOP_CORE.u_rec.u_core.nb_wr_en;
   wire [5:0]   rec_ctu_col = `JV_TOP_CORE.u_rec.u_core.ctu_col;
   wire [5:0]   rec_ctu_row = `JV_TOP_CORE.u_rec.u_core.ctu_row;
@@ -690,7 +690,7 @@ module jv_top_env;
   endfunction
 
   // Compare the availability that RECON gives a TU with the units a decoder holds at that point
-  function automatic void check_neighbors(int comp, logic [54:0] job);
+  function automatic void check_neighbors(int comp, logic [`JV_REC_JOB_W-1:0] job);
     int scale = comp == 0 ? 0 : 1;
     int x = int'(job[5:0]) + (int'(rec_ctu_col) * 64 >> scale);
     int y = int'(job[11:6]) + (int'(rec_ctu_row) * 64 >> scale);
@@ -770,7 +770,7 @@ module jv_top_env;
         end
       end
       for (int comp = 0; comp < 3; comp++) begin
-        if (rec_job_pop[comp]) check_neighbors(comp, rec_job_data[55 * comp +: 55]);
+        if (rec_job_pop[comp]) check_neighbors(comp, rec_job_data[`JV_REC_JOB_W * comp +: `JV_REC_JOB_W]);
       end
     end
   end
