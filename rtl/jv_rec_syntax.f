@@ -6,5 +6,7 @@ rtl/rec/jv_rec_syntax_mpm.v
 rtl/rec/jv_rec_syntax_gather.v
 rtl/rec/jv_rec_syntax_form.v
 rtl/rec/jv_rec_syntax_seq.v
+rtl/rec/jv_rec_mv_list.v
+rtl/rec/jv_rec_mv.v
 rtl/rec/jv_rec_side.v
 rtl/rec/jv_rec_syntax.v

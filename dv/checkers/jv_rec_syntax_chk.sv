@@ -10,6 +10,8 @@ module jv_rec_syntax_chk (
     input logic [1:0]   lv_bank_free,
     input logic         cu_valid,
     input logic         cu_ready,
+    input logic [2:0]   cu_pred,
+    input logic [47:0]  cu_cbf,
     input logic         ctu_start_valid,
     input logic         ctu_start_ready,
     input logic [63:0]  ctu_desc,
@@ -84,6 +86,14 @@ module jv_rec_syntax_chk (
                    ctu_start_valid && !ctu_start_ready |=> ctu_start_valid && $stable(ctu_desc))
   else $error("jv_rec_syntax_chk: CTU start changed before it was taken");
 
+  // Take a CU event and a CTU start in different cycles, and a skip CU without levels
+  assert property (@(posedge clk) disable iff (!rst_n || aborting)
+                   cu_valid && cu_ready |-> !(ctu_start_valid && ctu_start_ready))
+  else $error("jv_rec_syntax_chk: CU event and CTU start taken together");
+
+  assert property (@(posedge clk) disable iff (!rst_n || aborting) cu_valid && cu_pred == 3'd0 |-> cu_cbf == 48'd0)
+  else $error("jv_rec_syntax_chk: skip CU event with coded blocks %h", cu_cbf);
+
   // Write the four side beats in order after the CTU end, then report
   assert property (@(posedge clk) disable iff (!rst_n || aborting) ro_side_en |-> side_pending)
   else $error("jv_rec_syntax_chk: side data written before the CTU end");
@@ -118,6 +128,8 @@ bind jv_rec_syntax jv_rec_syntax_chk u_jv_rec_syntax_chk (
     .lv_bank_free   (lv_bank_free),
     .cu_valid       (cu_valid),
     .cu_ready       (cu_ready),
+    .cu_pred        (cu_pred),
+    .cu_cbf         ({cu_cbf_cr, cu_cbf_cb, cu_cbf_y}),
     .ctu_start_valid(ctu_start_valid),
     .ctu_start_ready(ctu_start_ready),
     .ctu_desc       (ctu_desc),
@@ -143,7 +155,9 @@ module jv_rec_syntax_seq_chk (
     input logic       is_leaf,
     input logic       has_chroma,
     input logic [2:0] leaf_coded,
-    input logic [2:0] block_any
+    input logic [2:0] block_any,
+    input logic       delay_push,
+    input logic       queue_full
 );
 
   localparam logic [2:0] S_TT = 3'd3;
@@ -156,6 +170,10 @@ module jv_rec_syntax_seq_chk (
                        && leaf_coded[2] == (has_chroma && block_any[2]))
   else $error("jv_rec_syntax_seq_chk: cbf %b of a leaf disagrees with its stored levels %b", leaf_coded, block_any);
 
+  // Never push a delayed event into a full queue
+  assert property (@(posedge clk) disable iff (!rst_n || flush) delay_push |-> !queue_full)
+  else $error("jv_rec_syntax_seq_chk: event pushed into the full queue");
+
 endmodule
 
 bind jv_rec_syntax_seq jv_rec_syntax_seq_chk u_jv_rec_syntax_seq_chk (
@@ -167,5 +185,40 @@ bind jv_rec_syntax_seq jv_rec_syntax_seq_chk u_jv_rec_syntax_seq_chk (
     .is_leaf   (is_leaf),
     .has_chroma(has_chroma),
     .leaf_coded(leaf_coded),
-    .block_any (unused_any)
+    .block_any (unused_any),
+    .delay_push(delay2_valid_reg),
+    .queue_full(unused_full)
+);
+
+// Motion neighbor invariants
+module jv_rec_mv_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic aborting,
+    input logic start_take,
+    input logic end_take,
+    input logic cu_take,
+    input logic load_reg,
+    input logic store_reg
+);
+
+  // Take no CU while the above motion of the CTU loads
+  assert property (@(posedge clk) disable iff (!rst_n || aborting) cu_take |-> !load_reg && !start_take)
+  else $error("jv_rec_mv_chk: CU taken while the CTU's above motion loads");
+
+  // Store the CTU's bottom motion before the next CTU reads the buffer
+  assert property (@(posedge clk) disable iff (!rst_n || aborting) start_take |-> !store_reg && !end_take)
+  else $error("jv_rec_mv_chk: CTU start before the previous CTU's motion is stored");
+
+endmodule
+
+bind jv_rec_mv jv_rec_mv_chk u_jv_rec_mv_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .aborting  (aborting),
+    .start_take(start_take),
+    .end_take  (end_take),
+    .cu_take   (cu_take),
+    .load_reg  (load_reg),
+    .store_reg (store_reg)
 );

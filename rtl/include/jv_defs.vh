@@ -328,6 +328,7 @@
 `define JV_DEC_MODE1       51:46
 `define JV_DEC_MODE2       57:52
 `define JV_DEC_MODE3       63:58
+`define JV_MV_W            16
 `define JV_PRED_SKIP       3'd0
 `define JV_PRED_MERGE      3'd1
 `define JV_PRED_AMVP       3'd2

@@ -20,6 +20,8 @@ module jv_rec_side (
     input  wire [15:0]                 cu_cbf_y,
     input  wire                        cu_residual,
     input  wire [`JV_QP_W-1:0]         cu_qp,
+    input  wire [7:0]                  cu_left_differs,
+    input  wire [7:0]                  cu_top_differs,
     input  wire                        end_valid,
     output wire                        end_ready,
 
@@ -83,6 +85,8 @@ module jv_rec_side (
   reg [63:0]         intra_reg;
   reg [2:0]          tb_reg [0:63];
   reg [255:0]        nonzero_reg;
+  reg [63:0]         left_far_reg;
+  reg [63:0]         top_far_reg;
 
   // Nonzero flag of the transform block over each 4x4 block of the CU
   reg  [255:0] nonzero_next;
@@ -114,6 +118,8 @@ module jv_rec_side (
           qp_reg[block]    <= cu_qp;
           intra_reg[block] <= cu_intra;
           tb_reg[block]    <= cu_tb_log2;
+          left_far_reg[block] <= (block[2:0] == cu_x8) && cu_left_differs[block[5:3]];
+          top_far_reg[block]  <= (block[5:3] == cu_y8) && cu_top_differs[block[2:0]];
           nonzero_reg[2*block[2:0]+32*block[5:3]]      <= nonzero_next[2*block[2:0]+32*block[5:3]];
           nonzero_reg[2*block[2:0]+32*block[5:3]+1]    <= nonzero_next[2*block[2:0]+32*block[5:3]+1];
           nonzero_reg[2*block[2:0]+32*block[5:3]+16]   <= nonzero_next[2*block[2:0]+32*block[5:3]+16];
@@ -176,12 +182,15 @@ module jv_rec_side (
     input q_intra;
     input p_nonzero;
     input q_nonzero;
+    input vectors_far;
     begin
       if (same_block) begin
         strength = 2'd0;
       end else if (p_intra || q_intra) begin
         strength = 2'd2;
       end else if (p_nonzero || q_nonzero) begin
+        strength = 2'd1;
+      end else if (vectors_far) begin
         strength = 2'd1;
       end else begin
         strength = 2'd0;
@@ -219,7 +228,8 @@ module jv_rec_side (
         p_intra = (bx == 3'd0) ? left_intra_reg[by] : intra_reg[b-1];
         p_nonzero = (bx == 3'd0) ? left_nonzero_reg[line4] : nonzero_reg[{line4, bx, 1'b0} - 8'd1];
         if (in_picture && !(bx == 3'd0 && first_col_reg)) begin
-          left_edge[b][2*s+:2] = strength(same, p_intra, intra_reg[b], p_nonzero, nonzero_reg[{line4, bx, 1'b0}]);
+          left_edge[b][2*s+:2] = strength(same, p_intra, intra_reg[b], p_nonzero, nonzero_reg[{line4, bx, 1'b0}],
+                                          left_far_reg[b]);
         end
       end
 
@@ -231,7 +241,8 @@ module jv_rec_side (
         p_intra = (by == 3'd0) ? above_intra_reg[bx] : intra_reg[b-8];
         p_nonzero = (by == 3'd0) ? above_nonzero_reg[line4] : nonzero_reg[{by - 3'd1, 1'b1, line4}];
         if (in_picture && !(by == 3'd0 && first_row_reg)) begin
-          top_edge[b][2*s+:2] = strength(same, p_intra, intra_reg[b], p_nonzero, nonzero_reg[{by, 1'b0, line4}]);
+          top_edge[b][2*s+:2] = strength(same, p_intra, intra_reg[b], p_nonzero, nonzero_reg[{by, 1'b0, line4}],
+                                         top_far_reg[b]);
         end
       end
 

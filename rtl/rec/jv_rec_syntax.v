@@ -34,6 +34,9 @@ module jv_rec_syntax (
     input  wire [15:0]                 cu_cbf_y,
     input  wire [15:0]                 cu_cbf_cb,
     input  wire [15:0]                 cu_cbf_cr,
+    input  wire [`JV_MV_W-1:0]         cu_mv_x,
+    input  wire [`JV_MV_W-1:0]         cu_mv_y,
+    input  wire [1:0]                  cu_merge_idx,
     input  wire                        ctu_start_valid,
     output wire                        ctu_start_ready,
     input  wire [`JV_DESC_W-1:0]       ctu_desc,
@@ -61,10 +64,12 @@ module jv_rec_syntax (
   wire ev_full;
   wire side_idle;
   wire seq_idle;
+  wire mv_idle;
+  wire mv_loading;
 
-  // Take no event while in reset or abort
-  assign ctu_start_ready = rst_n && !ev_full && side_idle && !aborting;
-  assign cu_ready        = rst_n && !ev_full && !aborting;
+  // Take no event while in reset or abort, and no CU while the above motion loads
+  assign ctu_start_ready = rst_n && !ev_full && side_idle && mv_idle && !aborting;
+  assign cu_ready        = rst_n && !ev_full && !mv_loading && !aborting;
 
   wire start_take = ctu_start_valid && ctu_start_ready;
   wire cu_take = cu_valid && cu_ready;
@@ -206,6 +211,47 @@ module jv_rec_syntax (
   wire [3:0] cu_span8 = 4'd1 << (cu_log2 - 3'd3);
   wire       cu_last = ({1'b0, cu_x8} + cu_span8 == w8_reg) && ({1'b0, cu_y8} + cu_span8 == h8_reg);
 
+  // Merge and AMVP coding from the motion of earlier CUs
+  wire [7:0]          left_differs;
+  wire [7:0]          top_differs;
+  wire                merge_hit;
+  wire [1:0]          merge_idx;
+  wire                mvp_flag;
+  wire [`JV_MV_W-1:0] mvd_x;
+  wire [`JV_MV_W-1:0] mvd_y;
+
+  jv_rec_mv u_mv (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .aborting       (aborting),
+      .idle           (mv_idle),
+      .loading        (mv_loading),
+      .start_take     (start_take),
+      .start_col      (ctu_desc[`JV_DESC_COL]),
+      .start_first_row(ctu_desc[`JV_DESC_ROW] == {`JV_CTU_ROW_W{1'b0}}),
+      .start_last_col (ctu_desc[`JV_DESC_ROW_LAST]),
+      .start_w8       (ctu_width[6:3]),
+      .start_h8       (ctu_height[6:3]),
+      .end_take       (ctu_end_valid && ctu_end_ready),
+      .cu_take        (cu_take),
+      .cu_x8          (cu_x8),
+      .cu_y8          (cu_y8),
+      .cu_log2        (cu_log2),
+      .cu_inter       (!cu_intra),
+      .cu_mv_x        (cu_mv_x),
+      .cu_mv_y        (cu_mv_y),
+      .left_differs   (left_differs),
+      .top_differs    (top_differs),
+      .merge_hit      (merge_hit),
+      .merge_idx      (merge_idx),
+      .mvp_flag       (mvp_flag),
+      .mvd_x          (mvd_x),
+      .mvd_y          (mvd_y)
+  );
+
+  // The syntax side codes the exact merge list, so the decided merge index is not used
+  wire [1:0] unused_merge_idx = cu_merge_idx;
+
   // Level flags per 4x4 block, cleared when a bank is taken
   reg [255:0] flag_y_reg [0:1];
   reg [63:0]  flag_cb_reg [0:1];
@@ -338,6 +384,11 @@ module jv_rec_syntax (
       .ev_rem      (pu_rem),
       .ev_last     (cu_last),
       .ev_full     (ev_full),
+      .ev_merge_hit(merge_hit),
+      .ev_merge_idx(merge_idx),
+      .ev_mvp_flag (mvp_flag),
+      .ev_mvd_x    (mvd_x),
+      .ev_mvd_y    (mvd_y),
       .bank        (seq_bank),
       .flags_y     (flag_y_reg[seq_bank]),
       .flags_cb    (flag_cb_reg[seq_bank]),
@@ -428,6 +479,8 @@ module jv_rec_syntax (
       .cu_cbf_y     (cu_cbf_y),
       .cu_residual  (cu_residual),
       .cu_qp        (cu_qp),
+      .cu_left_differs(left_differs),
+      .cu_top_differs (top_differs),
       .end_valid    (ctu_end_valid),
       .end_ready    (ctu_end_ready),
       .ro_side_en   (ro_side_en),
@@ -436,7 +489,7 @@ module jv_rec_syntax (
       .side_done    (side_done)
   );
 
-  assign idle = seq_idle && !form_busy && out_empty && side_idle;
+  assign idle = seq_idle && !form_busy && out_empty && side_idle && mv_idle;
 
   // The bank of a CU event is implied by the CTU order
   wire unused_cu_bank = cu_bank;

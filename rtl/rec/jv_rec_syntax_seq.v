@@ -30,6 +30,13 @@ module jv_rec_syntax_seq (
     input  wire                      ev_last,
     output wire                      ev_full,
 
+    // Coding of an inter CU, two cycles after its event
+    input  wire                      ev_merge_hit,
+    input  wire [1:0]                ev_merge_idx,
+    input  wire                      ev_mvp_flag,
+    input  wire [`JV_MV_W-1:0]       ev_mvd_x,
+    input  wire [`JV_MV_W-1:0]       ev_mvd_y,
+
     // Level flags of the bank in use and level reads
     output wire                      bank,
     input  wire [255:0]              flags_y,
@@ -68,7 +75,7 @@ module jv_rec_syntax_seq (
   localparam [1:0] SCAN_VERTICAL   = 2'd2;
 
   // Event entry layout
-  localparam EV_W     = 126;
+  localparam EV_W     = 162;
   localparam F_DESC   = 1;
   localparam F_PRED_Q = 65;
   localparam F_DELTA  = 72;
@@ -86,6 +93,11 @@ module jv_rec_syntax_seq (
   localparam F_IDX    = 97;
   localparam F_REM    = 105;
   localparam F_LAST   = 125;
+  localparam F_HIT    = 126;
+  localparam F_MIDX   = 127;
+  localparam F_MVP    = 129;
+  localparam F_MVD_X  = 130;
+  localparam F_MVD_Y  = 146;
 
   // Up-right diagonal scan of an 8x8 grid, {y, x} per index
   function [383:0] diag_table;
@@ -147,7 +159,7 @@ module jv_rec_syntax_seq (
   wire [EV_W-1:0] head;
   wire            ev_empty;
   wire            ev_pop;
-  wire [3:0]      unused_count;
+  wire [3:0]      ev_count;
 
   // Pack a CTU start or a CU, which share the entry
   always @(*) begin
@@ -175,6 +187,42 @@ module jv_rec_syntax_seq (
     end
   end
 
+  // Delay every event by two cycles, so that the coding of an inter CU joins its entry
+  reg            delay1_valid_reg;
+  reg            delay2_valid_reg;
+  reg [EV_W-1:0] delay1_reg;
+  reg [EV_W-1:0] delay2_reg;
+  reg [EV_W-1:0] queue_entry;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      delay1_valid_reg <= 1'b0;
+      delay2_valid_reg <= 1'b0;
+    end else begin
+      delay1_valid_reg <= ev_push;
+      delay2_valid_reg <= delay1_valid_reg;
+    end
+    if (ev_push) begin
+      delay1_reg <= ev_entry;
+    end
+    if (delay1_valid_reg) begin
+      delay2_reg <= delay1_reg;
+    end
+  end
+
+  always @(*) begin
+    queue_entry = delay2_reg;
+    if (!delay2_reg[0]) begin
+      queue_entry[F_HIT]          = ev_merge_hit;
+      queue_entry[F_MIDX+:2]      = ev_merge_idx;
+      queue_entry[F_MVP]          = ev_mvp_flag;
+      queue_entry[F_MVD_X+:`JV_MV_W] = ev_mvd_x;
+      queue_entry[F_MVD_Y+:`JV_MV_W] = ev_mvd_y;
+    end
+  end
+
+  wire unused_full;
+
   jv_rec_syntax_fifo #(
       .WIDTH(EV_W),
       .DEPTH(8)
@@ -183,14 +231,17 @@ module jv_rec_syntax_seq (
       .rst_n    (rst_n),
       .flush    (flush),
       .keep_head(1'b0),
-      .push     (ev_push),
-      .push_data(ev_entry),
+      .push     (delay2_valid_reg),
+      .push_data(queue_entry),
       .pop      (ev_pop),
       .head     (head),
       .empty    (ev_empty),
-      .full     (ev_full),
-      .count    (unused_count)
+      .full     (unused_full),
+      .count    (ev_count)
   );
+
+  // Keep room for the events in the delay
+  assign ev_full = (ev_count + {3'b000, delay1_valid_reg} + {3'b000, delay2_valid_reg}) >= 4'd8;
 
   // CTU registers
   reg [2:0]               state_reg;
@@ -218,6 +269,11 @@ module jv_rec_syntax_seq (
   reg [19:0] rem_reg;
   reg        last_cu_reg;
   reg [2:0]  level_reg;
+  reg        hit_reg;
+  reg [1:0]  merge_idx_reg;
+  reg        mvp_reg;
+  reg [`JV_MV_W-1:0] mvd_x_reg;
+  reg [`JV_MV_W-1:0] mvd_y_reg;
 
   // Transform tree and block walk registers
   reg [1:0]  depth_reg;
@@ -254,9 +310,12 @@ module jv_rec_syntax_seq (
   wire       intra = (pred_reg == `JV_PRED_INTRA) || (pred_reg == `JV_PRED_INTRA_NXN);
   wire       nxn = (pred_reg == `JV_PRED_INTRA_NXN);
   wire       has_res = (|cbf_y_reg) || (|cbf_cb_reg) || (|cbf_cr_reg);
-  wire       skip_coded = (pred_reg == `JV_PRED_SKIP) || ((pred_reg == `JV_PRED_MERGE) && !has_res);
-  wire       root_cbf = (pred_reg == `JV_PRED_MERGE) || ((pred_reg == `JV_PRED_AMVP) && has_res);
-  wire       has_tree = intra || (!skip_coded && root_cbf);
+  wire       merge_pred = (pred_reg == `JV_PRED_SKIP) || (pred_reg == `JV_PRED_MERGE);
+  wire       skip_coded = !intra && hit_reg && merge_pred && !has_res;
+  wire       merge_coded = !intra && hit_reg && (pred_reg == `JV_PRED_MERGE) && has_res;
+  wire       amvp_coded = !intra && !skip_coded && !merge_coded;
+  wire       root_cbf = merge_coded || (amvp_coded && has_res);
+  wire       has_tree = intra || root_cbf;
   wire [2:0] largest = (log2_reg == 3'd6) ? 3'd5 : log2_reg;
   wire [2:0] leaf_log2 = nxn ? 3'd2 : largest - {2'b00, split_reg};
   wire [2:0] leaf_depth3 = log2_reg - leaf_log2;
@@ -429,7 +488,15 @@ module jv_rec_syntax_seq (
         cmd_data[`JV_SE_CU_SKIP]  = skip_coded;
         cmd_data[`JV_SE_CU_INTRA] = intra;
         cmd_data[`JV_SE_CU_PART]  = nxn;
-        cmd_data[`JV_SE_CU_MERGE] = skip_coded || (pred_reg == `JV_PRED_MERGE);
+        cmd_data[`JV_SE_CU_MERGE] = skip_coded || merge_coded;
+        if (skip_coded || merge_coded) begin
+          cmd_data[`JV_SE_CU_MERGE_IDX] = merge_idx_reg;
+        end
+        if (amvp_coded) begin
+          cmd_data[`JV_SE_CU_MVP]   = mvp_reg;
+          cmd_data[`JV_SE_CU_MVD_X] = mvd_x_reg;
+          cmd_data[`JV_SE_CU_MVD_Y] = mvd_y_reg;
+        end
         if (intra) begin
           cmd_data[`JV_SE_CU_PREV]        = nxn ? prev_reg : {3'b000, prev_reg[0]};
           cmd_data[`JV_SE_CU_MPM_IDX]     = nxn ? mpm_idx_reg : {6'd0, mpm_idx_reg[1:0]};
@@ -437,7 +504,7 @@ module jv_rec_syntax_seq (
           cmd_data[`JV_SE_CU_CHROMA_MODE] = 3'd4;
           cmd_data[`JV_SE_CU_MODES]       = nxn ? modes_reg : {18'd0, modes_reg[5:0]};
         end
-        cmd_data[`JV_SE_CU_ROOT_CBF] = !intra && !skip_coded && root_cbf;
+        cmd_data[`JV_SE_CU_ROOT_CBF] = root_cbf;
         cmd_data[`JV_SE_CU_QP]       = qp_reg;
       end
       S_TT: begin
@@ -554,6 +621,11 @@ module jv_rec_syntax_seq (
         mpm_idx_reg <= head[F_IDX+:8];
         rem_reg     <= head[F_REM+:20];
         last_cu_reg <= head[F_LAST];
+        hit_reg       <= head[F_HIT];
+        merge_idx_reg <= head[F_MIDX+:2];
+        mvp_reg       <= head[F_MVP];
+        mvd_x_reg     <= head[F_MVD_X+:`JV_MV_W];
+        mvd_y_reg     <= head[F_MVD_Y+:`JV_MV_W];
         level_reg   <= head_level - 3'd1;
       end
     end else if (go && state_reg == S_CQT) begin
@@ -635,7 +707,7 @@ module jv_rec_syntax_seq (
   // Outputs
   wire reading = (state_reg == S_RES) || ((state_reg == S_GRP) && group_coded);
 
-  assign idle         = (state_reg == S_IDLE) && ev_empty;
+  assign idle         = (state_reg == S_IDLE) && ev_empty && !delay1_valid_reg && !delay2_valid_reg;
   assign bank         = bank_reg;
   assign rd_en        = go && reading;
   assign rd_comp      = comp_reg;
