@@ -38,14 +38,14 @@ module jv_rec_mv_list (
   wire [PAIR_W-1:0] mv_a0 = neighbors[A0*PAIR_W+:PAIR_W];
   wire [PAIR_W-1:0] mv_b2 = neighbors[B2*PAIR_W+:PAIR_W];
 
-  // Prune the spatial candidates as clause 8.5.3.2.3 compares them
+  // Prune the spatial candidates as clause 8.5.3.2.3 compares them. B2 is left out of the clause when the four
+  // others are listed, but then it would be fifth in a list of three, so that test is not built.
   wire [4:0] listed;
   assign listed[A1] = found[A1];
   assign listed[B1] = found[B1] && !(found[A1] && mv_a1 == mv_b1);
   assign listed[B0] = found[B0] && !(found[B1] && mv_b1 == mv_b0);
   assign listed[A0] = found[A0] && !(found[A1] && mv_a1 == mv_a0);
-  assign listed[B2] = found[B2] && !(found[A1] && mv_a1 == mv_b2) && !(found[B1] && mv_b1 == mv_b2)
-                      && !(&listed[A0:A1]);
+  assign listed[B2] = found[B2] && !(found[A1] && mv_a1 == mv_b2) && !(found[B1] && mv_b1 == mv_b2);
 
   // Find the first list entry equal to the vector, zero candidates filling the list to three
   reg       hit;

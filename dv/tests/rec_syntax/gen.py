@@ -154,10 +154,11 @@ class MotionMap:
                 self.vectors[(x >> 3, y >> 3)] = cu.get("mv") if cu["pred"] not in rec.INTRA_PREDS else None
 
 
-def inter_leaves(rng, x, y, size, width, height, mode_pool, motion_map, style, uniform, motion):
+def inter_leaves(rng, x, y, size, width, height, mode_pool, motion_map, style, uniform, motion, weights):
     """Leaf CUs of a P CTU in z-order, with vectors that often repeat a neighbor's so that merges can hit.
 
-    motion is the true motion of the picture in quarter samples, which leaves little residual.
+    motion is the true motion of the picture in quarter samples, which leaves little residual, and weights
+    gives the chance of each prediction.
     """
     inside = x + size <= width and y + size <= height
     if size > 8:
@@ -174,13 +175,13 @@ def inter_leaves(rng, x, y, size, width, height, mode_pool, motion_map, style, u
                 cx, cy = x + half * (k & 1), y + half * (k >> 1)
                 if cx < width and cy < height:
                     leaves += inter_leaves(rng, cx, cy, half, width, height, mode_pool, motion_map, style, uniform,
-                                           motion)
+                                           motion, weights)
             return leaves
 
     # Choose the prediction
-    names = list(INTER_WEIGHTS)
-    weights = np.array([INTER_WEIGHTS[name] for name in names])
-    choice = names[int(rng.choice(len(names), p=weights / weights.sum()))]
+    names = list(weights)
+    chances = np.array([weights[name] for name in names])
+    choice = names[int(rng.choice(len(names), p=chances / chances.sum()))]
     tu_split = uniform[1] if style == "inter_uniform" else int(rng.random() < 0.4)
     spare = [int(rng.integers(0, 35)) for _ in range(3)]
     if choice == "intra":
@@ -389,6 +390,7 @@ def sequence_picture(rng, options, planes, writer, width, height, bitdepth, qp, 
     noise = int(options.get("noise", "2"))
     pictures = int(options.get("pictures", "2"))
     qp_step = int(options.get("qp_step", "0"))
+    weights = dict(INTER_WEIGHTS, intra=float(options.get("intra", INTER_WEIGHTS["intra"])))
     columns = (width + CTU - 1) // CTU
     rows = (height + CTU - 1) // CTU
 
@@ -421,7 +423,7 @@ def sequence_picture(rng, options, planes, writer, width, height, bitdepth, qp, 
                     leaves = random_leaves(rng, x0, y0, CTU, width, height, "random", mode_pool, uniform)
                 else:
                     leaves = inter_leaves(rng, x0, y0, CTU, width, height, mode_pool, motion_map, style, uniform,
-                                          (4 * shift[0], 4 * shift[1]))
+                                          (4 * shift[0], 4 * shift[1]), weights)
                 return {"words": words_of(leaves, x0, y0), "r_ctu": 0, "passes": (0, 0, 0), "md_passes": 0,
                         "t_end": 0, "b_eff": 0}
 
