@@ -50,7 +50,7 @@ units carry them:
 | `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, and the chroma interpolation that mode decision will use |
 | `jv_md` | DECIDE | Mode decision from the intra candidates on transform engine A, with the decision ring |
 | `jv_rec` | RECON | Exact intra reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers |
-| `jv_rec_syntax`, `jv_rec_side` | RECON | Syntax records, QpY per CU with the modular QP delta, deblocking side data |
+| `jv_rec_syntax`, `jv_rec_side`, `jv_rec_mv` | RECON | Syntax records, QpY per CU with the modular QP delta, exact merge and AMVP coding of inter CUs, deblocking side data with the vector rule |
 | `jv_recw` | RECON | Recon-out ring, reconstruction (ID 2) and side-data (ID 3) writes, done records |
 | `jv_rc` | LOAD to SEARCH, RECON | CTU rate control, which sets each CTU's QP before SEARCH, and the syntax-element FIFO and packer with the picture records |
 | `jv_refc` | SEARCH to RECON | Reference window of ten column slots over AXI4 (ID 0), edge padding, decimated luma, reference progress and four consumer ports |
@@ -251,8 +251,7 @@ Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected 
 
 - M006 (`jv_quant_est`): the mutant also loads the estimate outputs in cycles where `m_est_valid` is low, which
   no consumer can observe.
-- M019 (`jv_rec_side`): the boundary-strength rule for nonzero levels is only reachable with inter CUs, which do
-  not exist yet. It becomes testable with inter prediction.
-- M022 and M023 (`jv_ctl_seq`) are not waivers: `make mutants` proves M022 equivalent with eqy
-  (`dv/mutants/equivalent/M022.eqy`) and M023 equivalent from reset with a SymbiYosys miter and PDR, unbounded
-  (`dv/mutants/equivalent/M023.sby`). Two mutants are waived, the requirements' limit.
+- M022, M023, M073 and M076 are not waivers: `make mutants` proves M022, M073 and M076 equivalent with eqy
+  (`dv/mutants/equivalent/M022.eqy`, `M073.eqy` and `M076.eqy`) and M023 equivalent from reset with a SymbiYosys
+  miter and PDR, unbounded (`dv/mutants/equivalent/M023.sby`). One mutant is waived, within the requirements'
+  limit of two.
