@@ -3,40 +3,40 @@
 `include "jv_defs.vh"
 
 module jv_rec_mv (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     aborting,
-    output wire                     idle,
-    output wire                     loading,
+    input  wire clk,
+    input  wire rst_n,
+    input  wire aborting,
+    output wire idle,
+    output wire loading,
 
     // CTU events
-    input  wire                     start_take,
-    input  wire [`JV_CTU_COL_W-1:0] start_col,
-    input  wire                     start_first_row,
-    input  wire                     start_last_col,
-    input  wire [3:0]               start_w8,
-    input  wire [3:0]               start_h8,
-    input  wire                     end_take,
+    input wire                     start_take,
+    input wire [`JV_CTU_COL_W-1:0] start_col,
+    input wire                     start_first_row,
+    input wire                     start_last_col,
+    input wire [              3:0] start_w8,
+    input wire [              3:0] start_h8,
+    input wire                     end_take,
 
     // CU event
-    input  wire                     cu_take,
-    input  wire [2:0]               cu_x8,
-    input  wire [2:0]               cu_y8,
-    input  wire [2:0]               cu_log2,
-    input  wire                     cu_inter,
-    input  wire [`JV_MV_W-1:0]      cu_mv_x,
-    input  wire [`JV_MV_W-1:0]      cu_mv_y,
+    input wire                cu_take,
+    input wire [         2:0] cu_x8,
+    input wire [         2:0] cu_y8,
+    input wire [         2:0] cu_log2,
+    input wire                cu_inter,
+    input wire [`JV_MV_W-1:0] cu_mv_x,
+    input wire [`JV_MV_W-1:0] cu_mv_y,
 
     // Vector edges of the CU, in the cycle of the take
-    output reg  [7:0]               left_differs,
-    output reg  [7:0]               top_differs,
+    output reg [7:0] left_differs,
+    output reg [7:0] top_differs,
 
     // Coding of the CU, two cycles after the take
-    output wire                     merge_hit,
-    output wire [1:0]               merge_idx,
-    output wire                     mvp_flag,
-    output wire [`JV_MV_W-1:0]      mvd_x,
-    output wire [`JV_MV_W-1:0]      mvd_y
+    output wire                merge_hit,
+    output wire [         1:0] merge_idx,
+    output wire                mvp_flag,
+    output wire [`JV_MV_W-1:0] mvd_x,
+    output wire [`JV_MV_W-1:0] mvd_y
 );
 
   localparam MV_W = `JV_MV_W;
@@ -57,8 +57,8 @@ module jv_rec_mv (
   reg                     first_col_reg;
   reg                     first_row_reg;
   reg                     right_ok_reg;
-  reg [3:0]               w8_reg;
-  reg [3:0]               h8_reg;
+  reg [              3:0] w8_reg;
+  reg [              3:0] h8_reg;
   reg                     load_reg;
   reg                     store_reg;
 
@@ -84,14 +84,14 @@ module jv_rec_mv (
   end
 
   // Last entry written into each CTU row, column and diagonal (x - y + 7) of 8x8 blocks
-  reg [LINE_W-1:0]  row_reg;
-  reg [LINE_W-1:0]  column_reg;
-  reg [DIAG_W-1:0]  diag_reg;
-  reg [ENTRY_W-1:0] above_right_reg;
-  reg [ENTRY_W-1:0] corner_reg;
+  reg  [ LINE_W-1:0] row_reg;
+  reg  [ LINE_W-1:0] column_reg;
+  reg  [ DIAG_W-1:0] diag_reg;
+  reg  [ENTRY_W-1:0] above_right_reg;
+  reg  [ENTRY_W-1:0] corner_reg;
 
   // Bottom rows of the CTU row above, one word per CTU column
-  wire [LINE_W-1:0]  above_rdata;
+  wire [ LINE_W-1:0] above_rdata;
   wire [ENTRY_W-1:0] right_rdata;
 
   jv_ram_1r1w #(
@@ -122,12 +122,12 @@ module jv_rec_mv (
   );
 
   // Place the CU's entry on its rows, columns and diagonals
-  wire [ENTRY_W-1:0] cu_entry = {cu_inter, cu_mv_y, cu_mv_x};
-  wire [3:0]         span = 4'd1 << (cu_log2 - 3'd3);
-  wire [3:0]         x_end = {1'b0, cu_x8} + span;
-  wire [3:0]         y_end = {1'b0, cu_y8} + span;
-  wire [3:0]         diag_index = {1'b0, cu_x8} - {1'b0, cu_y8} + 4'd7;
-  integer            k;
+  wire    [ENTRY_W-1:0] cu_entry = {cu_inter, cu_mv_y, cu_mv_x};
+  wire    [        3:0] span = 4'd1 << (cu_log2 - 3'd3);
+  wire    [        3:0] x_end = {1'b0, cu_x8} + span;
+  wire    [        3:0] y_end = {1'b0, cu_y8} + span;
+  wire    [        3:0] diag_index = {1'b0, cu_x8} - {1'b0, cu_y8} + 4'd7;
+  integer               k;
 
   always @(posedge clk) begin
     if (load_reg) begin
@@ -137,9 +137,9 @@ module jv_rec_mv (
         diag_reg[(k+8)*ENTRY_W+:ENTRY_W] <= above_rdata[k*ENTRY_W+:ENTRY_W];
       end
       diag_reg[7*ENTRY_W+:ENTRY_W] <= corner_reg;
-      column_reg      <= above_rdata;
-      above_right_reg <= right_rdata;
-      corner_reg      <= above_rdata[7*ENTRY_W+:ENTRY_W];
+      column_reg                   <= above_rdata;
+      above_right_reg              <= right_rdata;
+      corner_reg                   <= above_rdata[7*ENTRY_W+:ENTRY_W];
     end else if (cu_take) begin
       for (k = 0; k < 8; k = k + 1) begin
         if (k[3:0] >= {1'b0, cu_y8} && k[3:0] < y_end) begin
@@ -150,7 +150,8 @@ module jv_rec_mv (
         end
       end
       for (k = 0; k < 15; k = k + 1) begin
-        if ({1'b0, k[3:0]} + {1'b0, span} > {1'b0, diag_index} && {1'b0, k[3:0]} < {1'b0, diag_index} + {1'b0, span}) begin
+        if ({1'b0, k[3:0]} + {1'b0, span} > {1'b0, diag_index}
+            && {1'b0, k[3:0]} < {1'b0, diag_index} + {1'b0, span}) begin
           diag_reg[k*ENTRY_W+:ENTRY_W] <= cu_entry;
         end
       end
@@ -173,8 +174,8 @@ module jv_rec_mv (
   wire [2:0] y_up = cu_y8 - 3'd1;
   wire [2:0] x_last = x_end[2:0] - 3'd1;
   wire [2:0] y_last = y_end[2:0] - 3'd1;
-  wire       left_ok = (cu_x8 != 3'd0) || !first_col_reg;
-  wire       up_ok = (cu_y8 != 3'd0) || !first_row_reg;
+  wire left_ok = (cu_x8 != 3'd0) || !first_col_reg;
+  wire up_ok = (cu_y8 != 3'd0) || !first_row_reg;
 
   wire [ENTRY_W-1:0] entry_a1 = row_reg[y_last*ENTRY_W+:ENTRY_W];
   wire [ENTRY_W-1:0] entry_b1 = column_reg[x_last*ENTRY_W+:ENTRY_W];
@@ -183,7 +184,9 @@ module jv_rec_mv (
   wire [ENTRY_W-1:0] entry_b2 = diag_reg[diag_index*ENTRY_W+:ENTRY_W];
 
   wire place_b0 = x_end[3] ? (cu_y8 == 3'd0) && right_ok_reg :
-                  (x_end < w8_reg) && ((cu_y8 == 3'd0) ? !first_row_reg : z_before(x_end[2:0], y_up, cu_x8, cu_y8));
+                  (x_end < w8_reg) && ((cu_y8 == 3'd0) ? !first_row_reg : z_before(
+      x_end[2:0], y_up, cu_x8, cu_y8
+  ));
   wire place_a0 = (y_end < h8_reg) && ((cu_x8 == 3'd0) ? !first_col_reg : z_before(x_left, y_end[2:0], cu_x8, cu_y8));
 
   wire [4:0] found;
@@ -214,10 +217,10 @@ module jv_rec_mv (
   end
 
   // Hold the neighbors for the list stage
-  reg              look_valid_reg;
-  reg [4:0]        found_reg;
+  reg               look_valid_reg;
+  reg [        4:0] found_reg;
   reg [10*MV_W-1:0] neighbor_reg;
-  reg [2*MV_W-1:0] vector_reg;
+  reg [ 2*MV_W-1:0] vector_reg;
 
   always @(posedge clk) begin
     if (!rst_n || aborting) begin
@@ -226,10 +229,11 @@ module jv_rec_mv (
       look_valid_reg <= cu_take;
     end
     if (cu_take) begin
-      found_reg    <= found;
-      neighbor_reg <= {entry_b2[2*MV_W-1:0], entry_a0[2*MV_W-1:0], entry_b0[2*MV_W-1:0], entry_b1[2*MV_W-1:0],
-                       entry_a1[2*MV_W-1:0]};
-      vector_reg   <= cu_entry[2*MV_W-1:0];
+      found_reg <= found;
+      neighbor_reg <= {
+        entry_b2[2*MV_W-1:0], entry_a0[2*MV_W-1:0], entry_b0[2*MV_W-1:0], entry_b1[2*MV_W-1:0], entry_a1[2*MV_W-1:0]
+      };
+      vector_reg <= cu_entry[2*MV_W-1:0];
     end
   end
 

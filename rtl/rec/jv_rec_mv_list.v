@@ -3,23 +3,23 @@
 `include "jv_defs.vh"
 
 module jv_rec_mv_list (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  aborting,
-    output wire                  busy,
+    input  wire clk,
+    input  wire rst_n,
+    input  wire aborting,
+    output wire busy,
 
     // Neighbors A1, B1, B0, A0 and B2, and the CU's vector
-    input  wire                  in_valid,
-    input  wire [4:0]            found,
-    input  wire [10*`JV_MV_W-1:0] neighbors,
-    input  wire [2*`JV_MV_W-1:0] vector,
+    input wire                   in_valid,
+    input wire [            4:0] found,
+    input wire [10*`JV_MV_W-1:0] neighbors,
+    input wire [ 2*`JV_MV_W-1:0] vector,
 
     // Coding of the CU, one cycle after the input
-    output wire                  merge_hit,
-    output wire [1:0]            merge_idx,
-    output wire                  mvp_flag,
-    output wire [`JV_MV_W-1:0]   mvd_x,
-    output wire [`JV_MV_W-1:0]   mvd_y
+    output wire                merge_hit,
+    output wire [         1:0] merge_idx,
+    output wire                mvp_flag,
+    output wire [`JV_MV_W-1:0] mvd_x,
+    output wire [`JV_MV_W-1:0] mvd_y
 );
 
   localparam MV_W = `JV_MV_W;
@@ -48,10 +48,10 @@ module jv_rec_mv_list (
   assign listed[B2] = found[B2] && !(found[A1] && mv_a1 == mv_b2) && !(found[B1] && mv_b1 == mv_b2);
 
   // Find the first list entry equal to the vector, zero candidates filling the list to three
-  reg       hit;
-  reg [1:0] hit_index;
-  reg [2:0] filled;
-  integer   k;
+  reg           hit;
+  reg     [1:0] hit_index;
+  reg     [2:0] filled;
+  integer       k;
 
   always @(*) begin
     hit       = 1'b0;
@@ -92,7 +92,7 @@ module jv_rec_mv_list (
 
   reg              valid_reg;
   reg              hit_reg;
-  reg [1:0]        hit_index_reg;
+  reg [       1:0] hit_index_reg;
   reg [DIFF_W-1:0] diff0_x_reg;
   reg [DIFF_W-1:0] diff0_y_reg;
   reg [DIFF_W-1:0] diff1_x_reg;
@@ -117,9 +117,9 @@ module jv_rec_mv_list (
   // Bins of one difference component, R_mvd of the encoding specification
   function [5:0] mvd_bits;
     input [DIFF_W-1:0] difference;
-    reg [DIFF_W-1:0] magnitude;
-    reg [4:0]        length;
-    integer          bit_index;
+    reg     [DIFF_W-1:0] magnitude;
+    reg     [       4:0] length;
+    integer              bit_index;
     begin
       magnitude = difference[DIFF_W-1] ? -difference : difference;
       length    = 5'd0;
