@@ -109,7 +109,7 @@ Every inter PU of this encoder is 2Nx2N with one vector and ``refIdxL0`` 0, and 
 components. The merge candidates A1, B1, B0, A0 and B2 of clause 8.5.3.2.3 and the AMVP candidates of clause
 8.5.3.2.7 all come from five locations around the CU. Because the z-scan order rises along every row, column
 and down-right diagonal of 8x8 blocks, the last block written on each of them is always the neighbor that a CU
-can reach there. Three register lines therefore hold every neighbor:
+can reach there. Three register lines and one register therefore hold every neighbor:
 
 .. list-table::
    :header-rows: 1
