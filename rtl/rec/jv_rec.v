@@ -101,8 +101,8 @@ module jv_rec (
   wire [15:0]                cu_cbf_y;
   wire [15:0]                cu_cbf_cb;
   wire [15:0]                cu_cbf_cr;
-  wire [15:0]                cu_mv_x;
-  wire [15:0]                cu_mv_y;
+  wire [`JV_MV_W-1:0]        cu_mv_x;
+  wire [`JV_MV_W-1:0]        cu_mv_y;
   wire [1:0]                 cu_merge_idx;
   wire                       ctu_start_valid;
   wire                       ctu_start_ready;
@@ -222,6 +222,9 @@ module jv_rec (
       .cu_cbf_y       (cu_cbf_y),
       .cu_cbf_cb      (cu_cbf_cb),
       .cu_cbf_cr      (cu_cbf_cr),
+      .cu_mv_x        (cu_mv_x),
+      .cu_mv_y        (cu_mv_y),
+      .cu_merge_idx   (cu_merge_idx),
       .ctu_start_valid(ctu_start_valid),
       .ctu_start_ready(ctu_start_ready),
       .ctu_desc       (ctu_desc),
@@ -239,8 +242,5 @@ module jv_rec (
   );
 
   assign idle = core_idle && syntax_idle;
-
-  // The syntax side takes the vector and merge index of each CU once it codes inter CUs
-  wire unused_motion = &{1'b0, cu_mv_x, cu_mv_y, cu_merge_idx};
 
 endmodule
