@@ -18,6 +18,11 @@ WIN_CHROMA_TOP = 25
 WIN_DEC_TOP = 12
 WIN_READ_COLUMNS = 3
 WIN_DEC_READ_COLUMNS = 5
+WIN_LUMA_WORDS = 83
+WIN_CHROMA_WORDS = 41
+WIN_LANE_SAMPLES = 72
+WIN_LANE_X_MIN = -192
+WIN_LANE_X_MAX = 255 - WIN_LANE_SAMPLES + 1
 BEAT_BYTES = 32
 
 # Search range in quarter samples, and the box the refinement centers are moved into (full samples)
@@ -152,6 +157,37 @@ def window_read(ref, r, port, plane, col, row):
     samples[0::2] = cb[0]
     samples[1::2] = cr[0]
     return [int(value) for value in samples]
+
+
+def window_word_read(ref, r, plane, col, word):
+    """A word read of port 1 or 3: rows 2 * word and 2 * word + 1 of three columns, 384 samples."""
+    if not 0 <= word < (WIN_CHROMA_WORDS if plane else WIN_LUMA_WORDS):
+        raise ValueError(f"window word {word} out of range")
+    return (window_read(ref, r, 1, plane, col, 2 * word) +
+            window_read(ref, r, 1, plane, col, 2 * word + 1))
+
+
+def window_lane_read(ref, r, n, plane, x, word):
+    """A DECIDE lane read: 72 samples from stored sample 64 * n + x of rows 2 * word and 2 * word + 1."""
+    if not WIN_LANE_X_MIN <= x <= WIN_LANE_X_MAX:
+        raise ValueError(f"lane read at x {x} leaves the window")
+    if not 0 <= word < (WIN_CHROMA_WORDS if plane else WIN_LUMA_WORDS):
+        raise ValueError(f"window word {word} out of range")
+    y0 = CTU_SIZE * r
+    first = CTU_SIZE * n + x
+    samples = []
+    for row in (2 * word, 2 * word + 1):
+        if plane == 0:
+            line = ref.luma_region(y0 - WIN_LUMA_TOP + row, first, 1, WIN_LANE_SAMPLES)[0]
+            samples += [int(value) for value in line]
+            continue
+        # Interleaved index i holds Cb of chroma x i // 2 when even and Cr when odd
+        left = first // 2
+        cb, cr = ref.chroma_region(y0 // 2 - WIN_CHROMA_TOP + row, left, 1, WIN_LANE_SAMPLES // 2 + 1)
+        for index in range(first, first + WIN_LANE_SAMPLES):
+            pair = index // 2 - left
+            samples.append(int(cr[0][pair] if index % 2 else cb[0][pair]))
+    return samples
 
 
 def window_fetch_rows(width, height, r):

@@ -294,6 +294,10 @@ class MotionFields(unittest.TestCase):
         self.assertEqual(define_value("JV_WIN_DEC_TOP"), motion.WIN_DEC_TOP)
         self.assertEqual(define_value("JV_WIN_DATA_W"), 10 * 64 * motion.WIN_READ_COLUMNS)
         self.assertEqual(define_value("JV_WIN_DEC_DATA_W"), 10 * 16 * motion.WIN_DEC_READ_COLUMNS)
+        self.assertEqual(define_value("JV_WIN_LUMA_WORDS"), motion.WIN_LUMA_WORDS)
+        self.assertEqual(define_value("JV_WIN_CHROMA_WORDS"), motion.WIN_CHROMA_WORDS)
+        self.assertEqual(define_value("JV_WIN_PAIR_DATA_W"), 2 * 10 * 64 * motion.WIN_READ_COLUMNS)
+        self.assertEqual(define_value("JV_WIN_LANE_DATA_W"), 2 * 10 * motion.WIN_LANE_SAMPLES)
 
     def test_word_round_trip(self):
         print("Integer- and fractional-motion words round trip, with their extremes")
@@ -404,6 +408,45 @@ class Window(unittest.TestCase):
             for row in (0, 81):
                 expected = np.concatenate([slot[1][row] for slot in slots])
                 self.assertEqual(motion.window_read(ref, r, 3, 1, col, row), [int(v) for v in expected])
+
+    def test_word_reads(self):
+        print("Word reads of ports 1 and 3 return two window rows of three columns")
+        ref = noise_reference(200, 136, 10, 8)
+        for r, col, plane, word in ((0, 0, 0, 0), (1, 2, 0, 82), (2, 3, 1, 40), (1, 1, 1, 12)):
+            samples = motion.window_word_read(ref, r, plane, col, word)
+            self.assertEqual(len(samples), 384)
+            self.assertEqual(samples[:192], motion.window_read(ref, r, 3, plane, col, 2 * word))
+            self.assertEqual(samples[192:], motion.window_read(ref, r, 3, plane, col, 2 * word + 1))
+        with self.assertRaises(ValueError):
+            motion.window_word_read(ref, 0, 1, 0, 41)
+
+    def test_lane_reads(self):
+        print("Lane reads at every x alignment against slot contents and edge padding")
+        ref = noise_reference(200, 136, 8, 9)
+        for r, n in ((0, 0), (1, 1), (2, 3)):
+            slots = {c: motion.window_slot(ref, r, min(max(c, 0), 3)) for c in range(n - 3, n + 4)}
+            for x in range(-192, 185):
+                for plane, word in ((0, x % 83), (1, (x * 7) % 41)):
+                    samples = motion.window_lane_read(ref, r, n, plane, x, word)
+                    self.assertEqual(len(samples), 144)
+                    for half in (0, 1):
+                        row = 2 * word + half
+                        for j in (0, 1, 35, 70, 71):
+                            index = 64 * n + x + j
+                            column = index // 64
+                            stored = slots[column][plane][row]
+                            if column < 0:
+                                expected = stored[index % 2 if plane else 0]
+                            elif column > 3:
+                                expected = stored[62 + index % 2 if plane else 63]
+                            else:
+                                expected = stored[index % 64]
+                            if plane == 0 and 0 <= index < 200:
+                                y = min(max(64 * r - 51 + row, 0), 135)
+                                self.assertEqual(int(ref.luma[y, index]), int(expected))
+                            self.assertEqual(samples[72 * half + j], int(expected), (r, n, x, plane, word, j))
+        with self.assertRaises(ValueError):
+            motion.window_lane_read(ref, 0, 0, 0, 185, 0)
 
     def test_fetch_bytes_against_bursts(self):
         print("Window fetch bytes against a count of legal bursts")
