@@ -19,6 +19,9 @@ rtl/refc/jv_refc_recv.v
 rtl/refc/jv_refc_pad.v
 rtl/refc/jv_refc_own.v
 rtl/refc/jv_refc_port.v
+rtl/refc/jv_refc_slot.v
+rtl/refc/jv_refc_read.v
+rtl/refc/jv_refc_fill.v
 rtl/refc/jv_refc_store.v
 rtl/refc/jv_refc.v
 rtl/ipre/jv_ipre_copy.v

@@ -479,7 +479,10 @@
 `define JV_RCTU_W          24
 
 // Reference window
-`define JV_WIN_SLOTS        10
+`define JV_WIN_SLOTS        12
+`define JV_WIN_GROUPS       3
+`define JV_WIN_BANKS        8
+`define JV_WIN_PHASE_W      3
 `define JV_WIN_PORTS        4
 `define JV_WIN_LUMA_ROWS    166
 `define JV_WIN_CHROMA_ROWS  82
@@ -491,6 +494,14 @@
 `define JV_WIN_COL_W        8
 `define JV_WIN_DATA_W       1920
 `define JV_WIN_DEC_DATA_W   800
+`define JV_WIN_WORD_W       7
+`define JV_WIN_LUMA_WORDS   83
+`define JV_WIN_CHROMA_WORDS 41
+`define JV_WIN_PAIR_W       1280
+`define JV_WIN_PAIR_DATA_W  3840
+`define JV_WIN_LANES        6
+`define JV_WIN_LANE_X_W     10
+`define JV_WIN_LANE_DATA_W  1440
 `define JV_WIN_PORT_SEARCH  0
 `define JV_WIN_PORT_REFINE  1
 `define JV_WIN_PORT_DECIDE  2

@@ -89,7 +89,7 @@ module jv_refc_own (
     end else begin
       for (port = 0; port < 4; port = port + 1) begin
         if (win_free[port]) begin
-          slot_reg[port*4+:4] <= (slot_reg[port*4+:4] == 4'd9) ? 4'd0 : slot_reg[port*4+:4] + 4'd1;
+          slot_reg[port*4+:4] <= (slot_reg[port*4+:4] == 4'd11) ? 4'd0 : slot_reg[port*4+:4] + 4'd1;
           if (col_reg[port*CW+:CW] == last_col) begin
             col_reg[port*CW+:CW] <= {CW{1'b0}};
             row_reg[port*RW+:RW] <= row_reg[port*RW+:RW] + 1'b1;
@@ -126,6 +126,6 @@ module jv_refc_own (
   assign port_col  = col_reg;
   assign port_row  = row_reg;
   assign port_slot = slot_reg;
-  assign room      = occupied_reg < 4'd10;
+  assign room      = occupied_reg < 4'd12;
 
 endmodule

@@ -17,18 +17,19 @@ module jv_refc_pad (
     // Columns whose rows have all arrived
     input wire column_arrived,
 
-    // Slot access
-    output wire         pad_rd_en,
-    output wire [  3:0] pad_slot,
-    output wire [  1:0] pad_bank,
-    output wire [  5:0] pad_addr,
-    input  wire [639:0] pad_rdata,
-    output wire         pad_wr_en,
-    output wire [  3:0] pad_wr_banks,
-    output wire [639:0] pad_wr_data,
-    output wire         pad_dec_wr_en,
-    output wire [  5:0] pad_dec_wr_row,
-    output wire [179:0] pad_dec_wr_data,
+    // Reader 0 of the store, free when the fill does not write
+    input  wire [`JV_WIN_PHASE_W:0] turn,
+    input  wire                     fill_write,
+    output wire                     pad_rd_en,
+    output wire [              3:0] pad_slot,
+    output wire                     pad_chroma,
+    output wire [`JV_WIN_WORD_W-1:0] pad_word,
+    input  wire [`JV_WIN_PAIR_W-1:0] pad_rdata,
+    output wire                     pad_wr_en,
+    output wire [`JV_WIN_PAIR_W-1:0] pad_wr_data,
+    output wire                     pad_dec_wr_en,
+    output wire [              5:0] pad_dec_wr_row,
+    output wire [            179:0] pad_dec_wr_data,
 
     // Filled columns
     output wire [`JV_CTU_ROW_W-1:0] done_row,
@@ -58,7 +59,7 @@ module jv_refc_pad (
   reg  [`JV_CTU_COL_W-1:0] col_reg;
   reg  [              3:0] slot_reg;
   reg  [              3:0] waiting_reg;
-  reg  [              5:0] addr_reg;
+  reg  [              6:0] word_reg;
   reg  [              5:0] dec_row_reg;
   reg  [            639:0] edge_row_reg;
   reg  [            179:0] dec_value_reg;
@@ -140,20 +141,19 @@ module jv_refc_pad (
     endcase
   end
 
-  wire    [5:0] offset = chroma ? 6'd42 : 6'd0;
-  wire    [5:0] dec_last = (segment_reg == SEGMENT_LUMA_TOP) ? 6'd11 : 6'd39;
-  wire          rows_left = addr_reg <= last_k[7:2];
-  wire          dec_left = dec_on && (dec_row_reg <= dec_last);
-  wire          last_segment = segment_reg == SEGMENT_CHROMA_BOTTOM;
+  // Cover the segment in whole words of two copies of the edge row
+  wire [6:0] first_word = first_k[7:1];
+  wire [6:0] last_word = last_k[7:1];
+  wire [5:0] dec_last = (segment_reg == SEGMENT_LUMA_TOP) ? 6'd11 : 6'd39;
+  wire       rows_left = word_reg <= last_word;
+  wire       dec_left = dec_on && (dec_row_reg <= dec_last);
+  wire       last_segment = segment_reg == SEGMENT_CHROMA_BOTTOM;
+  wire       unused_bounds = &{1'b0, first_k[0], last_k[0]};
 
-  // Enable the banks whose row at this address lies in the segment
-  reg     [3:0] banks;
-  integer       bank;
-  always @(*) begin
-    for (bank = 0; bank < 4; bank = bank + 1) begin
-      banks[bank] = rows_left && ({addr_reg, bank[1:0]} >= first_k) && ({addr_reg, bank[1:0]} <= last_k);
-    end
-  end
+  // Use reader 0 only in its own bank, in a fill frame and when the fill does not write
+  wire       free = !turn[`JV_WIN_PHASE_W] && !fill_write;
+  wire       edge_turn = free && (edge_k[3:1] == turn[`JV_WIN_PHASE_W-1:0]);
+  wire       word_turn = free && rows_left && (word_reg[2:0] == turn[`JV_WIN_PHASE_W-1:0]);
 
   // Sequence the segments of each arrived column
   always @(posedge clk) begin
@@ -181,7 +181,9 @@ module jv_refc_pad (
           end
         end
         STATE_READ: begin
-          state_reg <= STATE_CAPTURE;
+          if (edge_turn) begin
+            state_reg <= STATE_CAPTURE;
+          end
         end
         STATE_CAPTURE: begin
           state_reg <= STATE_PREPARE;
@@ -201,7 +203,7 @@ module jv_refc_pad (
         end
         default: begin
           state_reg <= STATE_IDLE;
-          slot_reg  <= (slot_reg == 4'd9) ? 4'd0 : slot_reg + 4'd1;
+          slot_reg  <= (slot_reg == 4'd11) ? 4'd0 : slot_reg + 4'd1;
           if (col_reg == last_col) begin
             col_reg <= {`JV_CTU_COL_W{1'b0}};
             row_reg <= row_reg + 1'b1;
@@ -226,11 +228,15 @@ module jv_refc_pad (
   // Step through the rows of the segment
   always @(posedge clk) begin
     if (state_reg == STATE_PREPARE) begin
-      addr_reg <= first_k[7:2];
+      word_reg <= first_word;
       dec_row_reg <= dec_first;
     end else if (state_reg == STATE_WRITE) begin
-      addr_reg <= addr_reg + 6'd1;
-      dec_row_reg <= dec_row_reg + 6'd1;
+      if (word_turn) begin
+        word_reg <= word_reg + 7'd1;
+      end
+      if (dec_left) begin
+        dec_row_reg <= dec_row_reg + 6'd1;
+      end
     end
   end
 
@@ -254,20 +260,19 @@ module jv_refc_pad (
 
   always @(posedge clk) begin
     if (state_reg == STATE_CAPTURE) begin
-      edge_row_reg <= pad_rdata;
+      edge_row_reg <= edge_k[0] ? pad_rdata[640+:640] : pad_rdata[0+:640];
     end
     if (state_reg == STATE_PREPARE) begin
       dec_value_reg <= dec_value;
     end
   end
 
-  assign pad_rd_en       = state_reg == STATE_READ;
+  assign pad_rd_en       = (state_reg == STATE_READ) && edge_turn;
   assign pad_slot        = slot_reg;
-  assign pad_bank        = edge_k[1:0];
-  assign pad_addr        = (state_reg == STATE_WRITE) ? offset + addr_reg : offset + edge_k[7:2];
-  assign pad_wr_en       = (state_reg == STATE_WRITE) && (banks != 4'd0);
-  assign pad_wr_banks    = banks;
-  assign pad_wr_data     = edge_row_reg;
+  assign pad_chroma      = chroma;
+  assign pad_word        = (state_reg == STATE_WRITE) ? word_reg : edge_k[7:1];
+  assign pad_wr_en       = (state_reg == STATE_WRITE) && word_turn;
+  assign pad_wr_data     = {edge_row_reg, edge_row_reg};
   assign pad_dec_wr_en   = (state_reg == STATE_WRITE) && dec_left;
   assign pad_dec_wr_row  = dec_row_reg;
   assign pad_dec_wr_data = dec_value_reg;

@@ -23,8 +23,8 @@ module jv_refc_port #(
     // Slot RAM access
     output wire                                          ram_en,
     output wire [                           LANES*6-1:0] ram_addr,
-    output wire [                                   9:0] ram_slots,
-    input  wire [LANES*10*((PORT == 0) ? 180 : 640)-1:0] slot_data,
+    output wire [                     `JV_WIN_SLOTS-1:0] ram_slots,
+    input  wire [LANES*`JV_WIN_SLOTS*((PORT == 0) ? 180 : 640)-1:0] slot_data,
 
     output wire [LANES*`JV_WIN_DATA_W-1:0] rd_data
 );
@@ -46,13 +46,13 @@ module jv_refc_port #(
   reg        [         POSITIONS*4-1:0] select;
   reg        [           POSITIONS-1:0] left;
   reg        [           POSITIONS-1:0] right;
-  reg        [                     9:0] slots;
+  reg        [         `JV_WIN_SLOTS-1:0] slots;
   reg signed [                     8:0] column;
   reg signed [                     7:0] clamped;
   reg signed [                     7:0] slot;
   integer                               position;
   always @(*) begin
-    slots = 10'd0;
+    slots = {`JV_WIN_SLOTS{1'b0}};
     for (position = 0; position < POSITIONS; position = position + 1) begin
       column = $signed({rd_col[`JV_WIN_COL_W-1], rd_col}) + position[8:0] - HALF[8:0];
       left[position] = column < 0;
@@ -60,12 +60,12 @@ module jv_refc_port #(
       clamped = left[position] ? 8'sd0 : right[position] ? $signed({2'b00, last_col}) : column[7:0];
       slot = $signed({4'b0000, ctu_slot}) + clamped - $signed({2'b00, ctu_col});
       if (slot < 0) begin
-        slot = slot + 8'sd10;
-      end else if (slot > 8'sd9) begin
-        slot = slot - 8'sd10;
+        slot = slot + 8'sd12;
+      end else if (slot > 8'sd11) begin
+        slot = slot - 8'sd12;
       end
       select[position*4+:4] = slot[3:0];
-      slots = slots | (10'd1 << slot[3:0]);
+      slots = slots | ({{(`JV_WIN_SLOTS - 1) {1'b0}}, 1'b1} << slot[3:0]);
     end
   end
 
@@ -97,7 +97,7 @@ module jv_refc_port #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       base = lane * `JV_WIN_DATA_W;
       for (position = 0; position < POSITIONS; position = position + 1) begin
-        raw = slot_data[(lane*10+{28'd0, select_reg[position*4+:4]})*SLOT_W+:SLOT_W];
+        raw = slot_data[(lane*`JV_WIN_SLOTS+{28'd0, select_reg[position*4+:4]})*SLOT_W+:SLOT_W];
         for (sample = 0; sample < POSITION_W / SAMPLE_W; sample = sample + 1) begin
           if (PORT == 0) begin
             data[base+(position*16+sample)*SAMPLE_W+:SAMPLE_W] = left_reg[position] ? raw[16*SAMPLE_W+:SAMPLE_W] :
@@ -131,7 +131,7 @@ module jv_refc_port #(
   endgenerate
 
   assign ram_en    = rd_en;
-  assign ram_slots = rd_en ? slots : 10'd0;
+  assign ram_slots = rd_en ? slots : {`JV_WIN_SLOTS{1'b0}};
   assign rd_data   = data_reg;
 
 endmodule

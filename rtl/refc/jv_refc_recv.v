@@ -21,8 +21,8 @@ module jv_refc_recv (
     // Row writes
     output wire         wr_en,
     output wire [  3:0] wr_slot,
-    output wire [  1:0] wr_bank,
-    output wire [  5:0] wr_addr,
+    output wire         wr_chroma,
+    output wire [  7:0] wr_k,
     output wire [639:0] wr_data,
 
     // Decimated row writes
@@ -143,7 +143,7 @@ module jv_refc_recv (
         count_reg <= count_reg + 8'd1;
       end
       if (column_done) begin
-        slot_reg <= (slot_reg == 4'd9) ? 4'd0 : slot_reg + 4'd1;
+        slot_reg <= (slot_reg == 4'd11) ? 4'd0 : slot_reg + 4'd1;
         if (col_reg == last_col) begin
           col_reg <= {`JV_CTU_COL_W{1'b0}};
           row_reg <= row_reg + 1'b1;
@@ -287,8 +287,8 @@ module jv_refc_recv (
 
   assign wr_en          = write_valid_reg;
   assign wr_slot        = write_slot_reg;
-  assign wr_bank        = write_k_reg[1:0];
-  assign wr_addr        = write_chroma_reg ? 6'd42 + write_k_reg[7:2] : write_k_reg[7:2];
+  assign wr_chroma      = write_chroma_reg;
+  assign wr_k           = write_k_reg;
   assign wr_data        = write_data_reg;
   assign dec_wr_en      = dec_valid_reg;
   assign dec_wr_slot    = dec_slot_reg;

@@ -1,96 +1,152 @@
-// Window slot store
+// Window word store
 
 `include "jv_defs.vh"
 
 module jv_refc_store (
-    input wire       clk,
-    input wire [1:0] phase,
+    input wire                       clk,
+    input wire [`JV_WIN_PHASE_W-1:0] phase,
 
-    // Reads of ports 1 to 3 in bits p, and of the second lane of port 2 in bits 0
-    input wire [4-1:0] rd_en,
-    input wire [4*6-1:0] rd_addr,
-    input wire [4*10-1:0] rd_slots,
-    output wire [4*10*640-1:0] rd_data,
+    // Word reads of the eight readers
+    input  wire [                             8-1:0] rd_en,
+    input  wire [                             8-1:0] rd_chroma,
+    input  wire [            8*`JV_WIN_WORD_W-1:0] rd_word,
+    input  wire [                           8*3-1:0] rd_groups,
+    input  wire [                           8*6-1:0] rd_subs,
+    output wire [8*`JV_WIN_GROUPS*`JV_WIN_PAIR_W-1:0] rd_data,
 
-    // Decimated reads of port 0
-    input  wire              dec_rd_en,
-    input  wire [       5:0] dec_rd_row,
-    input  wire [       9:0] dec_rd_slots,
-    output wire [10*180-1:0] dec_rd_data,
+    // Word writes of the fill and the padding, on reader 0
+    input wire                      wr_en,
+    input wire [               3:0] wr_slot,
+    input wire                      wr_chroma,
+    input wire [`JV_WIN_WORD_W-1:0] wr_word,
+    input wire [`JV_WIN_PAIR_W-1:0] wr_data,
 
-    // Row writes of arriving data
-    input wire         wr_en,
-    input wire [  3:0] wr_slot,
-    input wire [  1:0] wr_bank,
-    input wire [  5:0] wr_addr,
-    input wire [639:0] wr_data,
-    input wire         dec_wr_en,
-    input wire [  3:0] dec_wr_slot,
-    input wire [  5:0] dec_wr_row,
-    input wire [179:0] dec_wr_data,
-
-    // Padding access
-    input  wire         pad_rd_en,
-    input  wire [  3:0] pad_slot,
-    input  wire [  1:0] pad_bank,
-    input  wire [  5:0] pad_addr,
-    output wire [639:0] pad_rdata,
-    input  wire         pad_wr_en,
-    input  wire [  3:0] pad_wr_banks,
-    input  wire [639:0] pad_wr_data,
-    input  wire         pad_dec_wr_en,
-    input  wire [  5:0] pad_dec_wr_row,
-    input  wire [179:0] pad_dec_wr_data
+    // Decimated rows of port 0
+    input  wire                              dec_rd_en,
+    input  wire [                       5:0] dec_rd_row,
+    input  wire [          `JV_WIN_SLOTS-1:0] dec_rd_slots,
+    output wire [`JV_WIN_SLOTS*180-1:0] dec_rd_data,
+    input  wire                              dec_wr_en,
+    input  wire [                       3:0] dec_wr_slot,
+    input  wire [                       5:0] dec_wr_row,
+    input  wire [                     179:0] dec_wr_data,
+    input  wire                              pad_dec_wr_en,
+    input  wire [                       3:0] pad_dec_wr_slot,
+    input  wire [                       5:0] pad_dec_wr_row,
+    input  wire [                     179:0] pad_dec_wr_data
 );
 
   localparam SLOTS = `JV_WIN_SLOTS;
-  localparam ROW_W = 640;
+  localparam GROUPS = `JV_WIN_GROUPS;
+  localparam BANKS = `JV_WIN_BANKS;
+  localparam PW = `JV_WIN_PAIR_W;
+  localparam WW = `JV_WIN_WORD_W;
   localparam DEC_W = 180;
 
-  wire    [SLOTS*4*ROW_W-1:0] bank_data;
-  reg     [          4*2-1:0] bank_reg;
+  wire [GROUPS*BANKS*PW-1:0] bank_data;
+  reg  [            8*3-1:0] bank_reg;
+
+  // Split the write slot into its group and its place in the group
+  wire [1:0] wr_group;
+  wire [1:0] wr_sub;
+
+  jv_refc_slot u_wr_slot (
+      .slot (wr_slot),
+      .group(wr_group),
+      .sub  (wr_sub)
+  );
 
   // Register the bank that serves each reader, for the data of the next cycle
-  integer                     reader_index;
+  integer reader_index;
   always @(posedge clk) begin
-    for (reader_index = 0; reader_index < 4; reader_index = reader_index + 1) begin
-      bank_reg[reader_index*2+:2] <= reader_index[1:0] + phase;
+    for (reader_index = 0; reader_index < 8; reader_index = reader_index + 1) begin
+      bank_reg[reader_index*3+:3] <= reader_index[2:0] + phase;
     end
   end
 
-  genvar slot, bank, reader;
+  genvar group, bank, reader, slot;
   generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      for (bank = 0; bank < 4; bank = bank + 1) begin : g_bank
-        // Give the writers priority, then the reader that the phase assigns to this bank
-        localparam [1:0] BANK = bank;
-        wire [1:0] serving = BANK - phase;
-        wire arrival = wr_en && (wr_slot == slot) && (wr_bank == bank);
-        wire pad_write = pad_wr_en && (pad_slot == slot) && pad_wr_banks[bank];
-        wire pad_read = pad_rd_en && (pad_slot == slot) && (pad_bank == bank);
-        wire port_read = rd_en[serving] && rd_slots[serving*10+slot];
-        wire enable = arrival || pad_write || pad_read || port_read;
-        wire write = arrival || pad_write;
-        wire [5:0] addr = arrival ? wr_addr : (pad_write || pad_read) ? pad_addr : rd_addr[serving*6+:6];
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+        // Serve the writer or the one reader that the phase gives this bank
+        localparam [2:0] BANK = bank;
+        wire [2:0] serving = BANK - phase;
+        wire write = wr_en && (wr_group == group) && (wr_word[2:0] == BANK);
+        wire read = rd_en[serving] && rd_groups[serving*3+group];
+        wire chroma = write ? wr_chroma : rd_chroma[serving];
+        wire [WW-1:0] word = write ? wr_word : rd_word[serving*WW+:WW];
+        wire [1:0] sub = write ? wr_sub : rd_subs[serving*6+group*2+:2];
+        wire [4:0] index = {1'b0, word[6:3]} + (chroma ? 5'd11 : 5'd0);
+        wire unused_word = &{1'b0, word[2:0]};
+        wire overflow = index[4];
+        reg overflow_reg;
+        wire [PW-1:0] main_data;
 
         jv_ram_sp #(
-            .WIDTH(ROW_W),
+            .WIDTH(PW),
             .DEPTH(64)
         ) u_ram (
             .clk  (clk),
-            .en   (enable),
+            .en   ((write || read) && !overflow),
             .we   (write),
-            .addr (addr),
-            .wdata(arrival ? wr_data : pad_wr_data),
-            .rdata(bank_data[(slot*4+bank)*ROW_W+:ROW_W])
+            .addr ({sub, index[3:0]}),
+            .wdata(wr_data),
+            .rdata(main_data)
         );
+
+        always @(posedge clk) begin
+          if (write || read) begin
+            overflow_reg <= overflow;
+          end
+        end
+
+        if (bank == 0) begin : g_overflow
+          // Keep chroma word 40, the seventeenth word of bank 0, in a store of its own. Two halves keep each
+          // array under the macro size, so it stays in registers.
+          wire [PW-1:0] overflow_data;
+
+          jv_ram_sp #(
+              .WIDTH(PW / 2),
+              .DEPTH(4)
+          ) u_low (
+              .clk  (clk),
+              .en   ((write || read) && overflow),
+              .we   (write),
+              .addr (sub),
+              .wdata(wr_data[0+:PW/2]),
+              .rdata(overflow_data[0+:PW/2])
+          );
+
+          jv_ram_sp #(
+              .WIDTH(PW / 2),
+              .DEPTH(4)
+          ) u_high (
+              .clk  (clk),
+              .en   ((write || read) && overflow),
+              .we   (write),
+              .addr (sub),
+              .wdata(wr_data[PW/2+:PW/2]),
+              .rdata(overflow_data[PW/2+:PW/2])
+          );
+
+          assign bank_data[(group*BANKS+bank)*PW+:PW] = overflow_reg ? overflow_data : main_data;
+        end else begin : g_main
+          wire unused_overflow = &{1'b0, overflow_reg};
+          assign bank_data[(group*BANKS+bank)*PW+:PW] = main_data;
+        end
       end
 
-      localparam [3:0] SLOT = slot;
+      // Show each reader the group through the bank that served it
+      for (reader = 0; reader < 8; reader = reader + 1) begin : g_reader
+        localparam [1:0] GROUP = group;
+        assign rd_data[(reader*GROUPS+group)*PW+:PW] = bank_data[{GROUP, bank_reg[reader*3+:3]}*PW+:PW];
+      end
+    end
 
-      // Hold the decimated rows
-      wire dec_arrival = dec_wr_en && (dec_wr_slot == slot);
-      wire dec_pad = pad_dec_wr_en && (pad_slot == slot);
+    // Hold the decimated rows, one store a slot
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_dec
+      wire dec_write = dec_wr_en && (dec_wr_slot == slot);
+      wire dec_pad = pad_dec_wr_en && (pad_dec_wr_slot == slot);
       wire dec_read = dec_rd_en && dec_rd_slots[slot];
 
       jv_ram_sp #(
@@ -98,20 +154,13 @@ module jv_refc_store (
           .DEPTH(40)
       ) u_dec_ram (
           .clk  (clk),
-          .en   (dec_arrival || dec_pad || dec_read),
-          .we   (dec_arrival || dec_pad),
-          .addr (dec_arrival ? dec_wr_row : dec_pad ? pad_dec_wr_row : dec_rd_row),
-          .wdata(dec_arrival ? dec_wr_data : pad_dec_wr_data),
+          .en   (dec_write || dec_pad || dec_read),
+          .we   (dec_write || dec_pad),
+          .addr (dec_write ? dec_wr_row : dec_pad ? pad_dec_wr_row : dec_rd_row),
+          .wdata(dec_write ? dec_wr_data : pad_dec_wr_data),
           .rdata(dec_rd_data[slot*DEC_W+:DEC_W])
       );
-
-      // Show each reader the slot through its bank
-      for (reader = 0; reader < 4; reader = reader + 1) begin : g_reader
-        assign rd_data[(reader*SLOTS+slot)*ROW_W+:ROW_W] = bank_data[{SLOT, bank_reg[reader*2+:2]}*ROW_W+:ROW_W];
-      end
     end
   endgenerate
-
-  assign pad_rdata = bank_data[{pad_slot, pad_bank}*ROW_W+:ROW_W];
 
 endmodule

@@ -9,7 +9,9 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 from jvmodel import motion  # noqa: E402
 
-DATA_BITS = 1920
+DATA_BITS = 3840
+LANES = 6
+X_SPAN = motion.WIN_LANE_X_MAX - motion.WIN_LANE_X_MIN + 1
 REACH = (2, 2, 3, 3)
 HALF = (2, 1, 1, 1)
 
@@ -78,36 +80,49 @@ def main():
         handle.write("\n".join(f"{int(v):03x}" for v in np.concatenate([luma.reshape(-1), chroma.reshape(-1)])))
         handle.write("\n")
 
-    # Random reads and ascending runs of every port for every CTU, with the second lane of DECIDE
+    # Random reads and ascending runs of ports 0, 1 and 3, and of every DECIDE lane. A lane sweep steps x
+    # through every value of the window, luma and chroma in turn.
+    sweep = options.get("lane_sweep", "0") != "0"
+    lane_reads = 0
     count = 0
     with open(os.path.join(rundir, "reads.hex"), "w") as handle:
         for row in range(rows):
             for n in range(columns):
                 ctu = row * columns + n
                 for port in range(4):
-                    middles = legal_columns(port, n)
-                    for _ in range(reads):
-                        chroma_read = port != 0 and rng.random() < 0.4
-                        limit = 40 if port == 0 else (82 if chroma_read else 166)
-                        middle = int(rng.choice(middles))
-                        length = 1 if rng.random() < 0.5 else int(rng.integers(2, 9))
-                        first = pick_row(rng, limit - length + 1)
-                        first_b = 0
-                        if port == 2:
-                            residue = (first + 2) % 4
-                            first_b = int(rng.choice([k for k in range(limit - length + 1) if k % 4 == residue]))
-                        for step in range(length):
-                            window_row = first + step
-                            word = pack(motion.window_read(reference, row, port, int(chroma_read), middle, window_row))
-                            row_b = first_b + step if port == 2 else 0
-                            word_b = 0
+                    for lane in range(LANES if port == 2 else 1):
+                        for _ in range(reads):
+                            chroma_read = port != 0 and rng.random() < 0.4
+                            if port == 2 and sweep:
+                                chroma_read = (lane_reads // X_SPAN) % 2 == 1
+                            if port == 0:
+                                limit = motion.WIN_DEC_ROWS
+                            else:
+                                limit = motion.WIN_CHROMA_WORDS if chroma_read else motion.WIN_LUMA_WORDS
+                            length = 1 if rng.random() < 0.5 else int(rng.integers(2, 9))
+                            first = pick_row(rng, limit - length + 1)
                             if port == 2:
-                                word_b = pack(motion.window_read(reference, row, port, int(chroma_read), middle, row_b))
-                            handle.write(f"{port} {ctu} {int(chroma_read)} {middle} {window_row} {row_b} "
-                                         f"{int(step > 0)} {word:0{DATA_BITS // 4}x} {word_b:0{DATA_BITS // 4}x}\n")
-                            count += 1
+                                if sweep:
+                                    place = motion.WIN_LANE_X_MIN + (lane_reads * 61) % X_SPAN
+                                else:
+                                    place = int(rng.integers(motion.WIN_LANE_X_MIN, motion.WIN_LANE_X_MAX + 1))
+                                lane_reads += 1
+                            else:
+                                place = int(rng.choice(legal_columns(port, n)))
+                            for step in range(length):
+                                index = first + step
+                                if port == 0:
+                                    samples = motion.window_read(reference, row, 0, 0, place, index)
+                                elif port == 2:
+                                    samples = motion.window_lane_read(reference, row, n, int(chroma_read), place,
+                                                                      index)
+                                else:
+                                    samples = motion.window_word_read(reference, row, int(chroma_read), place, index)
+                                handle.write(f"{port} {lane} {ctu} {int(chroma_read)} {place} {index} "
+                                             f"{int(step > 0)} {pack(samples):0{DATA_BITS // 4}x}\n")
+                                count += 1
             print(f"gen: CTU row {row} has its reads", flush=True)
-    print(f"gen: wrote {count} expected reads", flush=True)
+    print(f"gen: wrote {count} expected reads, {lane_reads} lane runs", flush=True)
 
     fetch = motion.window_fetch_bytes(width, height, bitdepth)
     with open(os.path.join(rundir, "fetch_bytes.txt"), "w") as handle:

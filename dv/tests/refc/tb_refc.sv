@@ -7,7 +7,11 @@ module tb_refc;
   localparam int REPORT_LIMIT = 20;
   localparam int CW = `JV_CTU_COL_W;
   localparam int RW = `JV_CTU_ROW_W;
-  localparam int DW = `JV_WIN_DATA_W;
+  localparam int DW = `JV_WIN_PAIR_DATA_W;
+  localparam int LANES = `JV_WIN_LANES;
+  localparam int LW = `JV_WIN_LANE_DATA_W;
+  localparam int WW = `JV_WIN_WORD_W;
+  localparam int XW = `JV_WIN_LANE_X_W;
   localparam longint unsigned LUMA_BASE = 64'h0010_0020;
 
   logic clk;
@@ -43,9 +47,13 @@ module tb_refc;
   logic [4*`JV_WIN_COL_W-1:0] win_rd_col;
   logic [4*`JV_WIN_ROW_W-1:0] win_rd_row;
   logic [4*DW-1:0] win_rd_data;
-  logic [`JV_WIN_ROW_W-1:0] win_rd_row_b;
-  logic [DW-1:0] win_rd_data_b;
-  logic [1:0] win_phase;
+  logic [`JV_WIN_PHASE_W-1:0] win_phase;
+  logic win_frame;
+  logic [LANES-1:0] win_lane_rd_en;
+  logic [LANES-1:0] win_lane_rd_plane;
+  logic [LANES*XW-1:0] win_lane_rd_x;
+  logic [LANES*WW-1:0] win_lane_rd_word;
+  logic [LANES*LW-1:0] win_lane_rd_data;
   logic idle;
 
   // AXI master wires
@@ -101,9 +109,13 @@ module tb_refc;
     .win_rd_col           (win_rd_col),
     .win_rd_row           (win_rd_row),
     .win_rd_data          (win_rd_data),
-    .win_rd_row_b         (win_rd_row_b),
-    .win_rd_data_b        (win_rd_data_b),
     .win_phase            (win_phase),
+    .win_frame            (win_frame),
+    .win_lane_rd_en       (win_lane_rd_en),
+    .win_lane_rd_plane    (win_lane_rd_plane),
+    .win_lane_rd_x        (win_lane_rd_x),
+    .win_lane_rd_word     (win_lane_rd_word),
+    .win_lane_rd_data     (win_lane_rd_data),
     .idle                 (idle)
   );
 
@@ -283,7 +295,10 @@ module tb_refc;
   logic [RW-1:0] req_row_drive[4];
   logic [`JV_WIN_COL_W-1:0] rd_col_drive[4];
   logic [`JV_WIN_ROW_W-1:0] rd_row_drive[4];
-  logic [`JV_WIN_ROW_W-1:0] rd_row_b_drive;
+  logic lane_en_drive[LANES];
+  logic lane_plane_drive[LANES];
+  logic [XW-1:0] lane_x_drive[LANES];
+  logic [WW-1:0] lane_word_drive[LANES];
   logic req_drive[4];
   logic free_drive[4];
   logic rd_en_drive[4];
@@ -296,20 +311,28 @@ module tb_refc;
   assign win_req_row = {req_row_drive[3], req_row_drive[2], req_row_drive[1], req_row_drive[0]};
   assign win_rd_col = {rd_col_drive[3], rd_col_drive[2], rd_col_drive[1], rd_col_drive[0]};
   assign win_rd_row = {rd_row_drive[3], rd_row_drive[2], rd_row_drive[1], rd_row_drive[0]};
-  assign win_rd_row_b = rd_row_b_drive;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_drive
+    assign win_lane_rd_en[lane] = lane_en_drive[lane];
+    assign win_lane_rd_plane[lane] = lane_plane_drive[lane];
+    assign win_lane_rd_x[lane*XW+:XW] = lane_x_drive[lane];
+    assign win_lane_rd_word[lane*WW+:WW] = lane_word_drive[lane];
+  end
 
-  // Expected reads from the reference model, per port in CTU order, with the second lane of DECIDE
+  // Expected reads from the reference model, per reader in CTU order: ports 0, 1 and 3, then the lanes
   typedef struct {
     int ctu;
     int plane;
-    int col;
-    int row;
-    int row_b;
+    int place;
+    int index;
     int follow;
     logic [DW-1:0] data;
-    logic [DW-1:0] data_b;
   } read_t;
-  read_t script[4][$];
+  localparam int READERS = 4 + LANES;
+  read_t script[READERS][$];
+
+  function automatic int reader_of(int port, int lane);
+    return (port == 2) ? 4 + lane : port;
+  endfunction
 
   function automatic void load_files();
     int handle;
@@ -344,61 +367,65 @@ module tb_refc;
     while (!$feof(handle)) begin
       read_t entry;
       int port;
-      if ($fscanf(handle, "%d %d %d %d %d %d %d %h %h\n", port, entry.ctu, entry.plane, entry.col, entry.row,
-                  entry.row_b, entry.follow, entry.data, entry.data_b) != 9) break;
-      script[port].push_back(entry);
+      int lane;
+      if ($fscanf(handle, "%d %d %d %d %d %d %d %h\n", port, lane, entry.ctu, entry.plane, entry.place, entry.index,
+                  entry.follow, entry.data) != 8) break;
+      script[reader_of(port, lane)].push_back(entry);
       count++;
     end
     $fclose(handle);
     $display("tb: loaded a %0dx%0d reference at %0d bits and %0d expected reads", width, height, bits, count);
   endfunction
 
-  // Read checks two cycles after each request, lane 4 being the second lane of DECIDE
-  localparam int LANE_B = 4;
+  // Read checks two cycles after each request
   typedef struct {
-    longint unsigned due;
     logic [DW-1:0] data;
     int ctu;
-    int col;
-    int row;
+    int place;
+    int index;
     int plane;
   } pending_t;
-  pending_t pending[5][$];
+  pending_t pending[READERS][$];
   int reads_checked;
-  int lane_b_checked;
+  int lane_checked;
+  bit aligned_seen[2][64];
 
-  logic [3:0] issued_once;
-  logic [3:0] issued_twice;
+  logic [READERS-1:0] issued_now;
+  logic [READERS-1:0] issued_once;
+  logic [READERS-1:0] issued_twice;
+  assign issued_now = {win_lane_rd_en, win_rd_en[3], 1'b0, win_rd_en[1:0]};
   initial begin
     issued_once = '0;
     issued_twice = '0;
   end
   always @(posedge clk) begin
     issued_twice <= issued_once;
-    issued_once <= rst_n ? win_rd_en : 4'd0;
+    issued_once <= rst_n ? issued_now : '0;
   end
 
   always @(negedge clk) begin
-    for (int lane = 0; lane < 5; lane++) begin
-      int port;
+    for (int reader = 0; reader < READERS; reader++) begin
       string name;
+      int width_bits;
       logic [DW-1:0] got;
-      port = (lane == LANE_B) ? 2 : lane;
-      name = (lane == LANE_B) ? "port 2 lane b" : $sformatf("port %0d", port);
-      got = (lane == LANE_B) ? win_rd_data_b : win_rd_data[port*DW+:DW];
-      if (issued_twice[port] === 1'b1) begin
+      if (reader == 2) continue;
+      name = (reader >= 4) ? $sformatf("lane %0d", reader - 4) : $sformatf("port %0d", reader);
+      width_bits = (reader >= 4) ? LW : (reader == 0) ? `JV_WIN_DEC_DATA_W : DW;
+      got = (reader >= 4) ? DW'(win_lane_rd_data[(reader-4)*LW+:LW]) : win_rd_data[reader*DW+:DW];
+      if (reader == 0) got = DW'(got[`JV_WIN_DEC_DATA_W-1:0]);
+      if (issued_twice[reader] === 1'b1) begin
         pending_t entry;
-        if (pending[lane].size() == 0) begin
+        if (pending[reader].size() == 0) begin
           fail($sformatf("%s: read data with no expected read", name));
         end else begin
-          entry = pending[lane].pop_front();
+          entry = pending[reader].pop_front();
           if (got !== entry.data) begin
-            fail($sformatf("%s CTU %0d plane %0d col %0d row %0d: read differs from the model", name, entry.ctu,
-                           entry.plane, entry.col, entry.row));
+            fail($sformatf("%s CTU %0d plane %0d at %0d, row or word %0d: read differs from the model", name,
+                           entry.ctu, entry.plane, entry.place, entry.index));
             if (failures <= 3) begin
               int shown;
               shown = 0;
-              for (int sample = 0; sample < 192 && shown < 6; sample++) begin
+              for (int sample = 0; sample < width_bits / 10 && shown < 100; sample++) begin
                 if (got[sample*10+:10] !== entry.data[sample*10+:10]) begin
                   $display("  sample %0d: got %0d, expected %0d", sample, got[sample*10+:10],
                            entry.data[sample*10+:10]);
@@ -408,11 +435,67 @@ module tb_refc;
             end
           end
           reads_checked++;
-          if (lane == LANE_B) lane_b_checked++;
+          if (reader >= 4) begin
+            lane_checked++;
+            aligned_seen[entry.plane][entry.place & 63] = 1'b1;
+          end
         end
       end
     end
   end
+
+  // The phase seen after an edge is the one before it, so a request driven now lands one step later
+  function automatic bit turn_ok(int reader, int index);
+    int landing;
+    landing = (int'({win_frame, win_phase}) + 1) & 15;
+    case (reader)
+      0: return 1'b1;
+      1: return ((index - landing) & 7) == 0 && landing >= 8;
+      3: return ((index - landing) & 7) == 1;
+      default: return ((index - landing) & 7) == reader - 2;
+    endcase
+  endfunction
+
+  int next_read[READERS];
+
+  // Issue the reads of one reader for one CTU, waiting for its phase before every read
+  task automatic issue_reads(int port, int lane, int ctu);
+    int reader;
+    int index;
+    reader = reader_of(port, lane);
+    index = next_read[reader];
+    while (index < script[reader].size() && script[reader][index].ctu == ctu) begin
+      read_t entry;
+      entry = script[reader][index];
+      while (!turn_ok(reader, entry.index)) begin
+        if (port == 2) lane_en_drive[lane] <= 1'b0;
+        else rd_en_drive[port] <= 1'b0;
+        @(posedge clk);
+      end
+      if (port == 2) begin
+        lane_en_drive[lane] <= 1'b1;
+        lane_plane_drive[lane] <= entry.plane[0];
+        lane_x_drive[lane] <= XW'(entry.place);
+        lane_word_drive[lane] <= WW'(entry.index);
+      end else begin
+        rd_en_drive[port] <= 1'b1;
+        rd_plane_drive[port] <= entry.plane[0];
+        rd_col_drive[port] <= `JV_WIN_COL_W'(entry.place);
+        rd_row_drive[port] <= `JV_WIN_ROW_W'(entry.index);
+      end
+      pending[reader].push_back('{data: entry.data, ctu: ctu, place: entry.place, index: entry.index,
+                                  plane: entry.plane});
+      index++;
+      @(posedge clk);
+      if (index < script[reader].size() && script[reader][index].follow != 0) continue;
+      if (port == 2) lane_en_drive[lane] <= 1'b0;
+      else rd_en_drive[port] <= 1'b0;
+      if (rng.chance(500)) repeat (rng.range(0, read_gap)) @(posedge clk);
+    end
+    if (port == 2) lane_en_drive[lane] <= 1'b0;
+    else rd_en_drive[port] <= 1'b0;
+    next_read[reader] = index;
+  endtask
 
   // Pipeline of consumers: port 0 is SEARCH, 3 is RECON
   int started[4];
@@ -425,9 +508,8 @@ module tb_refc;
 
   task automatic consumer(int port);
     int total;
-    int index;
     total = columns * rows;
-    index = 0;
+    for (int lane = 0; lane < ((port == 2) ? LANES : 1); lane++) next_read[reader_of(port, lane)] = 0;
     for (int ctu = 0; ctu < total; ctu++) begin
       longint unsigned asked;
       longint unsigned work_start;
@@ -447,33 +529,17 @@ module tb_refc;
       work_start = cycle;
       if (cycle - asked > grant_wait_max) grant_wait_max = cycle - asked;
       if (ctu >= pipeline_full_ctu && cycle - asked > grant_wait_full) grant_wait_full = cycle - asked;
-      while (index < script[port].size() && script[port][index].ctu == ctu) begin
-        read_t entry;
-        entry = script[port][index];
-        // Wait for the phase at the start of a run, whose later rows then follow one a cycle. The phase seen
-        // here is the one before the edge, so the request lands one phase later.
-        if (port != 0 && !entry.follow) begin
-          while (((entry.row - int'(win_phase) - 1) & 3) != port) @(posedge clk);
-        end
-        rd_en_drive[port] <= 1'b1;
-        rd_plane_drive[port] <= entry.plane[0];
-        rd_col_drive[port] <= `JV_WIN_COL_W'(entry.col);
-        rd_row_drive[port] <= `JV_WIN_ROW_W'(entry.row);
-        pending[port].push_back('{due: cycle, data: entry.data, ctu: ctu, col: entry.col, row: entry.row,
-                                  plane: entry.plane});
-        if (port == 2) begin
-          rd_row_b_drive <= `JV_WIN_ROW_W'(entry.row_b);
-          pending[LANE_B].push_back('{due: cycle, data: entry.data_b, ctu: ctu, col: entry.col, row: entry.row_b,
-                                      plane: entry.plane});
-        end
-        index++;
-        if (index < script[port].size() && script[port][index].follow != 0) begin
-          @(posedge clk);
-          continue;
-        end
-        @(posedge clk);
-        rd_en_drive[port] <= 1'b0;
-        if (rng.chance(500)) repeat (rng.range(0, read_gap)) @(posedge clk);
+      if (port == 2) begin
+        fork
+          issue_reads(2, 0, ctu);
+          issue_reads(2, 1, ctu);
+          issue_reads(2, 2, ctu);
+          issue_reads(2, 3, ctu);
+          issue_reads(2, 4, ctu);
+          issue_reads(2, 5, ctu);
+        join
+      end else begin
+        issue_reads(port, 0, ctu);
       end
       if (pipeline) begin
         while (cycle - work_start < longint'(work_cycles)) @(posedge clk);
@@ -532,7 +598,12 @@ module tb_refc;
   task automatic reset_inputs();
     aborting <= 1'b0;
     pic_start <= 1'b0;
-    rd_row_b_drive <= '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_en_drive[lane] <= 1'b0;
+      lane_plane_drive[lane] <= 1'b0;
+      lane_x_drive[lane] <= '0;
+      lane_word_drive[lane] <= '0;
+    end
     for (int port = 0; port < 4; port++) begin
       req_col_drive[port] <= '0;
       req_row_drive[port] <= '0;
@@ -563,8 +634,13 @@ module tb_refc;
       consumer(2);
       consumer(3);
     join
-    while (pending[0].size() + pending[1].size() + pending[2].size() + pending[3].size() + pending[LANE_B].size() != 0)
+    forever begin
+      int left;
+      left = 0;
+      for (int reader = 0; reader < READERS; reader++) left += pending[reader].size();
+      if (left == 0) break;
       @(posedge clk);
+    end
   endtask
 
   task automatic wait_idle();
@@ -619,14 +695,14 @@ module tb_refc;
       $display("tb: idle after abort at cycle %0d", cycle);
     end
     @(negedge clk);
-    for (int lane = 0; lane < 5; lane++) pending[lane].delete();
+    for (int reader = 0; reader < READERS; reader++) pending[reader].delete();
   endtask
 
   initial begin
     rng = new("tb_refc");
     failures = 0;
     reads_checked = 0;
-    lane_b_checked = 0;
+    lane_checked = 0;
     bytes_requested = 0;
     error_beats = 0;
     intra_activity = 0;
@@ -701,8 +777,8 @@ module tb_refc;
     run_picture();
     wait_idle();
 
-    $display("tb: %0d reads compared with the model, %0d of them on the second lane of DECIDE", reads_checked,
-             lane_b_checked);
+    $display("tb: %0d reads compared with the model, %0d of them on the lanes of DECIDE", reads_checked,
+             lane_checked);
     $display("tb: bytes requested on ID 0: %0d, reference bytes %0d", bytes_requested,
              (bits == 10 ? 2 : 1) * width * height * 3 / 2);
     $display("tb: largest grant wait %0d cycles, after the pipeline filled %0d cycles", grant_wait_max,
@@ -727,7 +803,17 @@ module tb_refc;
     if (jv_plusarg_int("error", 0) != 0 && error_beats == 0) fail("the error response was never seen");
     if (pipeline && grant_wait_full > 4) fail("a grant held a consumer after the pipeline filled");
     if (reads_checked == 0 && jv_plusarg_int("reads", 1) != 0) fail("no read was compared");
-    if (lane_b_checked == 0 && jv_plusarg_int("reads", 1) != 0) fail("no read of the second lane was compared");
+    if (lane_checked == 0 && jv_plusarg_int("reads", 1) != 0) fail("no lane read was compared");
+
+    // A lane sweep must have read at every x alignment in both planes
+    if (jv_plusarg_int("lane_sweep", 0) != 0) begin
+      int missing;
+      missing = 0;
+      for (int plane = 0; plane < 2; plane++)
+        for (int alignment = 0; alignment < 64; alignment++) missing += aligned_seen[plane][alignment] ? 0 : 1;
+      $display("tb: lane sweep left %0d of 128 plane and x alignments unread", missing);
+      if (missing != 0) fail("the lane sweep missed x alignments");
+    end
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", failures);
     $finish;

@@ -1,5 +1,4 @@
 -f rtl/jv_refc.f
-rtl/common/jv_ram_1r1w.v
 rtl/axi/jv_axi_fifo.v
 rtl/axi/jv_axi_rd.v
 rtl/axi/jv_axi_wr.v
