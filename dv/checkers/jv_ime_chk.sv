@@ -29,7 +29,8 @@ module jv_ime_chk (
     input logic                          refine_win_rd_en,
     input logic                          refine_win_rd_plane,
     input logic [     `JV_WIN_ROW_W-1:0] refine_win_rd_row,
-    input logic [                   1:0] win_phase,
+    input logic [    `JV_WIN_PHASE_W-1:0] win_phase,
+    input logic                          win_frame,
     input logic                          out_valid,
     input logic                          out_ready,
     input logic [        `JV_DESC_W-1:0] out_desc,
@@ -83,7 +84,7 @@ module jv_ime_chk (
   else $error("jv_ime_chk: window port 0 read outside its grant or rows");
 
   a_refine_read_granted :
-  assert property (refine_win_rd_en |-> refine_granted && refine_win_rd_row < `JV_WIN_LUMA_ROWS &&
+  assert property (refine_win_rd_en |-> refine_granted && refine_win_rd_row < `JV_WIN_LUMA_WORDS &&
                    !refine_win_rd_plane)
   else $error("jv_ime_chk: window port 1 read outside its grant or rows");
 
@@ -91,10 +92,11 @@ module jv_ime_chk (
   assert property ((srch_win_free |-> search_granted) and (refine_win_free |-> refine_granted))
   else $error("jv_ime_chk: window freed without a grant");
 
-  // Bank phase rule of window port 1
+  // Phase rule of window port 1: reader 0, frame 1
   a_refine_phase :
-  assert property (refine_win_rd_en |-> 2'(refine_win_rd_row[1:0] - win_phase) == 2'(`JV_WIN_PORT_REFINE))
-  else $error("jv_ime_chk: window port 1 reads row %0d in phase %0d", refine_win_rd_row, win_phase);
+  assert property (refine_win_rd_en |-> 3'(refine_win_rd_row[2:0] - win_phase) == 3'd0 && win_frame)
+  else $error("jv_ime_chk: window port 1 reads word %0d in phase %0d, frame %0d", refine_win_rd_row, win_phase,
+              win_frame);
 
   // Block port 0 only in its four cycles after jv_ipre's copy, and only the decimated plane
   a_search_read_cycles :
@@ -169,6 +171,7 @@ bind jv_ime jv_ime_chk u_jv_ime_chk (
     .refine_win_rd_plane(refine_win_rd_plane),
     .refine_win_rd_row  (refine_win_rd_row),
     .win_phase          (win_phase),
+    .win_frame          (win_frame),
     .out_valid          (out_valid),
     .out_ready          (out_ready),
     .out_desc           (out_desc),

@@ -68,8 +68,9 @@ module jv_ime (
     output wire                      refine_win_rd_plane,
     output wire [`JV_WIN_COL_W-1:0]  refine_win_rd_col,
     output wire [`JV_WIN_ROW_W-1:0]  refine_win_rd_row,
-    input  wire [`JV_WIN_DATA_W-1:0] refine_win_rd_data,
-    input  wire [               1:0] win_phase,
+    input  wire [`JV_WIN_PAIR_DATA_W-1:0] refine_win_rd_data,
+    input  wire [`JV_WIN_PHASE_W-1:0] win_phase,
+    input  wire                      win_frame,
 
     // CTU from REFINE to DECIDE
     output wire                  out_valid,
@@ -236,6 +237,7 @@ module jv_ime (
       .win_rd_row        (refine_win_rd_row),
       .win_rd_data       (refine_win_rd_data),
       .win_phase         (win_phase),
+      .win_frame         (win_frame),
       .imv_ready         (imv_ready),
       .imv_slot          (imv_slot),
       .imv_commit        (imv_commit),

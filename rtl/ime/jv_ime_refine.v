@@ -47,8 +47,9 @@ module jv_ime_refine (
     output wire                      win_rd_plane,
     output wire [`JV_WIN_COL_W-1:0]  win_rd_col,
     output wire [`JV_WIN_ROW_W-1:0]  win_rd_row,
-    input  wire [`JV_WIN_DATA_W-1:0] win_rd_data,
-    input  wire [               1:0] win_phase,
+    input  wire [`JV_WIN_PAIR_DATA_W-1:0] win_rd_data,
+    input  wire [`JV_WIN_PHASE_W-1:0] win_phase,
+    input  wire                      win_frame,
 
     // Integer-motion ring, producer side
     input  wire                                  imv_ready,
@@ -342,6 +343,7 @@ module jv_ime_refine (
       .offset1    (offset[1]),
       .granted    (granted_reg),
       .win_phase  (win_phase),
+      .win_frame  (win_frame),
       .win_rd_en  (win_rd_en),
       .win_rd_col (win_rd_col),
       .win_rd_row (win_rd_row),

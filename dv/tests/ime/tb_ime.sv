@@ -70,8 +70,9 @@ module tb_ime;
   logic refine_win_rd_plane;
   logic [`JV_WIN_COL_W-1:0] refine_win_rd_col;
   logic [`JV_WIN_ROW_W-1:0] refine_win_rd_row;
-  logic [`JV_WIN_DATA_W-1:0] refine_win_rd_data;
-  logic [1:0] win_phase;
+  logic [`JV_WIN_PAIR_DATA_W-1:0] refine_win_rd_data;
+  logic [`JV_WIN_PHASE_W-1:0] win_phase;
+  logic win_frame;
 
   logic out_valid;
   logic out_ready;
@@ -141,6 +142,7 @@ module tb_ime;
       .refine_win_rd_row  (refine_win_rd_row),
       .refine_win_rd_data (refine_win_rd_data),
       .win_phase          (win_phase),
+      .win_frame          (win_frame),
       .out_valid          (out_valid),
       .out_ready          (out_ready),
       .out_desc           (out_desc),
@@ -308,10 +310,10 @@ module tb_ime;
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Bank phase of the window, counting from 0 after reset
+  // Bank phase and frame of the window, counting from 0 after reset
   always @(posedge clk) begin
-    if (!rst_n) win_phase <= 2'd0;
-    else win_phase <= win_phase + 2'd1;
+    if (!rst_n) {win_frame, win_phase} <= '0;
+    else {win_frame, win_phase} <= {win_frame, win_phase} + 1'b1;
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -494,7 +496,7 @@ module tb_ime;
   bit granted0;
   bit granted1;
   logic [`JV_WIN_DEC_DATA_W-1:0] window0_pipe;
-  logic [`JV_WIN_DATA_W-1:0] window1_pipe;
+  logic [`JV_WIN_PAIR_DATA_W-1:0] window1_pipe;
   bit window0_read;
   bit window1_read;
 
@@ -578,17 +580,22 @@ module tb_ime;
     if (rst_n && !abort && refine_win_rd_en) begin
       automatic int ctu = refine_window_ctu;
       automatic int column = int'($signed(refine_win_rd_col));
-      automatic int row = int'(refine_win_rd_row);
+      automatic int word = int'(refine_win_rd_row);
+      automatic int row = 2 * word;
       if (!granted1) fail("window port 1 read without a grant");
-      if ((row - int'(win_phase) + 4) % 4 != `JV_WIN_PORT_REFINE) fail($sformatf("window port 1 reads row %0d in phase %0d", row, win_phase));
+      if ((word - int'(win_phase) + 8) % 8 != 0 || !win_frame)
+        fail($sformatf("window port 1 reads word %0d in phase %0d, frame %0d", word, win_phase, win_frame));
       if (refine_win_rd_plane != 1'b0) fail("window port 1 reads chroma");
       if (!column_ok(ctu, column - 1, 2) || !column_ok(ctu, column + 1, 2) || row >= 166 || column < -1 ||
           column > columns) begin
         fail($sformatf("window port 1 read of column %0d row %0d for CTU %0d", column, row, ctu));
       end else begin
         window1_read <= 1'b1;
-        for (int i = 0; i < LUMA_ROW; i++) begin
-          window1_pipe[10*i+:10] <= window1[(((ctu / columns) * (columns + 2) + column + 1) * 166 + row) * LUMA_ROW + i];
+        for (int half = 0; half < 2; half++) begin
+          for (int i = 0; i < LUMA_ROW; i++) begin
+            window1_pipe[10*(half*LUMA_ROW+i)+:10] <=
+                window1[(((ctu / columns) * (columns + 2) + column + 1) * 166 + row + half) * LUMA_ROW + i];
+          end
         end
       end
     end
