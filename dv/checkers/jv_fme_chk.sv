@@ -21,11 +21,11 @@ module jv_fme_chk (
     input logic [                  5:0] win_req_row,
     input logic                         win_grant,
     input logic                         win_free,
-    input logic                         win_rd_en,
-    input logic [                  7:0] win_rd_col,
-    input logic [                  7:0] win_rd_row,
-    input logic [                  7:0] win_rd_row_b,
-    input logic [                  1:0] win_phase,
+    input logic [                  2:0] win_lane_rd_en,
+    input logic [                  2:0] win_lane_rd_plane,
+    input logic [ 3*`JV_WIN_LANE_X_W-1:0] win_lane_rd_x,
+    input logic [   3*`JV_WIN_WORD_W-1:0] win_lane_rd_word,
+    input logic [    `JV_WIN_PHASE_W-1:0] win_phase,
     input logic [                  6:0] fmv_count,
     input logic                         done,
     input logic                         stat_valid,
@@ -49,7 +49,7 @@ module jv_fme_chk (
   end
 
   a_reset_quiet :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n && reset_seen |-> !in_ready && !imv_rd_en && !rd_en && !win_req && !win_rd_en
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n && reset_seen |-> !in_ready && !imv_rd_en && !rd_en && !win_req && win_lane_rd_en == 3'b000
       && !win_free && !done)
   else $error("jv_fme_chk: request or ready during reset");
 
@@ -64,18 +64,19 @@ module jv_fme_chk (
   assert property (aborting |-> !in_ready)
   else $error("jv_fme_chk: CTU accepted during abort");
 
-  // Window port 2: phase rule, rows of the window, reads only while granted
-  a_phase :
-  assert property (win_rd_en |-> ((win_rd_row - {6'd0, win_phase}) & 8'd3) == 8'd2)
-  else $error("jv_fme_chk: window row %0d read in phase %0d", win_rd_row, win_phase);
-  a_phase_b :
-  assert property (win_rd_en |-> ((win_rd_row_b - {6'd0, win_phase}) & 8'd3) == 8'd0)
-  else $error("jv_fme_chk: second-lane window row %0d read in phase %0d", win_rd_row_b, win_phase);
-  a_row_range :
-  assert property (win_rd_en |-> win_rd_row <= 8'd165 && win_rd_row_b <= 8'd165)
-  else $error("jv_fme_chk: window rows %0d and %0d, outside the window", win_rd_row, win_rd_row_b);
-  a_read_granted :
-  assert property (win_rd_en |-> state_reg != STATE_IDLE && state_reg != STATE_GRANT)
+  // Window lanes: phase rule, words of the luma window, reads only while granted
+  for (genvar lane = 0; lane < 3; lane++) begin : g_lane
+    wire [`JV_WIN_WORD_W-1:0] word = win_lane_rd_word[lane*`JV_WIN_WORD_W+:`JV_WIN_WORD_W];
+    wire signed [`JV_WIN_LANE_X_W-1:0] x = win_lane_rd_x[lane*`JV_WIN_LANE_X_W+:`JV_WIN_LANE_X_W];
+    assert property (win_lane_rd_en[lane] |-> 3'(word - win_phase) == 3'(2 * lane + 2))
+    else $error("jv_fme_chk: window word %0d read on lane %0d in phase %0d", word, lane, win_phase);
+    assert property (win_lane_rd_en[lane] |-> word <= 7'd82 && !win_lane_rd_plane[lane] &&
+        int'(x) >= -192 && int'(x) <= 184)
+    else $error("jv_fme_chk: window word %0d at x %0d, outside the luma window", word, x);
+  end
+
+  a_read_grant :
+  assert property (win_lane_rd_en != 3'b000 |-> state_reg != STATE_IDLE && state_reg != STATE_GRANT)
   else $error("jv_fme_chk: window read without a grant");
 
   // Source port: luma only, only in granted cycles

@@ -42,14 +42,12 @@ module jv_fme (
     output wire [              5:0] win_req_row,
     input  wire                     win_grant,
     output wire                     win_free,
-    output wire                     win_rd_en,
-    output wire                     win_rd_plane,
-    output wire [              7:0] win_rd_col,
-    output wire [              7:0] win_rd_row,
-    input  wire [`JV_WIN_DATA_W-1:0] win_rd_data,
-    output wire [              7:0] win_rd_row_b,
-    input  wire [`JV_WIN_DATA_W-1:0] win_rd_data_b,
-    input  wire [              1:0] win_phase,
+    output wire [                        2:0] win_lane_rd_en,
+    output wire [                        2:0] win_lane_rd_plane,
+    output wire [    3*`JV_WIN_LANE_X_W-1:0] win_lane_rd_x,
+    output wire [      3*`JV_WIN_WORD_W-1:0] win_lane_rd_word,
+    input  wire [3*`JV_WIN_LANE_DATA_W-1:0] win_lane_rd_data,
+    input  wire [       `JV_WIN_PHASE_W-1:0] win_phase,
 
     // Fractional-motion words for mode decision
     input  wire                 fmv_rd_en,
@@ -140,7 +138,7 @@ module jv_fme (
   assign win_req_col = desc_reg[`JV_DESC_COL];
   assign win_req_row = desc_reg[`JV_DESC_ROW];
   assign win_free = free_reg;
-  assign win_rd_plane = 1'b0;
+  assign win_lane_rd_plane = 3'b000;
   assign done = done_reg;
 
   // CTU parameters
@@ -254,13 +252,11 @@ module jv_fme (
       .unit_y     (unit_y),
       .unit_base  (unit_base),
       .unit_done  (fetch_done),
-      .win_rd_en  (win_rd_en),
-      .win_rd_col (win_rd_col),
-      .win_rd_row (win_rd_row),
-      .win_rd_data(win_rd_data),
-      .win_rd_row_b(win_rd_row_b),
-      .win_rd_data_b(win_rd_data_b),
-      .win_phase  (win_phase),
+      .lane_rd_en  (win_lane_rd_en),
+      .lane_rd_x   (win_lane_rd_x),
+      .lane_rd_word(win_lane_rd_word),
+      .lane_rd_data(win_lane_rd_data),
+      .win_phase   (win_phase),
       .buf_re     (buf_re),
       .buf_addr   (buf_addr),
       .buf_data   (buf_data)

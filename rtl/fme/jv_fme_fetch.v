@@ -9,7 +9,7 @@ module jv_fme_fetch (
     input wire [5:0] ctu_col,
     input wire       run,
 
-    // Unit to fetch: kind, lane vectors and the PU position inside the CTU
+    // Unit to fetch: kind, lane vectors and the PU position word_inside the CTU
     input  wire        unit_valid,
     output wire        unit_ready,
     input  wire [ 1:0] unit_kind,
@@ -21,14 +21,12 @@ module jv_fme_fetch (
     input  wire [ 4:0] unit_base,
     output wire        unit_done,
 
-    // Window port 2 and its second lane
-    output wire          win_rd_en,
-    output wire [   7:0] win_rd_col,
-    output wire [   7:0] win_rd_row,
-    input  wire [1919:0] win_rd_data,
-    output wire [   7:0] win_rd_row_b,
-    input  wire [1919:0] win_rd_data_b,
-    input  wire [   1:0] win_phase,
+    // Window lanes 0, 2 and 4 as lanes 0 to 2 of this unit
+    output wire [   2:0] lane_rd_en,
+    output wire [  29:0] lane_rd_x,
+    output wire [  20:0] lane_rd_word,
+    input  wire [4319:0] lane_rd_data,
+    input  wire [   2:0] win_phase,
 
     // Footprint rows for the evaluation, one row of every bank per read
     input  wire         buf_re,
@@ -56,23 +54,14 @@ module jv_fme_fetch (
   reg [5:0] count_reg;
   reg [2:0] end_pipe;
 
-  // Footprint of the current lane: S + 8 rows in (S + 8) / 2 reads, top window row and left sample
+  // Footprint of the current lane: S + 8 rows from the top window row, 72 samples from the left sample
   reg [5:0] reads;
   wire [8:0] lane_vx = vx_reg[9*lane_reg+:9];
   wire [6:0] lane_vy = vy_reg[7*lane_reg+:7];
   wire [5:0] lane_x = x_reg[6*lane_reg+:6];
   wire [5:0] lane_y = y_reg[6*lane_reg+:6];
   wire signed [9:0] top_row = $signed({4'd0, lane_y}) + $signed({{3{lane_vy[6]}}, lane_vy}) + 10'sd47;
-  wire signed [13:0] left_x = $signed({2'd0, ctu_col, lane_x}) + $signed({{5{lane_vx[8]}}, lane_vx}) - 14'sd4;
-  wire signed [7:0] left_col = left_x[13:6];
-  wire signed [7:0] col_low = $signed({2'd0, ctu_col}) - 8'sd2;
-  wire signed [7:0] col_high = $signed({2'd0, ctu_col}) + 8'sd2;
-  wire signed [7:0] col_pick = left_col + 8'sd1;
-  wire signed [7:0] read_col = (col_pick < col_low) ? col_low : (col_pick > col_high) ? col_high : col_pick;
-  wire signed [13:0] col_base = $signed({read_col - 8'sd1, 6'd0});
-  wire [13:0] offset_full = left_x - col_base;
-  wire [6:0] offset = offset_full[6:0];
-  wire unused_offset = &{1'b0, offset_full[13:7]};
+  wire signed [9:0] left_x = $signed({4'd0, lane_x}) + $signed({lane_vx[8], lane_vx}) - 10'sd4;
 
   always @(*) begin
     case (kind_reg)
@@ -83,31 +72,19 @@ module jv_fme_fetch (
     endcase
   end
 
-  // Read each group of four rows in two cycles, two rows apart, in the order that the bank phase serves.
-  // Two consecutive phases cover all four rows, so a run starts in any phase and loses no cycle.
-  wire [1:0] pick_a = win_phase + 2'd2 - top_row[1:0];
-  wire [6:0] row_a = {count_reg[5:1], pick_a};
-  wire [6:0] row_b = {count_reg[5:1], ~pick_a[1], pick_a[0]};
-  wire signed [9:0] window_row_a = top_row + $signed({3'd0, row_a});
-  wire signed [9:0] window_row_b = top_row + $signed({3'd0, row_b});
-  wire inside_a = (window_row_a >= 0) && (window_row_a <= 10'sd165);
-  wire inside_b = (window_row_b >= 0) && (window_row_b <= 10'sd165);
-  wire issue = (state_reg == STATE_RUN) && run;
-  wire last_read = (count_reg == reads - 6'd1);
+  // Read words one a cycle from the word of the top row, one more word when the top row is odd. Block j of a
+  // footprint is then complete four reads before block j + 1, and the last block with the last read.
+  wire [5:0] lane_reads = reads + {5'd0, top_row[0]};
+  wire signed [9:0] word = $signed({top_row[9], top_row[9:1]}) + $signed({4'd0, count_reg});
+  wire signed [9:0] row_low = $signed({3'd0, count_reg, 1'b0}) - $signed({9'd0, top_row[0]});
+  wire word_inside = (word >= 0) && (word <= 10'sd82);
 
-  // Keep a lane whose row lies outside the window on a row of the same bank inside it
-  function [7:0] window_bank_row;
-    input signed [9:0] row;
-    begin
-      if (row < 0) begin
-        window_bank_row = {6'd0, row[1:0]};
-      end else if (row > 10'sd165) begin
-        window_bank_row = {6'd40, row[1:0]};
-      end else begin
-        window_bank_row = row[7:0];
-      end
-    end
-  endfunction
+  // Start or continue only in a cycle where the word falls to lane 0, 2 or 4 of the window
+  wire [2:0] turn = word[2:0] - win_phase - 3'd2;
+  wire aligned = !turn[0] && (turn != 3'd6);
+  wire issue = (state_reg == STATE_RUN) && run && aligned;
+  wire last_read = (count_reg == lane_reads - 6'd1);
+  wire unused_word = &{1'b0, word[9:7]};
 
   // Next lane with a vector, after the current one
   reg [1:0] next_lane;
@@ -182,17 +159,27 @@ module jv_fme_fetch (
   end
 
   assign unit_ready = (state_reg == STATE_IDLE);
-  assign win_rd_en    = issue && (inside_a || inside_b);
-  assign win_rd_col   = read_col;
-  assign win_rd_row   = window_bank_row(window_row_a);
-  assign win_rd_row_b = window_bank_row(window_row_b);
+
+  // Drive the one lane that the phase gives this word
+  genvar lane;
+  generate
+    for (lane = 0; lane < 3; lane = lane + 1) begin : g_lane
+      assign lane_rd_en[lane] = issue && word_inside && (turn[2:1] == lane);
+      assign lane_rd_x[10*lane+:10] = left_x;
+      assign lane_rd_word[7*lane+:7] = word[6:0];
+    end
+  endgenerate
 
   // Follow each read to its data, two cycles later
   reg [3:0] pend_valid;
-  reg [7:0] pend_row0;
-  reg [7:0] pend_row1;
-  reg [6:0] pend_offset0;
-  reg [6:0] pend_offset1;
+  reg [1:0] pend_lane0;
+  reg [1:0] pend_lane1;
+  reg [2:0] pend_row0;
+  reg [2:0] pend_row1;
+  reg [9:0] pend_block0;
+  reg [9:0] pend_block1;
+  reg [1:0] pend_keep0;
+  reg [1:0] pend_keep1;
   // The 8x8 lanes with a vector take consecutive pairs of blocks
   reg [1:0] lane_slot;
   always @(*) begin
@@ -212,17 +199,27 @@ module jv_fme_fetch (
   wire [2:0] lane_total = {2'd0, lanes_reg[0]} + {2'd0, lanes_reg[1]} + {2'd0, lanes_reg[2]} + {2'd0, lanes_reg[3]};
   wire [3:0] last_block = (kind_reg == KIND_8) ? {lane_total, 1'b0} - 4'd1 : 4'd2;
   wire [2:0] lanes_after = lane_total - {1'b0, lane_slot} - 3'd1;
-  wire [5:0] reads_left = (kind_reg == KIND_8) ? {lanes_after, 3'd0} + {3'd0, 3'd7 - count_reg[2:0]}
-      : 6'd11 - count_reg;
+  wire [5:0] reads_left = (kind_reg == KIND_8) ? {lanes_after, 3'd0} + (lane_reads - 6'd1 - count_reg)
+      : lane_reads - 6'd1 - count_reg;
   wire single = (kind_reg == KIND_8) || (kind_reg == KIND_16);
-  wire early_done = issue && single && last_block >= 4'd3 && reads_left == {2'd0, last_block} - 6'd3;
+  wire early_done = issue && single && last_block >= 4'd3 &&
+      reads_left == {2'd0, last_block} - 6'd3;
   wire unit_end = issue && last_read && !more_lanes;
   reg near_pipe;
   reg [1:0] late_pipe;
   assign unit_done = early_done || near_pipe || late_pipe[1] || end_pipe[2];
-  wire [4:0] buffer_group = lane_base + count_reg[5:1];
-  wire [5:0] block_sum = {1'b0, base_reg} + {2'd0, buffer_group[4:1]};
-  wire [4:0] block = (block_sum >= 6'd27) ? block_sum[4:0] - 5'd27 : block_sum[4:0];
+  // Place both rows of the word in the footprint: row g of the unit is row g mod 8 of block base + g / 8
+  wire [7:0] unit_row = {1'b0, lane_base, 2'd0} + row_low[7:0];
+  wire [6:0] unit_row_b = unit_row[6:0] + 7'd1;
+
+  // Blocks of both rows at the read, the second row possibly in the next block
+  wire [5:0] block_sum_a = {1'b0, base_reg} + {2'd0, unit_row[6:3]};
+  wire [5:0] block_sum_b = {1'b0, base_reg} + {2'd0, unit_row_b[6:3]};
+  wire [4:0] block_a = (block_sum_a >= 6'd27) ? block_sum_a[4:0] - 5'd27 : block_sum_a[4:0];
+  wire [4:0] block_b = (block_sum_b >= 6'd27) ? block_sum_b[4:0] - 5'd27 : block_sum_b[4:0];
+  wire signed [9:0] footprint_rows = $signed({3'd0, reads, 1'b0});
+  wire [1:0] keep = {(row_low + 10'sd1) >= 0 && (row_low + 10'sd1) < footprint_rows,
+                     row_low >= 0 && row_low < footprint_rows};
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -231,65 +228,62 @@ module jv_fme_fetch (
       near_pipe  <= 1'b0;
       late_pipe  <= 2'd0;
     end else begin
-      pend_valid <= {pend_valid[1:0], issue && inside_b, issue && inside_a};
+      pend_valid <= {pend_valid[2:0], issue && word_inside && (keep != 2'b00)};
       end_pipe   <= {end_pipe[1:0], unit_end && !single};
       near_pipe  <= unit_end && single && last_block == 4'd2;
       late_pipe  <= {late_pipe[0], unit_end && single && last_block == 4'd1};
     end
-    pend_row0    <= {block, buffer_group[0], pick_a};
-    pend_offset0 <= offset;
-    pend_row1    <= pend_row0;
-    pend_offset1 <= pend_offset0;
+    pend_lane0 <= turn[2:1];
+    pend_lane1 <= pend_lane0;
+    pend_row0   <= unit_row[2:0];
+    pend_row1   <= pend_row0;
+    pend_block0 <= {block_b, block_a};
+    pend_block1 <= pend_block0;
+    pend_keep0 <= keep;
+    pend_keep1 <= pend_keep0;
   end
 
-  // Shift both rows into place in two steps, by eight samples and then by one
-  reg [2*80*SW-1:0] coarse_reg;
-  reg [7:0] coarse_row_reg;
-  reg [2:0] coarse_fine_reg;
-  reg [1:0] coarse_valid_reg;
+  // Take the lane's rows two cycles after the read and write them one cycle later, as the row shifts did
+  reg [2*ROW_W-1:0] take_reg;
+  reg [2:0] take_row_reg;
+  reg [9:0] take_block_reg;
+  reg [1:0] take_keep_reg;
   reg [2*ROW_W-1:0] fine_reg;
-  reg [7:0] fine_row_reg;
-  reg [1:0] fine_valid_reg;
-  wire [1919+80*SW:0] padded_a = {{(80 * SW) {1'b0}}, win_rd_data};
-  wire [1919+80*SW:0] padded_b = {{(80 * SW) {1'b0}}, win_rd_data_b};
+  reg [2:0] fine_row_reg;
+  reg [9:0] fine_block_reg;
+  reg [1:0] fine_keep_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || clear) begin
-      coarse_valid_reg <= 2'b00;
-      fine_valid_reg   <= 2'b00;
-    end else begin
-      coarse_valid_reg <= pend_valid[3:2];
-      fine_valid_reg   <= coarse_valid_reg;
-    end
-    coarse_reg[0+:80*SW]     <= padded_a[8*SW*pend_offset1[6:3]+:80*SW];
-    coarse_reg[80*SW+:80*SW] <= padded_b[8*SW*pend_offset1[6:3]+:80*SW];
-    coarse_row_reg  <= pend_row1;
-    coarse_fine_reg <= pend_offset1[2:0];
-    fine_reg[0+:ROW_W]       <= coarse_reg[SW*coarse_fine_reg+:ROW_W];
-    fine_reg[ROW_W+:ROW_W]   <= coarse_reg[80*SW+SW*coarse_fine_reg+:ROW_W];
-    fine_row_reg    <= coarse_row_reg;
+    take_reg      <= lane_rd_data[{30'd0, pend_lane1}*2*ROW_W+:2*ROW_W];
+    take_row_reg  <= pend_row1;
+    take_block_reg <= pend_block1;
+    fine_block_reg <= take_block_reg;
+    take_keep_reg <= pend_keep1;
+    fine_reg      <= take_reg;
+    fine_row_reg  <= take_row_reg;
+    fine_keep_reg <= take_keep_reg;
   end
 
-  // Footprint rows of the two lanes, two apart, so they always fall in different banks
-  wire [7:0] fine_row_a = fine_row_reg;
-  wire [7:0] fine_row_b = {fine_row_reg[7:2], ~fine_row_reg[1], fine_row_reg[0]};
-  wire unused_row_b = &{1'b0, fine_row_b[7:3]};
+  wire [2:0] fine_row_b = fine_row_reg + 3'd1;
+  wire write_a_on = pend_valid[3] && fine_keep_reg[0];
+  wire write_b_on = pend_valid[3] && fine_keep_reg[1];
+  wire unused_sum = &{1'b0, block_sum_a[5], block_sum_b[5], unit_row[7], unit_row_b[2:0], ctu_col};
 
   // Footprint buffer of 27 blocks of eight rows, row k of a block in bank k, as a ring that holds the units
-  // from their fetch to their last load. The two rows of a write are two apart, so they always fall in
+  // from their fetch to their last load. The two rows of a write are consecutive, so they always fall in
   // different banks.
   genvar bank;
   generate
     for (bank = 0; bank < 8; bank = bank + 1) begin : g_bank
-      wire write_a = fine_valid_reg[0] && fine_row_a[2:0] == bank;
-      wire write_b = fine_valid_reg[1] && fine_row_b[2:0] == bank;
+      wire write_a = write_a_on && fine_row_reg[2:0] == bank;
+      wire write_b = write_b_on && fine_row_b[2:0] == bank;
       jv_ram_1r1w #(
           .WIDTH(ROW_W),
           .DEPTH(27)
       ) u_rows (
           .clk  (clk),
           .we   (write_a || write_b),
-          .waddr(fine_row_a[7:3]),
+          .waddr(write_b ? fine_block_reg[5+:5] : fine_block_reg[0+:5]),
           .wdata(write_b ? fine_reg[ROW_W+:ROW_W] : fine_reg[0+:ROW_W]),
           .re   (buf_re),
           .raddr(buf_addr),

@@ -355,10 +355,14 @@ module jv_frame (
   wire [                3:0] win_rd_plane;
   wire [ 4*`JV_WIN_COL_W-1:0] win_rd_col;
   wire [ 4*`JV_WIN_ROW_W-1:0] win_rd_row;
-  wire [4*`JV_WIN_DATA_W-1:0] win_rd_data;
-  wire [  `JV_WIN_ROW_W-1:0] win_rd_row_b;
-  wire [ `JV_WIN_DATA_W-1:0] win_rd_data_b;
-  wire [                1:0] win_phase;
+  wire [4*`JV_WIN_PAIR_DATA_W-1:0] win_rd_data;
+  wire [      `JV_WIN_PHASE_W-1:0] win_phase;
+  wire                             win_frame;
+  wire [          `JV_WIN_LANES-1:0] win_lane_rd_en;
+  wire [          `JV_WIN_LANES-1:0] win_lane_rd_plane;
+  wire [`JV_WIN_LANES*`JV_WIN_LANE_X_W-1:0] win_lane_rd_x;
+  wire [`JV_WIN_LANES*`JV_WIN_WORD_W-1:0] win_lane_rd_word;
+  wire [`JV_WIN_LANES*`JV_WIN_LANE_DATA_W-1:0] win_lane_rd_data;
 
   // Abort completes when every unit is idle
   assign units_idle = axi_idle && src_idle && refc_idle && ipre_idle && ime_idle && fme_idle && md_idle &&
@@ -411,17 +415,38 @@ module jv_frame (
   assign src_nb_line[11:9]    = 3'd0;
   assign src_nb_group[19:15]  = 5'd0;
 
-  // Tie off the window reads of RECON and the plane of port 0
+  // Tie off the window reads of RECON, the port fields of DECIDE and the plane of port 0
   assign win_rd_en[3]                       = 1'b0;
   assign win_rd_plane[3]                    = 1'b0;
   assign win_rd_col[3*`JV_WIN_COL_W+:`JV_WIN_COL_W] = {`JV_WIN_COL_W{1'b0}};
   assign win_rd_row[3*`JV_WIN_ROW_W+:`JV_WIN_ROW_W] = {`JV_WIN_ROW_W{1'b0}};
+  assign win_rd_en[2]                       = 1'b0;
+  assign win_rd_plane[2]                    = 1'b0;
+  assign win_rd_col[2*`JV_WIN_COL_W+:`JV_WIN_COL_W] = {`JV_WIN_COL_W{1'b0}};
+  assign win_rd_row[2*`JV_WIN_ROW_W+:`JV_WIN_ROW_W] = {`JV_WIN_ROW_W{1'b0}};
   assign win_rd_plane[0]                    = 1'b0;
+
+  // Leave lanes 1, 3 and 5 of DECIDE idle until the prediction service reads on them
+  assign win_lane_rd_en[1]                                           = 1'b0;
+  assign win_lane_rd_en[3]                                           = 1'b0;
+  assign win_lane_rd_en[5]                                           = 1'b0;
+  assign win_lane_rd_plane[1]                                        = 1'b0;
+  assign win_lane_rd_plane[3]                                        = 1'b0;
+  assign win_lane_rd_plane[5]                                        = 1'b0;
+  assign win_lane_rd_x[1*`JV_WIN_LANE_X_W+:`JV_WIN_LANE_X_W]         = {`JV_WIN_LANE_X_W{1'b0}};
+  assign win_lane_rd_x[3*`JV_WIN_LANE_X_W+:`JV_WIN_LANE_X_W]         = {`JV_WIN_LANE_X_W{1'b0}};
+  assign win_lane_rd_x[5*`JV_WIN_LANE_X_W+:`JV_WIN_LANE_X_W]         = {`JV_WIN_LANE_X_W{1'b0}};
+  assign win_lane_rd_word[1*`JV_WIN_WORD_W+:`JV_WIN_WORD_W]          = {`JV_WIN_WORD_W{1'b0}};
+  assign win_lane_rd_word[3*`JV_WIN_WORD_W+:`JV_WIN_WORD_W]          = {`JV_WIN_WORD_W{1'b0}};
+  assign win_lane_rd_word[5*`JV_WIN_WORD_W+:`JV_WIN_WORD_W]          = {`JV_WIN_WORD_W{1'b0}};
 
   // Collect the outputs that no unit consumes yet
   wire unused_outputs = &{1'b0, ref_r_error, src_cons_valid, src_cons_slot, src_nb_data[319:240],
-                          src_nb_data[159:80], win_rd_data[4*`JV_WIN_DATA_W-1:3*`JV_WIN_DATA_W],
-                          win_rd_data[`JV_WIN_DATA_W-1:`JV_WIN_DEC_DATA_W], fmv_rd_data, fmv_count};
+                          src_nb_data[159:80], win_rd_data[4*`JV_WIN_PAIR_DATA_W-1:2*`JV_WIN_PAIR_DATA_W],
+                          win_rd_data[`JV_WIN_PAIR_DATA_W-1:`JV_WIN_DEC_DATA_W], fmv_rd_data, fmv_count,
+                          win_lane_rd_data[1*`JV_WIN_LANE_DATA_W+:`JV_WIN_LANE_DATA_W],
+                          win_lane_rd_data[3*`JV_WIN_LANE_DATA_W+:`JV_WIN_LANE_DATA_W],
+                          win_lane_rd_data[5*`JV_WIN_LANE_DATA_W+:`JV_WIN_LANE_DATA_W]};
 
   jv_ctl #(
       .STREAM_BUILD(0)
@@ -675,9 +700,13 @@ module jv_frame (
       .win_rd_col           (win_rd_col),
       .win_rd_row           (win_rd_row),
       .win_rd_data          (win_rd_data),
-      .win_rd_row_b         (win_rd_row_b),
-      .win_rd_data_b        (win_rd_data_b),
       .win_phase            (win_phase),
+      .win_frame            (win_frame),
+      .win_lane_rd_en       (win_lane_rd_en),
+      .win_lane_rd_plane    (win_lane_rd_plane),
+      .win_lane_rd_x        (win_lane_rd_x),
+      .win_lane_rd_word     (win_lane_rd_word),
+      .win_lane_rd_data     (win_lane_rd_data),
       .idle                 (refc_idle)
   );
 
@@ -768,8 +797,9 @@ module jv_frame (
       .refine_win_rd_plane(win_rd_plane[1]),
       .refine_win_rd_col  (win_rd_col[1*`JV_WIN_COL_W+:`JV_WIN_COL_W]),
       .refine_win_rd_row  (win_rd_row[1*`JV_WIN_ROW_W+:`JV_WIN_ROW_W]),
-      .refine_win_rd_data (win_rd_data[2*`JV_WIN_DATA_W-1:`JV_WIN_DATA_W]),
+      .refine_win_rd_data (win_rd_data[2*`JV_WIN_PAIR_DATA_W-1:`JV_WIN_PAIR_DATA_W]),
       .win_phase          (win_phase),
+      .win_frame          (win_frame),
       .out_valid          (refine_out_valid),
       .out_ready          (refine_out_ready),
       .out_desc           (refine_desc),
@@ -831,13 +861,17 @@ module jv_frame (
       .win_req_row       (win_req_row[2*`JV_CTU_ROW_W+:`JV_CTU_ROW_W]),
       .win_grant         (win_grant[2]),
       .win_free          (win_free[2]),
-      .win_rd_en         (win_rd_en[2]),
-      .win_rd_plane      (win_rd_plane[2]),
-      .win_rd_col        (win_rd_col[2*`JV_WIN_COL_W+:`JV_WIN_COL_W]),
-      .win_rd_row        (win_rd_row[2*`JV_WIN_ROW_W+:`JV_WIN_ROW_W]),
-      .win_rd_data       (win_rd_data[3*`JV_WIN_DATA_W-1:2*`JV_WIN_DATA_W]),
-      .win_rd_row_b      (win_rd_row_b),
-      .win_rd_data_b     (win_rd_data_b),
+      .win_lane_rd_en    ({win_lane_rd_en[4], win_lane_rd_en[2], win_lane_rd_en[0]}),
+      .win_lane_rd_plane ({win_lane_rd_plane[4], win_lane_rd_plane[2], win_lane_rd_plane[0]}),
+      .win_lane_rd_x     ({win_lane_rd_x[4*`JV_WIN_LANE_X_W+:`JV_WIN_LANE_X_W],
+                           win_lane_rd_x[2*`JV_WIN_LANE_X_W+:`JV_WIN_LANE_X_W],
+                           win_lane_rd_x[0+:`JV_WIN_LANE_X_W]}),
+      .win_lane_rd_word  ({win_lane_rd_word[4*`JV_WIN_WORD_W+:`JV_WIN_WORD_W],
+                           win_lane_rd_word[2*`JV_WIN_WORD_W+:`JV_WIN_WORD_W],
+                           win_lane_rd_word[0+:`JV_WIN_WORD_W]}),
+      .win_lane_rd_data  ({win_lane_rd_data[4*`JV_WIN_LANE_DATA_W+:`JV_WIN_LANE_DATA_W],
+                           win_lane_rd_data[2*`JV_WIN_LANE_DATA_W+:`JV_WIN_LANE_DATA_W],
+                           win_lane_rd_data[0+:`JV_WIN_LANE_DATA_W]}),
       .win_phase         (win_phase),
       .fmv_rd_en         (1'b0),
       .fmv_rd_pu         ({`JV_PU_W{1'b0}}),

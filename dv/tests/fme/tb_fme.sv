@@ -41,14 +41,12 @@ module tb_fme;
   logic [5:0] win_req_row;
   logic win_grant;
   logic win_free;
-  logic win_rd_en;
-  logic win_rd_plane;
-  logic [7:0] win_rd_col;
-  logic [7:0] win_rd_row;
-  logic [`JV_WIN_DATA_W-1:0] win_rd_data;
-  logic [7:0] win_rd_row_b;
-  logic [`JV_WIN_DATA_W-1:0] win_rd_data_b;
-  logic [1:0] win_phase;
+  logic [2:0] win_lane_rd_en;
+  logic [2:0] win_lane_rd_plane;
+  logic [3*`JV_WIN_LANE_X_W-1:0] win_lane_rd_x;
+  logic [3*`JV_WIN_WORD_W-1:0] win_lane_rd_word;
+  logic [3*`JV_WIN_LANE_DATA_W-1:0] win_lane_rd_data;
+  logic [`JV_WIN_PHASE_W-1:0] win_phase;
   logic fmv_rd_en;
   logic [`JV_PU_W-1:0] fmv_rd_pu;
   logic check_en;
@@ -89,13 +87,11 @@ module tb_fme;
       .win_req_row       (win_req_row),
       .win_grant         (win_grant),
       .win_free          (win_free),
-      .win_rd_en         (win_rd_en),
-      .win_rd_plane      (win_rd_plane),
-      .win_rd_col        (win_rd_col),
-      .win_rd_row        (win_rd_row),
-      .win_rd_data       (win_rd_data),
-      .win_rd_row_b      (win_rd_row_b),
-      .win_rd_data_b     (win_rd_data_b),
+      .win_lane_rd_en    (win_lane_rd_en),
+      .win_lane_rd_plane (win_lane_rd_plane),
+      .win_lane_rd_x     (win_lane_rd_x),
+      .win_lane_rd_word  (win_lane_rd_word),
+      .win_lane_rd_data  (win_lane_rd_data),
       .win_phase         (win_phase),
       .fmv_rd_en         (fmv_rd_en),
       .fmv_rd_pu         (fmv_rd_pu),
@@ -169,47 +165,48 @@ module tb_fme;
     return int'(ref_luma[clamp(y, 0, height - 1) * width + clamp(x, 0, width - 1)]);
   endfunction
 
-  // Read one window row of port 2 in four banks. A bank serves the lane (b - phase) mod 4 only, so a row
-  // requested outside its phase returns unknown data and counts as an error.
-  function automatic logic [`JV_WIN_DATA_W-1:0] window_row(int column, int row, int lane, logic [1:0] phase);
-    automatic int y = 64 * ctu_row[current] - 51 + row;
-    automatic logic [`JV_WIN_DATA_W-1:0] data;
-    if (row > 165 || 2'(row - int'(phase)) != 2'(lane)) begin
-      $display("TEST FAILED: window row %0d read on lane %0d in phase %0d", row, lane, phase);
+  // Read one word of a window lane: 72 luma samples of two window rows. A bank serves lane l only where
+  // (word - phase) mod 8 = l + 2, so a word requested outside its phase returns unknown data and counts as an
+  // error.
+  function automatic logic [`JV_WIN_LANE_DATA_W-1:0] lane_word(int x, int word, int lane, logic [2:0] phase);
+    automatic logic [`JV_WIN_LANE_DATA_W-1:0] data;
+    if (word > 82 || x < -192 || x > 184 || 3'(word - int'(phase)) != 3'(lane + 2)) begin
+      $display("TEST FAILED: window word %0d at x %0d read on lane %0d in phase %0d", word, x, lane, phase);
       errors++;
-      return {`JV_WIN_DATA_W{1'bx}};
+      return {`JV_WIN_LANE_DATA_W{1'bx}};
     end
-    for (int j = 0; j < 192; j++) begin
-      data[10*j+:10] = 10'(ref_sample(64 * (column - 1) + j, y));
+    for (int half = 0; half < 2; half++) begin
+      automatic int y = 64 * ctu_row[current] - 51 + 2 * word + half;
+      for (int j = 0; j < 72; j++) begin
+        data[10*(72*half+j)+:10] = 10'(ref_sample(64 * ctu_col[current] + x + j, y));
+      end
     end
     return data;
   endfunction
 
-  // Window port 2 and its second lane: bank phase from reset, reads answered two cycles later
-  logic [`JV_WIN_DATA_W-1:0] win_pipe[2];
-  logic [1:0] win_pipe_valid;
+  // Lanes 0, 2 and 4 of the window as jv_fme's lanes 0 to 2: phase from reset, reads answered two cycles later
+  logic [`JV_WIN_LANE_DATA_W-1:0] win_pipe[3];
+  logic [2:0] win_pipe_valid;
   always @(posedge clk) begin
     if (!rst_n) begin
-      win_phase <= 2'd0;
-      win_pipe_valid <= 2'b00;
+      win_phase <= '0;
+      win_pipe_valid <= '0;
     end else begin
-      win_phase <= win_phase + 2'd1;
-      win_pipe_valid <= {win_pipe_valid[0], win_rd_en};
-      if (win_rd_en) begin
-        automatic int column = int'($signed(win_rd_col));
-        automatic int n = ctu_col[current];
-        for (int c = column - 1; c <= column + 1; c++) begin
-          if ((c < n - 3 || c > n + 3) && c >= 0 && 64 * c < width) begin
-            $display("TEST FAILED: window read of column %0d for CTU column %0d", c, n);
+      win_phase <= win_phase + 1'b1;
+      win_pipe_valid <= win_lane_rd_en;
+      for (int lane = 0; lane < 3; lane++) begin
+        if (win_lane_rd_en[lane]) begin
+          if (win_lane_rd_plane[lane] !== 1'b0) begin
+            $display("TEST FAILED: jv_fme reads chroma on lane %0d", lane);
             errors++;
           end
+          win_pipe[lane] <= lane_word(int'($signed(win_lane_rd_x[lane*`JV_WIN_LANE_X_W+:`JV_WIN_LANE_X_W])),
+                                      int'(win_lane_rd_word[lane*`JV_WIN_WORD_W+:`JV_WIN_WORD_W]), 2 * lane,
+                                      win_phase);
         end
-        win_pipe[0] <= window_row(column, int'(win_rd_row), 2, win_phase);
-        win_pipe[1] <= window_row(column, int'(win_rd_row_b), 0, win_phase);
-      end
-      if (win_pipe_valid[0]) begin
-        win_rd_data   <= win_pipe[0];
-        win_rd_data_b <= win_pipe[1];
+        if (win_pipe_valid[lane]) begin
+          win_lane_rd_data[lane*`JV_WIN_LANE_DATA_W+:`JV_WIN_LANE_DATA_W] <= win_pipe[lane];
+        end
       end
     end
   end
