@@ -10,7 +10,7 @@ specification, section "Motion search results".
 
 The unit is built around one datapath that scores one position of one 16x16 group a cycle: four 8x8 luma
 interpolations (256 samples), four residuals and four 8x8 Hadamard transforms. The reference comes from
-window port 2 into a local footprint buffer, two window rows a cycle, while the datapath works on the unit
+window lanes 0, 2 and 4 into a local footprint buffer, one row-pair word a cycle, while the datapath works on the unit
 fetched before.
 
 The predictions that mode decision asks of ``jv_fme`` (microarchitecture specification, section "Predictions
@@ -59,14 +59,15 @@ Ports
      - out, out, out, in, out
      - 1, 6, 6, 1, 1
      - CTU handshake of window port 2
-   * - ``win_rd_en``, ``win_rd_plane``, ``win_rd_col``, ``win_rd_row``, ``win_rd_data``, ``win_phase``
-     - out, out, out, out, in, in
-     - 1, 1, 8, 8, 1920, 2
-     - Reads of window port 2, data two cycles after the request
-   * - ``win_rd_row_b``, ``win_rd_data_b``
-     - out, in
-     - 8, 1920
-     - Row and data of the second lane of port 2, read with ``win_rd_en``, plane and column
+   * - ``win_lane_rd_en``, ``win_lane_rd_plane``, ``win_lane_rd_x``, ``win_lane_rd_word``,
+       ``win_lane_rd_data``
+     - out, out, out, out, in
+     - 1, 1, 10, 7, 1440 per lane, three lanes
+     - Reads of window lanes 0, 2 and 4 as lanes 0 to 2, data two cycles after the request
+   * - ``win_phase``
+     - in
+     - 3
+     - Bank phase of the window
    * - ``fmv_rd_en``, ``fmv_rd_pu``, ``fmv_rd_data``
      - in, in, out
      - 1, 7, 49
@@ -150,24 +151,27 @@ the eight banks a ``jv_ram_1r1w`` of 27 words of 720 bits, so the fetch writes w
 The sequencer gives each unit consecutive blocks when it takes the unit for the fetch: two for each 8x8 PU
 with a vector, 3, 5 and 9 for the 16x16, 32x32 and 64x64 PUs. A unit takes the fetch only when its blocks are
 free and the queue of eight units has room, and its blocks are free again once its last block is loaded. The
-two rows of a write are two apart, so they always fall in different banks. The queue holds the units in
+two rows of a write are consecutive, so they always fall in different banks. The queue holds the units in
 post-order from the take, and a unit's entry is complete when its fetch is, early enough that a load started
-at once reads every block in the cycle after its last row lands (up to four cycles before the last read of an
-8x8 unit). Markers are complete as they enter.
+at once reads every block in the cycle after its last row lands (up to four reads before the last read of an
+8x8 unit). Block ``j`` of a footprint is complete four reads before block ``j + 1`` whatever the parity of its
+top row, so the report keeps its place counted from the end of the unit's reads. Markers are complete as they enter.
 
-The read column is the middle column ``m = floor(x0 / 64) + 1`` for the footprint's left sample ``x0``, moved
-into ``n - 2`` to ``n + 2`` for CTU column ``n``, which keeps every read inside the CTU's range. A footprint
-row outside window rows 0 to 165 is not read. Such rows belong only to positions outside the search range,
-which are never allowed.
+A read names the footprint's left sample ``x0 - 64 * n`` and one row-pair word, and the lane returns the 72
+samples from ``x0`` of both rows. A footprint of ``S + 8`` rows from window row ``k0`` takes the words
+``floor(k0 / 2)`` upward, ``(S + 8) / 2`` of them, one more when ``k0`` is odd. A word outside words 0 to 82 is
+not read, and a footprint row outside the footprint is not written. Such rows belong only to positions outside
+the search range, which are never allowed.
 
-Under the phase rule, port 2 may read window row ``k`` only when ``(k - win_phase) mod 4 = 2``, and its
-second lane row ``k_b`` only when ``(k_b - win_phase) mod 4 = 0``. The footprint is read in groups of four rows
-from the top. In each cycle the first lane reads the row of the group that the phase gives it and the second
-lane the row two below or above it, and the next phase serves the other two rows. Any two consecutive phases
-therefore cover a group, and footprint heights (16, 24, 40, 72) are multiples of four, so a run starts in any
-phase, loses no cycle to the rule and takes half as many cycles as it has rows. A full CTU reads its 1,640
-footprint rows in 820 cycles. When one row of a read lies outside the window, that lane reads row
-``k mod 4`` or ``160 + k mod 4`` instead, which keeps the bank, and its data is dropped.
+Under the phase rule, window lane ``l`` may read word ``w`` only when ``(w - win_phase) mod 8 = l + 2``. A
+run starts in the first cycle where its first word falls to lane 0, 2 or 4, at most three cycles after it
+could. When that is lane 0 or 2, the run reads words 0 and 2 of the footprint in its first cycle and words 1
+and 3 in the next, on that lane and the one two above, and then one word a cycle on the upper lane. When it is
+lane 4, the run reads one word a cycle on lane 4. The four rows of a pair read are two consecutive pairs four
+rows apart, so they go to four different banks of the buffer. Either way the first block of a footprint is
+complete at least four cycles before the run's last read, as the early report of an 8x8 unit needs, and a run
+takes two cycles less than its words in the first case. Lanes 1, 3 and 5 are left to the prediction
+service.
 
 Feeding the datapath
 --------------------
@@ -236,42 +240,41 @@ every PU inside the picture holding a vector:
      - Measured
      - Figure of the schedule table, plus 64
    * - Full (``noise8_s1``)
-     - 1,388
+     - 1,430
      - 1,472
    * - 56 lines (``pan_bl_s5``)
-     - 825
+     - 829
      - 856
    * - 48 lines (``cut48_s15``)
-     - 750
+     - 755
      - 768
    * - 8 samples wide, 64 or 56 lines (``pan_br_s6``)
-     - 143
+     - 145
      - 152
    * - 56 samples wide, 40 lines (``wide56x40_s22``)
-     - 542
+     - 553
      - 548
    * - 24 samples wide, 24 lines (``square24_s21``)
-     - 174
+     - 170
      - 174
    * - 40 samples wide, 64 lines (``narrow40_s16``)
-     - 686
+     - 691
      - 680
    * - 40 samples wide, 48 lines (``narrow40x48_s20``)
-     - 497
+     - 536
      - 482
    * - 64 samples wide, 24 lines (``short24_s17``)
-     - 332
+     - 344
      - 328
    * - 24 samples wide, 32 lines (``small24_s18``)
-     - 208
+     - 230
      - 196
    * - 16 by 16 samples (``tiny16_s19``)
      - 115
      - 108
 
-The counts do not depend on the sample values, only on which PUs have a vector. The fetch takes 44 cycles per
-16x16 group for its 8x8 and 16x16 units against their 34 positions, so runs of small units are bound by the
-fetch, and the fetch catches up while a 32x32 or 64x64 unit is evaluated. A full CTU starts its first position
+The counts do not depend on the sample values, only on which PUs have a vector. Runs of small units are bound by
+the fetch, and the fetch catches up while a 32x32 or 64x64 unit is evaluated. A full CTU starts its first position
 about 50 cycles after the accept (the words, 32 cycles of fetch and the load) and ends about 20 cycles after
 its last position (the datapath, the decision and four result words).
 
@@ -332,12 +335,12 @@ Verification
 ------------
 
 The testbench ``dv/tests/fme`` drives ``jv_fme`` with behavioral models of block port 2 (grant in the odd
-cycles from the accept), window port 2 with its second lane (phase from reset, padded reference, data two
-cycles after the read, unknown data and an error for a row read outside its phase) and the
+cycles from the accept), window lanes 0, 2 and 4 (phase from reset, padded reference, data two
+cycles after the read, unknown data and an error for a word read outside its phase) and the
 integer-motion words, all from files that ``gen.py`` writes with the reference model's ``picture_motion``. It
 reads every word of every CTU through ``fmv_rd_*`` and compares it with the model's ``fme()``. It also feeds
 ``jv_fme_chroma`` 64 windows of the reference per run and compares with the model's ``chroma_pred()``. The
-checker ``jv_fme_chk`` holds the phase rule of both lanes, the window row range, reads only while granted, source reads
+checker ``jv_fme_chk`` holds the phase rule of the three lanes, the window word and sample range, reads only while granted, source reads
 only in granted cycles, the count order, quiet outputs in reset, the 3,000-cycle bound and the schedule figure
 of each CTU.
 

@@ -56,10 +56,10 @@ Ports
      - out, in
      - as ``jv_src``
      - Block read port 1, luma only
-   * - ``refine_win_*``, ``win_phase``
+   * - ``refine_win_*``, ``win_phase``, ``win_frame``
      - out, in
      - as ``jv_refc``
-     - Window port 1 and the bank phase
+     - Window port 1, the bank phase and the frame
    * - ``out_valid``, ``out_ready``, ``out_desc``, ``out_src_slot``, ``out_cand_slot``, ``out_imv_slot``
      - out, in, out, out, out, out
      - 1, 1, 64, 3, 2, 1
@@ -124,16 +124,16 @@ Local reference store
 ~~~~~~~~~~~~~~~~~~~~~
 
 A position needs 16 rows of 64 samples of the reference in each of its cycles, while window port 1 returns one
-row of three columns a cycle. The stage therefore loads the region of each center once. A center's 289
+row-pair word of three columns in eight of every 16 cycles. The stage therefore loads the region of each center once. A center's 289
 positions cover 80 rows of 80 samples (64 + 16 in each direction), and the 16 rows that quarter ``q`` of
 position ``(i, j)`` needs are region rows ``j + 8 + 16 q`` to ``j + 23 + 16 q``, at columns ``i + 8`` to
 ``i + 71``.
 
 Each center has a strip of 64 region rows (51,200 bits) built as a shift register that moves up by one row, and
-a spare row register. At the start of row ``j`` of the positions the strip holds region rows ``j + 8`` to
+two spare row registers. At the start of row ``j`` of the positions the strip holds region rows ``j + 8`` to
 ``j + 71``, so quarter ``q`` always reads strip rows ``16 q`` to ``16 q + 15`` and the lanes of the difference
-array stay aligned with the source rows. After the last position of a row the strip takes the spare row, and
-the next region row is read into the spare. A random-access store of 80 rows would need a 16-way row rotation
+array stay aligned with the source rows. After the last position of a row the strip takes the spare row, the
+second spare moves up, and once both are used the next word is read into them. A random-access store of 80 rows would need a 16-way row rotation
 of 12,800 bits, or a rotation of the source, and the shift register needs neither.
 
 .. list-table:: Load schedule of window port 1
@@ -141,18 +141,19 @@ of 12,800 bits, or a rotation of the source, and the shift register needs neithe
 
    * - Rows
      - When
-   * - Center 1, region rows 0 to 63 and the spare row 64
-     - From the grant, one a cycle, before the first position
-   * - Center 2, region rows 0 to 64
+   * - Center 1, region rows 0 to 63 and the spare rows
+     - From the grant, both rows of a word a read, before the first position
+   * - Center 2, region rows 0 to 63 and the spare rows
      - While center 1 is evaluated, in the cycles center 1 does not need
-   * - Region rows 65 to 79 of each center
-     - One per row of positions of that center, after the previous spare row is taken
+   * - Region rows up to 79 of each center
+     - Two per word, after both spare rows are taken
 
 A read names the middle column ``n + s`` with ``s = min(floor((cx - 8) / 64) + 1, 1)``, whose three columns hold
 the 80 samples from ``x = 64 n + cx - 8``, and the 80 samples are selected in two stages (a multiple of 16,
-then 0 to 15). Window row ``k`` of region row ``t`` is ``43 + cy + t``, and a row is requested only in a cycle
-where ``(k - win_phase) mod 4 = 1``. Center 1's rows take priority, and a run of consecutive rows keeps the
-phase once it has started.
+then 0 to 15). Window row ``k`` of region row ``t`` is ``43 + cy + t``, and its word ``floor(k / 2)`` is requested only
+in a cycle where ``(floor(k / 2) - win_phase) mod 8 = 0`` and ``win_frame`` is high. A word whose first row lies
+before the region or whose second row would pass the strip's 64th row or the region's 80th row gives one row.
+Center 1's rows take priority, and a run of consecutive words keeps the phase until the frame ends.
 
 Evaluation
 ~~~~~~~~~~

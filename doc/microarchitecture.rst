@@ -243,7 +243,7 @@ picture, on these inputs.
 Reference window
 ----------------
 
-``jv_refc`` keeps ten column slots of the reference picture. A slot holds one CTU column ``c`` of the
+``jv_refc`` keeps twelve column slots of the reference picture. A slot holds one CTU column ``c`` of the
 reference for one CTU row ``r`` (``y0 = 64 * r``) in three planes. Every stored sample is a sample of the
 padded reference, the nearest sample inside the picture for any position outside it, and decimated samples
 are the decimation of the padded luma as the encoding specification defines it. Samples are stored with 10
@@ -293,7 +293,7 @@ a P picture, intra-only CTUs included.
      - luma
      - ``n - 2`` to ``n + 2``
    * - 2
-     - DECIDE, ``jv_fme``
+     - DECIDE, ``jv_fme`` and the prediction service, on the lanes
      - luma, chroma
      - ``n - 3`` to ``n + 3``
    * - 3
@@ -325,7 +325,7 @@ waits on an external port and are not counted as busy.
      - CTU column and row, 6 bits each per port
    * - ``win_rd_en[p]``
      - in
-     - Read request
+     - Read request of ports 0, 1 and 3. Port 2 reads on the lanes, and its fields of ``win_rd_*`` must be 0
    * - ``win_rd_plane``
      - in
      - 0 luma, 1 chroma, 1 bit per port (port 0 reads the decimated plane and ignores it)
@@ -334,41 +334,108 @@ waits on an external port and are not counted as busy.
      - Middle column of the read, signed, 8 bits per port
    * - ``win_rd_row``
      - in
-     - Window row, 8 bits per port
+     - 8 bits per port: the decimated row of port 0, and the row-pair word ``w`` of ports 1 and 3 in the low 7
+       bits
    * - ``win_rd_data``
      - out
-     - 1,920 bits per port, two cycles after the request, held until the port's next read
-   * - ``win_rd_row_b``, ``win_rd_data_b``
-     - in, out
-     - Port 2 only: the window row of its second lane (8 bits), read with the same enable, plane and column,
-       and its 1,920 bits of data
-   * - ``win_phase``
+     - 3,840 bits per port, two cycles after the request, held until the port's next read
+   * - ``win_phase``, ``win_frame``
      - out
-     - Bank phase, 2 bits, counting up by one every cycle from 0 after reset
+     - Bank phase (3 bits) and frame (1 bit), together a 4-bit count that goes up by one every cycle from 0
+       after reset
 
-A read of ports 1 to 3 returns the columns ``col - 1``, ``col`` and ``col + 1`` of the row, 192 samples of 10
-bits, sample ``j`` at luma ``x = 64 * (col - 1) + j`` or, for chroma, pair ``j / 2`` at chroma
-``x = 32 * (col - 1) + j / 2``. A read of port 0 returns the five columns ``col - 2`` to ``col + 2`` of the
-decimated row, 80 samples in the low 800 bits, sample ``j`` at ``i = 16 * (col - 2) + j``. Columns outside the
-picture read as the padded reference of row ``r``, so a port never needs a slot for them. Every column that a
-read returns lies in its CTU's range, counted as a column number also left or right of the picture, so the
-middle column of port 0 is ``n``, that of port 1 lies between ``n - 1`` and ``n + 1`` and that of ports 2 and 3
-between ``n - 2`` and ``n + 2``. The padding of a column outside the picture is
-formed from the slot of the nearest column inside the picture, which then lies in the range too. The
-decimated samples left and right of the picture are the decimation of the padded luma, which differs from the
-nearest stored decimated sample, so the slots of the first and the last column of a row also keep, for every
-decimated row, the decimated value of the luma column ``x = 0`` and ``x = W - 1`` repeated four times
-(``(4 * (p[y][x] + p[y+1][x] + p[y+2][x] + p[y+3][x]) + 8) >> 4``).
+.. list-table:: DECIDE lanes, lane ``l`` of 0 to 5 in bits ``l`` times the field width upward
+   :header-rows: 1
 
-The luma and chroma of each slot are held in four banks, window row ``k`` in bank ``k mod 4``, and in every
-cycle bank ``b`` serves only the port, or the lane, whose number is ``(b - win_phase) mod 4``. Port ``p`` of 1
-to 3 may therefore request window row ``k`` only in a cycle where ``(k - win_phase) mod 4 = p``, and the second
-lane of port 2 row ``k_b`` only where ``(k_b - win_phase) mod 4 = 0``. A port that reads ascending rows one a
-cycle keeps to this rule once it starts on the right phase, and waits at most three cycles at the start of a
-run. Port 2 reads two rows a cycle, for example rows ``k`` and ``k + 2`` and then ``k + 1`` and ``k + 3``,
-because jv_fme needs ``S + 8`` rows for each PU of size ``S``, 1,640 rows for a full CTU. Port 0 has a store of
-its own and no phase rule. A slot is filled only while no port holds it, so fill writes never meet a read in a
-bank. The checker asserts these rules.
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``win_lane_rd_en``
+     - in
+     - 1
+     - Read request of lane ``l``
+   * - ``win_lane_rd_plane``
+     - in
+     - 1
+     - 0 luma, 1 chroma
+   * - ``win_lane_rd_x``
+     - in
+     - 10, signed
+     - First sample of the read in the stored row, relative to ``64 * n``. For luma this is ``x - 64 * n``,
+       and for chroma the interleaved CbCr index, pair ``p`` at ``2 p`` and ``2 p + 1``. The 72 samples of
+       the read lie in ``-192`` to ``255``
+   * - ``win_lane_rd_word``
+     - in
+     - 7
+     - Row-pair word ``w`` with ``(w - win_phase) mod 8 = l + 2``
+   * - ``win_lane_rd_data``
+     - out
+     - 1,440
+     - Two cycles after the request: row ``2 w`` in bits 719 to 0, sample ``j`` in bits ``10 j + 9`` to
+       ``10 j``, and row ``2 w + 1`` in bits 1,439 to 720. Held until the lane's next read
+
+The window rows are stored in row-pair words: word ``w`` holds window rows ``2 w`` and ``2 w + 1`` of a column,
+luma words 0 to 82 and chroma words 0 to 40. A read of port 1 or 3 returns word ``w`` of the columns
+``col - 1``, ``col`` and ``col + 1``, row ``2 w`` in the low 1,920 bits and row ``2 w + 1`` above it. Each row
+holds 192 samples of 10 bits, sample ``j`` at luma ``x = 64 * (col - 1) + j`` or, for chroma, pair ``j / 2`` at
+chroma ``x = 32 * (col - 1) + j / 2``. A lane read returns the 72 samples from ``64 * n + win_lane_rd_x`` of both
+rows of word ``w``, with ``n`` the column of port 2's CTU. A read of port 0 returns the five columns
+``col - 2`` to ``col + 2`` of the decimated row, 80 samples in the low 800 bits, sample ``j`` at
+``i = 16 * (col - 2) + j``. Columns outside the picture read as the padded reference of row ``r``, so a port
+never needs a slot for them. Every column that a read returns lies in its CTU's range, counted as a column
+number also left or right of the picture, so the middle column of port 0 is ``n``, that of port 1 lies between
+``n - 1`` and ``n + 1`` and that of port 3 between ``n - 2`` and ``n + 2``. The padding of a column outside the
+picture is formed from the slot of the nearest column inside the picture, which then lies in the range too.
+The decimated samples left and right of the picture are the decimation of the padded luma, which differs from
+the nearest decimated sample inside the picture, so the slots of the first and the last column of a row also
+keep, for every decimated row, the decimated value of the luma column ``x = 0`` and ``x = W - 1`` repeated four
+times (``(4 * (p[y][x] + p[y+1][x] + p[y+2][x] + p[y+3][x]) + 8) >> 4``).
+
+Banks and readers
+~~~~~~~~~~~~~~~~~
+
+The window has eight banks, and word ``w`` of every slot is in bank ``w mod 8``. Slots ``s``, ``s + 3``,
+``s + 6`` and ``s + 9`` share the RAMs of each bank, so the three columns of a read always fall in RAMs of
+different slot groups. Eight readers use the banks, and in every cycle bank ``b`` serves only reader
+``(b - win_phase) mod 8``. Reader ``i`` may therefore access word ``w`` only in a cycle where
+``(w - win_phase) mod 8 = i``, and a reader that steps through ascending words one a cycle keeps to the rule
+once it has started.
+
+.. list-table:: Readers
+   :header-rows: 1
+
+   * - Reader
+     - User
+     - Cycles
+   * - 0
+     - Fill and padding writes and padding reads of ``jv_refc``
+     - ``win_frame`` low
+   * - 0
+     - Port 1, REFINE
+     - ``win_frame`` high
+   * - 1
+     - Port 3, RECON
+     - every cycle
+   * - 2 to 7
+     - DECIDE lanes 0 to 5
+     - every cycle
+
+``jv_fme`` reads its refinement footprints on lanes 0, 2 and 4, and the prediction service of mode decision
+reads on lanes 1, 3 and 5, in any cycle of the DECIDE CTU. A footprint of ``S + 8`` rows takes ``(S + 8) / 2``
+words, one more when it starts on an odd window row, and ``jv_fme`` reads up to two of them a cycle. Port 1 reads eight words in every 16 cycles, which is the
+one row a cycle of the refinement's load schedule. Port 0 has a store of its own and no phase rule.
+
+The window is built this way because mode decision needs the inter predictions of three merge candidates and of
+``mv_p`` for every CU, about 9,840 window rows a CTU beside the 1,640 rows of the refinement's own footprints
+(section "Predictions for mode decision"). One port of two rows a cycle cannot carry them in the 2,900-cycle
+DECIDE stage, while six lanes of one row-pair word each give DECIDE twelve rows a cycle. Words of two rows keep
+the RAMs at ``fakeram7_64x256`` macros of 64 words, and the slot groups keep the macro count close to that of
+ten private slots.
+
+The fill writes a word only in a cycle where the phase gives its bank to reader 0 in a fill frame, so it never
+meets a read in a RAM that it shares with a held slot. A slot is filled only while no port holds it. The
+checker asserts these rules for every reader.
 
 ``jv_refc`` issues bursts of whole 32-byte beats (INCR, at most 16 beats, never across 4 KB) and pads the
 samples outside the picture as they arrive. For each slot it requests every luma and CbCr row of the slot that

@@ -1,9 +1,9 @@
 Reference window design
 =======================
 
-``jv_refc`` fills ten column slots with the padded reference picture and serves them to the four motion and
-reconstruction stages. The ports, the slot contents and the bank phase rule are defined in the microarchitecture
-document. This note gives the structure behind them and the points that the specification leaves to the design.
+``jv_refc`` fills twelve column slots with the padded reference picture and serves them to the four motion and
+reconstruction stages. The ports, the slot contents, the row-pair words and the bank phase rule are defined in the
+microarchitecture document. This note gives the structure behind them and the points that the specification leaves to the design.
 
 Structure
 ---------
@@ -14,18 +14,25 @@ Structure
    * - Module
      - Contents
    * - ``jv_refc``
-     - Bank phase counter, ``idle``, connection of the parts below
+     - Phase and frame counter, ``idle``, the users of reader 0, connection of the parts below
    * - ``jv_refc_fetch``
      - Column sequence, reference readiness, burst addresses, bursts in flight
    * - ``jv_refc_recv``
      - Unpacking of read beats into rows, padding past the right picture edge, decimation
+   * - ``jv_refc_fill``
+     - Pairing of arriving rows into words, the word queue and the phased writes on reader 0
    * - ``jv_refc_pad``
-     - Padding rows above and below the picture, written after a column has arrived
+     - Padding words above and below the picture, written after a column has been written
    * - ``jv_refc_store``
-     - Slot RAMs, their access multiplexers and the bank selection of each bank reader
+     - Bank RAMs of the three slot groups, their access multiplexers and the bank selection of each reader, and
+       the decimated RAMs
+   * - ``jv_refc_read``
+     - Word reads of ports 1 and 3 and of the six lanes: column-to-slot decoding, replication of columns
+       outside the picture, and the 72-sample cut of a lane
    * - ``jv_refc_port``
-     - Column-to-slot decoding of a read, the replication of columns outside the picture, and the second lane
-       of DECIDE
+     - Decimated reads of port 0
+   * - ``jv_refc_slot``
+     - Slot group and place of a slot
    * - ``jv_refc_own``
      - Grants, the CTU of each port and the release of slots
    * - ``jv_refc_geom``
@@ -35,8 +42,8 @@ Slot ring
 ---------
 
 Columns are filled in raster order of ``(r, c)`` and, because every port takes the CTUs in raster order, they are
-also released in that order. The ten slots therefore form a ring: the ``i``-th column of a picture is held in
-slot ``i mod 10``, and no search for a column is ever needed. Four pointers walk the ring, each as a CTU row,
+also released in that order. The twelve slots therefore form a ring: the ``i``-th column of a picture is held in
+slot ``i mod 12``, and no search for a column is ever needed. Four pointers walk the ring, each as a CTU row,
 column and slot:
 
 .. list-table::
@@ -47,27 +54,29 @@ column and slot:
    * - Fetch (``jv_refc_fetch``)
      - The last burst of a column is presented
    * - Arrival (``jv_refc_recv``)
-     - The last row of a column has been written
+     - The last row of a column has been received
+   * - Written (``jv_refc_fill``)
+     - The last word of a column has been written
    * - Filled (``jv_refc_pad``)
      - The padding of a column is written
    * - Release (``jv_refc_own``)
      - Every port has passed the column
 
-A column is fetched when fewer than ten slots are occupied and the reference rows that it covers are reported.
+A column is fetched when fewer than twelve slots are occupied and the reference rows that it covers are reported.
 A port is granted CTU ``(r, n)`` when the filled pointer lies beyond column ``(r, min(n + 2, C - 1))`` for ports
 0 and 1 or ``(r, min(n + 3, C - 1))`` for ports 2 and 3, ``C`` being the picture's CTU columns. A port has passed
 column ``(r, c)`` once it has freed CTU ``(r, min(c + 2, C - 1))`` or ``(r, min(c + 3, C - 1))`` respectively, so
 the release of a column never precedes the last CTU of any port that names it.
 
-The slot of a port's column ``x`` is found from the port's own slot counter. Each port counts its CTUs modulo ten
-from ``pic_start``, and column ``x`` of CTU ``(r, n)`` is in slot ``(s + x - n) mod 10``, where ``s`` is the slot of
+The slot of a port's column ``x`` is found from the port's own slot counter. Each port counts its CTUs modulo
+twelve from ``pic_start``, and column ``x`` of CTU ``(r, n)`` is in slot ``(s + x - n) mod 12``, where ``s`` is the slot of
 column ``n``. A column outside the picture is read from the nearest column inside it.
 
-Ten slots never deadlock. Of all ports, the one that works on the oldest CTU needs at most seven columns,
-starting no earlier than the release pointer, so its columns are always within the ten slots after that pointer
-and are filled without waiting for any other port. In the four-stage pipeline (SEARCH at CTU ``n + 3``, REFINE at
-``n + 2``, DECIDE at ``n + 1``, RECON at ``n``) the stages use columns ``n - 3`` to ``n + 5`` and the tenth slot
-takes column ``n + 6`` a whole stage time before SEARCH asks for it. At the end of a row, RECON keeps four columns
+Twelve slots never deadlock. Of all ports, the one that works on the oldest CTU needs at most seven columns,
+starting no earlier than the release pointer, so its columns are always within the twelve slots after that
+pointer and are filled without waiting for any other port. In the four-stage pipeline (SEARCH at CTU ``n + 3``,
+REFINE at ``n + 2``, DECIDE at ``n + 1``, RECON at ``n``) the stages use columns ``n - 3`` to ``n + 5``, and the
+three spare slots take columns ``n + 6`` to ``n + 8`` ahead of SEARCH. At the end of a row, RECON keeps four columns
 of row ``r`` while the other stages use at most five of row ``r + 1``, so the first columns of the next row are
 fetched while the previous row drains.
 
@@ -86,9 +95,9 @@ The reference rows of a column in CTU row ``r`` are ready when ``ref_rows >= min
 ``pic_start`` only arms the fetch, and the first column can start in the next cycle, so the progress inputs are
 first looked at in the cycle after ``pic_start``.
 
-Read data has no backpressure. ``jv_refc`` needs no receive buffer for it, because every beat of a burst belongs to
-a column whose slot was allocated before the burst was issued, and the beat is written into that slot at once.
-The number of bursts in flight is limited only by ``jv_axi``, 64 per ID.
+Read data has no backpressure. Every beat of a burst belongs to a column whose slot was allocated before the
+burst was issued, and the row it completes waits only in the word queue of the fill. The number of bursts in
+flight is limited only by ``jv_axi``, 64 per ID.
 
 Receive path
 ------------
@@ -96,7 +105,7 @@ Receive path
 The receive path follows the fetch order on its own, since AXI returns the bursts of one ID in order. It places
 the 16 (10-bit) or 32 (8-bit) samples of each beat into a row register and, on the last beat of a row, hands the
 row on. The next stage replaces the samples past the picture width by the last luma sample, or by the last Cb and
-Cr pair, and writes the row into its bank in the following cycle.
+Cr pair, and hands the row to the fill in the following cycle.
 
 Luma rows 3 to 162 of a slot also pass through the decimator, which sums every four samples of a row into 16
 lanes, accumulates four rows and rounds as the encoding specification defines. Two more lanes accumulate the first
@@ -104,16 +113,30 @@ and the last sample of each row four times. They give the decimated samples of t
 and right of the last column, which differ from the nearest decimated sample inside the picture. The decimated
 row is stored with these two lanes.
 
+Fill
+----
+
+``jv_refc_fill`` pairs each even window row with the odd row after it into one word. A row that has no partner,
+the top row of a plane that starts on an odd row or the last row of a plane that ends on an even row, is written
+as a word of two copies of itself, and the padding later rewrites the other half. The words wait in a queue of
+32 words (a ``jv_ram_1r1w`` of 32 x 1,280 bits with the slot, plane and word of each entry in registers). The
+head is taken one cycle before the phase gives its bank to reader 0 in a fill frame, and written in that cycle,
+so the words of a column go out one a cycle for eight cycles of every 16 once the queue runs ahead.
+
+A column delivers at most one row a cycle, one word every two cycles, which is the rate of the fill frames, so
+the queue holds the words that wait for their bank at the start of a plane or of a column. The checker asserts that no row arrives while the queue is full, because the data cannot be held back.
+
 Padding
 -------
 
-After all rows of a column have arrived, ``jv_refc_pad`` writes the rows that lie above and below the picture.
-It runs up to four segments, luma above, luma below, chroma above and chroma below, and skips those that do not
-apply. A segment reads its edge row from the slot, then writes that row into all four banks at once, one address
-a cycle, and, for luma, writes the decimated rows of the padding from the same edge row. Because the heights are
-multiples of 8, every group of four luma rows lies wholly inside or wholly outside the picture. A column of CTU row
-0 of a tall picture takes about 30 cycles of padding, and a column of a 64-line picture about 60. The column is
-filled when its padding is written, and the padding of the next column waits behind it.
+After the last word of a column has been written, ``jv_refc_pad`` writes the words that lie above and below the
+picture. It runs up to four segments, luma above, luma below, chroma above and chroma below, and skips those that
+do not apply. A segment reads its edge row from the slot, then writes words of two copies of that row, from the
+word of the first padded row to the last word of the plane, one a cycle whenever the phase gives the word's bank
+to reader 0 in a fill frame and the fill does not write. For luma it also writes the decimated rows of the
+padding from the same edge row, one a cycle. The word that holds the edge row and a padded row is rewritten with
+two copies of the edge row. The column is filled when its padding is written, and the padding of the next column
+waits behind it.
 
 Slot store
 ----------
@@ -125,35 +148,38 @@ Slot store
      - Count
      - Depth and width
      - Contents
-   * - Slot bank
-     - 10 slots x 4 banks
-     - 64 x 640 bits
-     - Luma window row ``k`` at address ``k / 4`` (0 to 41), chroma row ``k`` at ``42 + k / 4`` (42 to 62), in bank ``k mod 4``
+   * - Bank
+     - 3 slot groups x 8 banks
+     - 64 x 1,280 bits
+     - Slot ``s`` in group ``s mod 3`` at addresses ``16 * floor(s / 3)`` upward. Luma word ``w`` at
+       ``floor(w / 8)`` (0 to 10), chroma word ``w`` at ``11 + floor(w / 8)`` (11 to 15), in bank ``w mod 8``
+   * - Chroma word 40
+     - 3 slot groups, bank 0 only
+     - 4 x 1,280 bits, as two halves of 640 bits
+     - Chroma word 40 of the four slots of the group, which is the seventeenth word of bank 0
    * - Decimated
-     - 10 slots
+     - 12 slots
      - 40 x 180 bits
      - Row ``k`` of 16 samples, then the left and the right edge sample
 
-All are single-port ``jv_ram_sp`` RAMs, which the synthesis flow maps to ``fakeram7_64x256`` macros (three per
-slot bank and one per decimated RAM, 130 in all). A slot is written only while no port holds it, so writes never
-meet reads in one RAM, and a slot bank is read by at most one port or lane in a cycle by the phase rule. The padding part
-and the receive path write different slots, because the padding lags the arrival by less than ten columns.
+All are single-port ``jv_ram_sp`` RAMs. The synthesis flow maps each bank RAM to five ``fakeram7_64x256`` macros
+(120 in all) and each decimated RAM to one (12), and the two halves of a chroma-word-40 store stay under the
+macro size, so they are built from registers (15,360 bits in all). A bank RAM is accessed by at most one reader
+in a cycle by the phase rule, and a read returns the three columns of a word from three different groups.
 
 Read ports
 ----------
 
-Each slot bank has four readers, and bank ``b`` serves reader ``(b - win_phase) mod 4``. Readers 1 to 3 are
-ports 1 to 3, and reader 0, which port 0 does not need because it reads the decimated RAMs, is the second lane
-of DECIDE. A port whose rows ascend by one a cycle therefore meets the bank of its next row in the next cycle.
+In the request cycle each reader decodes its three columns into slots and edge flags, from the middle column for
+ports 1 and 3 and from ``64 * n + x`` for a lane, and enables the RAM of each slot's group in the bank that the
+phase assigns to it. A lane enables its third column only when the read reaches it (``x mod 64`` of 57 or more),
+so a read from the last samples of the range never names a column beyond ``n + 3``. In the next cycle the reader
+picks its columns from the group outputs, replicates the edge sample of any column outside the picture, cuts the
+72 samples of a lane from the 192 of each row, and registers the result, which is the read data two cycles after
+the request. The output holds until the reader's next read.
 
-In the request cycle each port decodes its three columns (five for port 0) into slots and edge flags and enables
-those slots' RAMs in the bank that the phase assigns to it. In the next cycle the port picks its columns from the
-RAM outputs, replicates the edge sample of any column outside the picture, and registers the result, which is
-``win_rd_data`` two cycles after the request. The output holds until the port's next read.
-
-DECIDE decodes its columns once for both lanes. Its second lane addresses ``win_rd_row_b`` in the banks of
-reader 0, picks the same columns from their outputs and registers ``win_rd_data_b`` in the same cycle as
-``win_rd_data``.
+Reader 0 serves port 1 whenever it reads. The fill and the padding use reader 0 only in fill frames, and the
+padding yields to the fill, so the three never meet.
 
 Abort, reset and idle
 ---------------------
@@ -169,10 +195,13 @@ Verification
 
 ``dv/checkers/jv_refc_chk.sv`` is bound to ``jv_refc`` and asserts:
 
-- the bank phase rule of ports 1 to 3 and of the second lane of DECIDE, and that the phase counts up from 0
-  after reset;
+- the phase rule of every reader: port 1 on reader 0 in frame 1, port 3 on reader 1, lane ``l`` on reader
+  ``l + 2``, and the fill and padding on reader 0 in frame 0, never two users of reader 0 in a cycle, and that
+  the phase and frame count up from 0 after reset;
+- that words and lane reads lie inside the window, and that port 2 reads only on the lanes;
+- that no row arrives while the word queue of the fill is full;
 - that no port requests the window in an I picture;
-- that a port reads only while it holds a CTU, and only columns of its range;
+- that a port or a lane reads only while its port holds a CTU, and only columns of its range;
 - that requests name the next CTU in raster order;
 - that no slot is written, by the receive path or the padding, while a port holds it;
 - that a grant is given only when every column of the range inside the picture is filled;
@@ -180,12 +209,14 @@ Verification
 
 The unit test ``dv/tests/refc`` runs ``jv_refc`` with ``jv_axi`` and the AXI memory model. ``gen.py`` writes a
 reference picture and, for every CTU and port, reads with the model's ``window_read`` result, and the model's
-``window_fetch_bytes``. Half of the reads are single rows at random, and the others are ascending runs of 2 to 8
-rows. Every read of DECIDE also names a random row of its second lane with the residue that the phase rule
-allows, which ascends with the first lane in a run. The testbench drives four consumers that take the CTUs in
-raster order with random pacing, waits for the phase only at the start of a run and issues the rest of the run
-one row a cycle, compares both lanes two cycles after the request, checks that every burst reads only reported
-reference rows and compares the bytes requested on ID 0 with the model.
+``window_fetch_bytes``, and the model's ``window_word_read`` for ports 1 and 3 and ``window_lane_read`` for
+every lane. Half of the reads are single rows or words at random, and the others are ascending runs of 2 to 8.
+Lane reads start at a random ``x`` of the range, and in a lane sweep ``x`` steps through all 377 values of the
+range, luma and chroma in turn. The testbench drives four consumers that take the CTUs in raster order with
+random pacing, DECIDE with its six lanes reading at once, waits for the phase before every read that does not
+follow on, compares every reader two cycles after the request, checks that every burst reads only reported
+reference rows and compares the bytes requested on ID 0 with the model. A lane sweep fails unless it read every
+``x mod 64`` in both planes.
 
 .. list-table:: Runs of ``make test T=refc``
    :header-rows: 1
@@ -222,6 +253,10 @@ reference rows and compares the bytes requested on ID 0 with the model.
    * - ``intra_first_8bit_s15``
      - An I picture of 3,000 cycles with every reference row reported, in which no burst and no grant may
        occur, then a P picture whose rows are reported late, starting in the cycle after ``pic_start``
+   * - ``lane_sweep_8bit_s16``
+     - Lane sweep over a 200x120 pattern at 8 bits, 64 runs per reader and CTU
+   * - ``lane_sweep_10bit_s17``
+     - Lane sweep over a 136x184 noise picture at 10 bits, with a 56-line last CTU row
 
 ``dv/tests/refc/long_runs`` lists two 3840x2160 runs that ``make test`` does not read, because they take about
 50 s (8 bits) and 150 s (10 bits). In every run the bytes requested on ID 0 equal the model's
@@ -238,21 +273,14 @@ reference rows and compares the bytes requested on ID 0 with the model.
      - 2.501
    * - Reference read ratio, 3840x2160 at 10 and at 8 bits (``long_runs``, ``uhd_10bit_s11`` and ``uhd_8bit_s12``)
      - 2.6
-     - 2.547 at both
+     - 2.547 at both, measured on the earlier window. The fetch is unchanged, and the long runs have not been
+       run on this design
    * - Largest grant wait once the pipeline is full, 576-cycle read latency (``period_576_s10``)
      - no wait
      - 2 cycles, the grant handshake itself
    * - Largest RECON period, same run
      - 3,000 cycles of work
      - 3,006 cycles
-   * - Cells, macros and area of ``jv_refc`` (``make synth TOP=jv_refc``)
-     -
-     - 568,916 cells, 130 ``fakeram7_64x256`` macros, 253,552 um2
-   * - Worst setup slack (slow corner) and hold slack (fast corner), same run
-     - 0 ps or more
-     - +386.6 ps and +19.5 ps
 
-The worst setup path runs from ``pic_height`` through the padding geometry to a slot RAM's enable, in 25 logic
-levels. The previous run gave 408,302 cells, and the only RTL change since then is the second lane of DECIDE,
-with a column selection of its own, and the new bank phase. The run reports no breakdown of the cells by
-module.
+The synthesis figures of the earlier window, with ten slots of four row banks, no longer apply, and
+``make synth TOP=jv_refc`` has not been run on this design.

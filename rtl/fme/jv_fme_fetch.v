@@ -53,6 +53,7 @@ module jv_fme_fetch (
   reg [1:0] lane_reg;
   reg [5:0] count_reg;
   reg [2:0] end_pipe;
+  reg pair_reg;
 
   // Footprint of the current lane: S + 8 rows from the top window row, 72 samples from the left sample
   reg [5:0] reads;
@@ -72,19 +73,40 @@ module jv_fme_fetch (
     endcase
   end
 
-  // Read words one a cycle from the word of the top row, one more word when the top row is odd. Block j of a
-  // footprint is then complete four reads before block j + 1, and the last block with the last read.
+  // Read the words from the word of the top row, one more word when the top row is odd. A run that starts on
+  // lane 0 or 2 reads its first four words in two cycles, pairs two apart on two lanes, and the rest one a
+  // cycle on the upper lane. A run that starts on lane 4 reads one word a cycle. Either way the first block of
+  // a footprint is complete at least four cycles before the last read, and the last block with it.
   wire [5:0] lane_reads = reads + {5'd0, top_row[0]};
-  wire signed [9:0] word = $signed({top_row[9], top_row[9:1]}) + $signed({4'd0, count_reg});
-  wire signed [9:0] row_low = $signed({3'd0, count_reg, 1'b0}) - $signed({9'd0, top_row[0]});
-  wire word_inside = (word >= 0) && (word <= 10'sd82);
+  wire signed [9:0] first_word = $signed({top_row[9], top_row[9:1]});
+  wire [2:0] first_turn = first_word[2:0] - win_phase - 3'd2;
+  wire pair_start = (first_turn == 3'd0) || (first_turn == 3'd2);
+  wire pair = (count_reg == 6'd0) ? pair_start : pair_reg;
+  wire pair_cycle = pair && (count_reg < 6'd2);
+  wire [5:0] offset_a = (pair && !pair_cycle) ? count_reg + 6'd2 : count_reg;
+  wire [5:0] offset_b = count_reg + 6'd2;
+  wire [5:0] run_cycles = pair ? lane_reads - 6'd2 : lane_reads;
+  wire [5:0] cycles_left = run_cycles - 6'd1 - count_reg;
+  wire signed [9:0] word_a = first_word + $signed({4'd0, offset_a});
+  wire signed [9:0] word_b = first_word + $signed({4'd0, offset_b});
+  wire signed [9:0] row_low_a = $signed({3'd0, offset_a, 1'b0}) - $signed({9'd0, top_row[0]});
+  wire signed [9:0] row_low_b = $signed({3'd0, offset_b, 1'b0}) - $signed({9'd0, top_row[0]});
+  wire inside_a = (word_a >= 0) && (word_a <= 10'sd82);
+  wire inside_b = pair_cycle && (word_b >= 0) && (word_b <= 10'sd82);
 
-  // Start or continue only in a cycle where the word falls to lane 0, 2 or 4 of the window
-  wire [2:0] turn = word[2:0] - win_phase - 3'd2;
-  wire aligned = !turn[0] && (turn != 3'd6);
+  // Issue only in a cycle where the first word falls to lane 0, 2 or 4 of the window, and a pair to 0 or 2
+  wire [2:0] turn_a = word_a[2:0] - win_phase - 3'd2;
+  wire [2:0] turn_b = turn_a + 3'd2;
+  wire aligned = !turn_a[0] && (turn_a != 3'd6) && (!pair_cycle || turn_a != 3'd4);
   wire issue = (state_reg == STATE_RUN) && run && aligned;
-  wire last_read = (count_reg == lane_reads - 6'd1);
-  wire unused_word = &{1'b0, word[9:7]};
+  wire last_read = (count_reg == run_cycles - 6'd1);
+  wire unused_word = &{1'b0, word_a[9:7], word_b[9:7], first_word[9:3], turn_b[0]};
+
+  always @(posedge clk) begin
+    if (issue && count_reg == 6'd0) begin
+      pair_reg <= pair_start;
+    end
+  end
 
   // Next lane with a vector, after the current one
   reg [1:0] next_lane;
@@ -160,26 +182,28 @@ module jv_fme_fetch (
 
   assign unit_ready = (state_reg == STATE_IDLE);
 
-  // Drive the one lane that the phase gives this word
+  // Drive the lanes that the phase gives the words of the cycle
   genvar lane;
   generate
     for (lane = 0; lane < 3; lane = lane + 1) begin : g_lane
-      assign lane_rd_en[lane] = issue && word_inside && (turn[2:1] == lane);
+      wire take_b = pair_cycle && (turn_b[2:1] == lane);
+      assign lane_rd_en[lane] = issue && ((inside_a && turn_a[2:1] == lane) || (inside_b && take_b));
       assign lane_rd_x[10*lane+:10] = left_x;
-      assign lane_rd_word[7*lane+:7] = word[6:0];
+      assign lane_rd_word[7*lane+:7] = take_b ? word_b[6:0] : word_a[6:0];
     end
   endgenerate
 
   // Follow each read to its data, two cycles later
-  reg [3:0] pend_valid;
-  reg [1:0] pend_lane0;
-  reg [1:0] pend_lane1;
-  reg [2:0] pend_row0;
-  reg [2:0] pend_row1;
-  reg [9:0] pend_block0;
-  reg [9:0] pend_block1;
-  reg [1:0] pend_keep0;
-  reg [1:0] pend_keep1;
+  reg [3:0] pend_valid_a;
+  reg [3:0] pend_valid_b;
+  reg [3:0] pend_lane0;
+  reg [3:0] pend_lane1;
+  reg [5:0] pend_row0;
+  reg [5:0] pend_row1;
+  reg [19:0] pend_block0;
+  reg [19:0] pend_block1;
+  reg [3:0] pend_keep0;
+  reg [3:0] pend_keep1;
   // The 8x8 lanes with a vector take consecutive pairs of blocks
   reg [1:0] lane_slot;
   always @(*) begin
@@ -199,8 +223,7 @@ module jv_fme_fetch (
   wire [2:0] lane_total = {2'd0, lanes_reg[0]} + {2'd0, lanes_reg[1]} + {2'd0, lanes_reg[2]} + {2'd0, lanes_reg[3]};
   wire [3:0] last_block = (kind_reg == KIND_8) ? {lane_total, 1'b0} - 4'd1 : 4'd2;
   wire [2:0] lanes_after = lane_total - {1'b0, lane_slot} - 3'd1;
-  wire [5:0] reads_left = (kind_reg == KIND_8) ? {lanes_after, 3'd0} + (lane_reads - 6'd1 - count_reg)
-      : lane_reads - 6'd1 - count_reg;
+  wire [5:0] reads_left = (kind_reg == KIND_8) ? {lanes_after, 3'd0} + cycles_left : cycles_left;
   wire single = (kind_reg == KIND_8) || (kind_reg == KIND_16);
   wire early_done = issue && single && last_block >= 4'd3 &&
       reads_left == {2'd0, last_block} - 6'd3;
@@ -208,83 +231,117 @@ module jv_fme_fetch (
   reg near_pipe;
   reg [1:0] late_pipe;
   assign unit_done = early_done || near_pipe || late_pipe[1] || end_pipe[2];
-  // Place both rows of the word in the footprint: row g of the unit is row g mod 8 of block base + g / 8
-  wire [7:0] unit_row = {1'b0, lane_base, 2'd0} + row_low[7:0];
-  wire [6:0] unit_row_b = unit_row[6:0] + 7'd1;
+  // Place the rows of both words in the footprint: row g of the unit is row g mod 8 of block base + g / 8
+  wire [7:0] row_base = {1'b0, lane_base, 2'd0};
+  wire [6:0] unit_rows [0:3];
+  assign unit_rows[0] = row_base[6:0] + row_low_a[6:0];
+  assign unit_rows[1] = row_base[6:0] + row_low_a[6:0] + 7'd1;
+  assign unit_rows[2] = row_base[6:0] + row_low_b[6:0];
+  assign unit_rows[3] = row_base[6:0] + row_low_b[6:0] + 7'd1;
 
-  // Blocks of both rows at the read, the second row possibly in the next block
-  wire [5:0] block_sum_a = {1'b0, base_reg} + {2'd0, unit_row[6:3]};
-  wire [5:0] block_sum_b = {1'b0, base_reg} + {2'd0, unit_row_b[6:3]};
-  wire [4:0] block_a = (block_sum_a >= 6'd27) ? block_sum_a[4:0] - 5'd27 : block_sum_a[4:0];
-  wire [4:0] block_b = (block_sum_b >= 6'd27) ? block_sum_b[4:0] - 5'd27 : block_sum_b[4:0];
+  // Blocks of the four rows at the read
+  reg [19:0] blocks;
+  reg [5:0] block_sum;
+  integer row_index;
+  always @(*) begin
+    for (row_index = 0; row_index < 4; row_index = row_index + 1) begin
+      block_sum = {1'b0, base_reg} + {2'd0, unit_rows[row_index][6:3]};
+      blocks[5*row_index+:5] = (block_sum >= 6'd27) ? block_sum[4:0] - 5'd27 : block_sum[4:0];
+    end
+  end
+
   wire signed [9:0] footprint_rows = $signed({3'd0, reads, 1'b0});
-  wire [1:0] keep = {(row_low + 10'sd1) >= 0 && (row_low + 10'sd1) < footprint_rows,
-                     row_low >= 0 && row_low < footprint_rows};
+  wire [1:0] keep_a = {(row_low_a + 10'sd1) >= 0 && (row_low_a + 10'sd1) < footprint_rows,
+                       row_low_a >= 0 && row_low_a < footprint_rows};
+  wire [1:0] keep_b = {(row_low_b + 10'sd1) >= 0 && (row_low_b + 10'sd1) < footprint_rows,
+                       row_low_b >= 0 && row_low_b < footprint_rows};
+  wire unused_rows = &{1'b0, unit_rows[1][2:0], unit_rows[3][2:0], row_base[7], block_sum[5], ctu_col};
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      pend_valid <= 4'd0;
-      end_pipe   <= 3'd0;
-      near_pipe  <= 1'b0;
-      late_pipe  <= 2'd0;
+      pend_valid_a <= 4'd0;
+      pend_valid_b <= 4'd0;
+      end_pipe     <= 3'd0;
+      near_pipe    <= 1'b0;
+      late_pipe    <= 2'd0;
     end else begin
-      pend_valid <= {pend_valid[2:0], issue && word_inside && (keep != 2'b00)};
-      end_pipe   <= {end_pipe[1:0], unit_end && !single};
-      near_pipe  <= unit_end && single && last_block == 4'd2;
-      late_pipe  <= {late_pipe[0], unit_end && single && last_block == 4'd1};
+      pend_valid_a <= {pend_valid_a[2:0], issue && inside_a && (keep_a != 2'b00)};
+      pend_valid_b <= {pend_valid_b[2:0], issue && inside_b && (keep_b != 2'b00)};
+      end_pipe     <= {end_pipe[1:0], unit_end && !single};
+      near_pipe    <= unit_end && single && last_block == 4'd2;
+      late_pipe    <= {late_pipe[0], unit_end && single && last_block == 4'd1};
     end
-    pend_lane0 <= turn[2:1];
-    pend_lane1 <= pend_lane0;
-    pend_row0   <= unit_row[2:0];
+    pend_lane0  <= {turn_b[2:1], turn_a[2:1]};
+    pend_lane1  <= pend_lane0;
+    pend_row0   <= {unit_rows[2][2:0], unit_rows[0][2:0]};
     pend_row1   <= pend_row0;
-    pend_block0 <= {block_b, block_a};
+    pend_block0 <= blocks;
     pend_block1 <= pend_block0;
-    pend_keep0 <= keep;
-    pend_keep1 <= pend_keep0;
+    pend_keep0  <= {keep_b, keep_a};
+    pend_keep1  <= pend_keep0;
   end
 
-  // Take the lane's rows two cycles after the read and write them one cycle later, as the row shifts did
-  reg [2*ROW_W-1:0] take_reg;
-  reg [2:0] take_row_reg;
-  reg [9:0] take_block_reg;
-  reg [1:0] take_keep_reg;
-  reg [2*ROW_W-1:0] fine_reg;
-  reg [2:0] fine_row_reg;
-  reg [9:0] fine_block_reg;
-  reg [1:0] fine_keep_reg;
+  // Take the lanes' rows two cycles after the read and write them one cycle later, as the row shifts did
+  reg [4*ROW_W-1:0] take_reg;
+  reg [5:0] take_row_reg;
+  reg [19:0] take_block_reg;
+  reg [3:0] take_keep_reg;
+  reg [4*ROW_W-1:0] fine_reg;
+  reg [5:0] fine_row_reg;
+  reg [19:0] fine_block_reg;
+  reg [3:0] fine_keep_reg;
 
   always @(posedge clk) begin
-    take_reg      <= lane_rd_data[{30'd0, pend_lane1}*2*ROW_W+:2*ROW_W];
-    take_row_reg  <= pend_row1;
+    take_reg       <= {lane_rd_data[{30'd0, pend_lane1[3:2]}*2*ROW_W+:2*ROW_W],
+                       lane_rd_data[{30'd0, pend_lane1[1:0]}*2*ROW_W+:2*ROW_W]};
+    take_row_reg   <= pend_row1;
     take_block_reg <= pend_block1;
+    take_keep_reg  <= pend_keep1;
+    fine_reg       <= take_reg;
+    fine_row_reg   <= take_row_reg;
     fine_block_reg <= take_block_reg;
-    take_keep_reg <= pend_keep1;
-    fine_reg      <= take_reg;
-    fine_row_reg  <= take_row_reg;
-    fine_keep_reg <= take_keep_reg;
+    fine_keep_reg  <= take_keep_reg;
   end
 
-  wire [2:0] fine_row_b = fine_row_reg + 3'd1;
-  wire write_a_on = pend_valid[3] && fine_keep_reg[0];
-  wire write_b_on = pend_valid[3] && fine_keep_reg[1];
-  wire unused_sum = &{1'b0, block_sum_a[5], block_sum_b[5], unit_row[7], unit_row_b[2:0], ctu_col};
+  // Banks and enables of the four rows, the rows of a word consecutive and the pair's words two apart
+  wire [2:0] fine_bank [0:3];
+  assign fine_bank[0] = fine_row_reg[2:0];
+  assign fine_bank[1] = fine_row_reg[2:0] + 3'd1;
+  assign fine_bank[2] = fine_row_reg[5:3];
+  assign fine_bank[3] = fine_row_reg[5:3] + 3'd1;
+  wire [3:0] fine_on = {{2{pend_valid_b[3]}} & fine_keep_reg[3:2], {2{pend_valid_a[3]}} & fine_keep_reg[1:0]};
 
   // Footprint buffer of 27 blocks of eight rows, row k of a block in bank k, as a ring that holds the units
-  // from their fetch to their last load. The two rows of a write are consecutive, so they always fall in
-  // different banks.
+  // from their fetch to their last load. The four rows of a write are consecutive pairs four apart, so they
+  // always fall in different banks.
   genvar bank;
   generate
     for (bank = 0; bank < 8; bank = bank + 1) begin : g_bank
-      wire write_a = write_a_on && fine_row_reg[2:0] == bank;
-      wire write_b = write_b_on && fine_row_b[2:0] == bank;
+      reg write;
+      reg [4:0] write_block;
+      reg [ROW_W-1:0] write_data;
+      integer candidate;
+      always @(*) begin
+        write = 1'b0;
+        write_block = fine_block_reg[0+:5];
+        write_data = fine_reg[0+:ROW_W];
+        for (candidate = 0; candidate < 4; candidate = candidate + 1) begin
+          if (fine_on[candidate] && fine_bank[candidate] == bank) begin
+            write = 1'b1;
+            write_block = fine_block_reg[5*candidate+:5];
+            write_data = fine_reg[ROW_W*candidate+:ROW_W];
+          end
+        end
+      end
+
       jv_ram_1r1w #(
           .WIDTH(ROW_W),
           .DEPTH(27)
       ) u_rows (
           .clk  (clk),
-          .we   (write_a || write_b),
-          .waddr(write_b ? fine_block_reg[5+:5] : fine_block_reg[0+:5]),
-          .wdata(write_b ? fine_reg[ROW_W+:ROW_W] : fine_reg[0+:ROW_W]),
+          .we   (write),
+          .waddr(write_block),
+          .wdata(write_data),
           .re   (buf_re),
           .raddr(buf_addr),
           .rdata(buf_data[ROW_W*bank+:ROW_W])

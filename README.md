@@ -53,7 +53,7 @@ units carry them:
 | `jv_rec_syntax`, `jv_rec_side` | RECON | Syntax records, QpY per CU with the modular QP delta, deblocking side data |
 | `jv_recw` | RECON | Recon-out ring, reconstruction (ID 2) and side-data (ID 3) writes, done records |
 | `jv_rc` | LOAD to SEARCH, RECON | CTU rate control, which sets each CTU's QP before SEARCH, and the syntax-element FIFO and packer with the picture records |
-| `jv_refc` | SEARCH to RECON | Reference window of ten column slots over AXI4 (ID 0), edge padding, decimated luma, reference progress and four consumer ports |
+| `jv_refc` | SEARCH to RECON | Reference window of twelve column slots in eight banks of row-pair words over AXI4 (ID 0), edge padding, decimated luma, reference progress, four consumer ports and six DECIDE lanes |
 | `jv_xfm`, `jv_quant`, `jv_x4` | DECIDE, RECON | Transform engines, quantizers and the dedicated 4x4 path |
 | `jv_axi` | | The AXI4 master shared by the clients |
 
@@ -145,8 +145,8 @@ slow corner for setup and fast corner for hold).
 | Reference reads of `jv_frame` on a P picture (`top_p`, runs `lines120_8b_q30` and `late_rows_10b_q22_three`) | under 2.6 times the reference, equal to the model's bytes | 1.844 (128x120) and 1.792 (128x128), equal to the model's bytes |
 | SEARCH busy cycles of `jv_ime`, full, 56-line and 8-line CTUs (`ime`) | 3,000 (schedule 1,694 + 64) | 1,699, 1,694, 1,697 |
 | REFINE busy cycles of `jv_ime`, full and 56-line CTUs (`ime`) | 3,000 (schedule 2,376 + 64) | 2,393 |
-| DECIDE busy cycles of `jv_fme`, full, 56-line, 48-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792, 704 and 88, each + 64) | 1,388, 825, 750, 143 |
-| DECIDE busy cycles of `jv_fme`, 40x64, 40x48, 64x24, 24x32 and 16x16 CTUs (`fme`) | 3,000 (schedule 616, 418, 264, 132 and 44, each + 64) | 686, 497, 332, 208, 115 (known issue) |
+| DECIDE busy cycles of `jv_fme`, full, 56-line, 48-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792, 704 and 88, each + 64) | 1,430, 829, 755, 145 |
+| DECIDE busy cycles of `jv_fme`, 40x64, 40x48, 64x24, 24x32 and 16x16 CTUs (`fme`) | 3,000 (schedule 616, 418, 264, 132 and 44, each + 64) | 691, 536, 344, 230, 115 (known issue) |
 
 Synthesis and pre-placement timing, one unit at a time (`make synth TOP=<unit>`, 2.6 ns, slow corner for setup
 and fast corner for hold; area includes macros):
@@ -178,10 +178,10 @@ Features not built yet:
   predictions that `jv_fme` serves to mode decision are not built, so `jv_md` decides every CU from its intra
   candidates although the motion units search every CTU of a P picture. RECON holds window port 3 for each CTU
   but does not read the window.
-- The predictions that `jv_fme` serves to mode decision need more window rows than port 2 delivers: three
-  merge candidates and `mv_p` for every CU of a full CTU read 9,840 rows, 4,920 cycles of port 2 at two rows a
-  cycle, beside the refinement's 820 (microarchitecture specification, section "Predictions for mode
-  decision"). The candidate set of mode decision or the window port has to change before the service is built.
+- The window serves DECIDE on six lanes of two rows each, and `jv_fme` reads its footprints on lanes 0, 2 and
+  4. The prediction service that will read on lanes 1, 3 and 5 is not built, so `jv_frame` leaves them idle.
+- `make synth` has not been run on the rebuilt `jv_refc`, so its figures below are those of the earlier window
+  of ten slots in four row banks.
 - The stream build's top level `jv_stream` is not built. Its source `jv_stream_src` passes its own testbench
   and proof. The top-level environment has a define that selects the stream build, not yet used.
 - `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
@@ -204,8 +204,8 @@ Features not built yet:
 Missed targets:
 
 - `jv_fme` meets the DECIDE schedule's jv_fme term on full CTUs and on CTUs of 56 and 48 lines or 8 samples
-  wide (`make test T=fme`), but misses it by 4 to 15 cycles on narrow and short CTUs (40x64, 40x48, 64x24,
-  24x32 and 16x16). This design needs about 70 cycles of fill and drain where the figure allows 64, and a
+  wide (`make test T=fme`), but misses it by 5 to 54 cycles on narrow and short CTUs (40x64, 40x48, 64x24,
+  24x32, 16x16 and 56x40). This design needs about 70 cycles of fill and drain where the figure allows 64, and a
   32x32 unit or the last unit of a CTU waits 17 cycles for its half decision with no other unit to overlap.
   Every count stays under the 3,000-cycle bound.
 - A P picture whose last CTU column is narrow reads a whole 32-byte beat a row for it, so the reference reads
@@ -222,6 +222,11 @@ Missed targets:
   requires. Padding on the read side, from each line's length and the above-line ring, would remove it.
 
 Known failing runs:
+
+- `fme`: `wide56x40_s22` exceeds the jv_fme term of DECIDE's schedule, 553 against 548 cycles. A footprint
+  read on the window lanes takes one more word when it starts on an odd window row and waits up to three cycles
+  for the phase of its first word, which the pair reads at the start of a run make up for only on average.
+  Every word it compares before the checker stops it matches the model.
 
 - `stream`: `ready_short_s22` and `ready_sof_s23` check `s_axis_tready` against the store-full rule and fail on
   the padding stalls above. Every slot they load matches the model.
