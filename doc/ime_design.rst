@@ -224,19 +224,20 @@ ring slot or the output register. Intra-only CTUs count zero cycles. The figures
      - REFINE schedule
    * - 64x64
      - 1,699
-     - 2,393
+     - 2,406
      - 2,376
    * - 64x56
      - 1,694
-     - 2,393
+     - 2,399
      - 2,376
    * - 64x8
      - 1,697
-     - 658
+     - 672
      - 642
 
-SEARCH stays within the 1,728 cycles of its stage. REFINE adds 17 cycles to its schedule: the center 1 rows
-after the grant (about 70 cycles, most of them under the source read) and the eight-cycle drain.
+SEARCH stays within the 1,728 cycles of its stage. REFINE adds up to 30 cycles to its schedule: the center 1
+rows after the grant (about 70 cycles, most of them under the source read, and up to 15 more while the first
+word waits for its phase and frame) and the eight-cycle drain.
 
 Abort and reset
 ---------------

@@ -385,7 +385,8 @@ rows of word ``w``, with ``n`` the column of port 2's CTU. A read of port 0 retu
 ``i = 16 * (col - 2) + j``. Columns outside the picture read as the padded reference of row ``r``, so a port
 never needs a slot for them. Every column that a read returns lies in its CTU's range, counted as a column
 number also left or right of the picture, so the middle column of port 0 is ``n``, that of port 1 lies between
-``n - 1`` and ``n + 1`` and that of port 3 between ``n - 2`` and ``n + 2``. The padding of a column outside the
+``n - 1`` and ``n + 1`` and that of port 3 between ``n - 2`` and ``n + 2``, and a lane read lies in columns
+``n - 3`` to ``n + 3``. The padding of a column outside the
 picture is formed from the slot of the nearest column inside the picture, which then lies in the range too.
 The decimated samples left and right of the picture are the decimation of the padded luma, which differs from
 the nearest decimated sample inside the picture, so the slots of the first and the last column of a row also
@@ -423,8 +424,9 @@ once it has started.
 
 ``jv_fme`` reads its refinement footprints on lanes 0, 2 and 4, and the prediction service of mode decision
 reads on lanes 1, 3 and 5, in any cycle of the DECIDE CTU. A footprint of ``S + 8`` rows takes ``(S + 8) / 2``
-words, one more when it starts on an odd window row, and ``jv_fme`` reads up to two of them a cycle. Port 1 reads eight words in every 16 cycles, which is the
-one row a cycle of the refinement's load schedule. Port 0 has a store of its own and no phase rule.
+words, one more when it starts on an odd window row, and ``jv_fme`` reads up to two of them a cycle. Port 1
+reads eight words in every 16 cycles, which is the one row a cycle of the refinement's load schedule. Port 0 has
+a store of its own and no phase rule.
 
 The window is built this way because mode decision needs the inter predictions of three merge candidates and of
 ``mv_p`` for every CU, about 9,840 window rows a CTU beside the 1,640 rows of the refinement's own footprints

@@ -256,7 +256,8 @@ reference rows and compares the bytes requested on ID 0 with the model. A lane s
    * - ``lane_sweep_8bit_s16``
      - Lane sweep over a 200x120 pattern at 8 bits, 64 runs per reader and CTU
    * - ``lane_sweep_10bit_s17``
-     - Lane sweep over a 136x184 noise picture at 10 bits, with a 56-line last CTU row
+     - Lane sweep over a 264x184 noise picture at 10 bits, 24 runs per reader and CTU, with a 56-line last CTU
+       row and five columns a row, so that the slots that the lanes name wrap around the ring of twelve
 
 ``dv/tests/refc/long_runs`` lists two 3840x2160 runs that ``make test`` does not read, because they take about
 50 s (8 bits) and 150 s (10 bits). In every run the bytes requested on ID 0 equal the model's
