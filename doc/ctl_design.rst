@@ -39,7 +39,7 @@ access cycle. Writes take effect at the end of the access cycle.
 
 PSLVERR is raised in the access cycle for an offset outside the register map (including offsets that are not
 word aligned), for a write with ``s_apb_pstrb`` other than ``4'b1111``, for a write to MD_BUDGET whose 32-bit
-value is outside 1728 to 2900, and for a refused command. A write answered with PSLVERR changes nothing. An unmapped read
+value is outside 1872 to 2900, and for a refused command. A write answered with PSLVERR changes nothing. An unmapped read
 returns zero.
 
 Command queue

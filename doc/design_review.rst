@@ -126,12 +126,12 @@ marked "Not yet run", with the run that is planned for it.
        closing decision, stops mode decision inside pass 1, so some CUs have no evaluated option.
      - High: no defined decision for those CUs
      - Pass 1 and the closing decision always complete, and the budget check applies only to passes 2 and 3.
-       The scaled budget keeps an unscaled allowance of 192 cycles, and the budget register's legal range is
-       1,728 to 2,900 cycles.
-     - Unit level: the ``md`` runs at budget 1,728 (``smooth10_qp51_s4``, ``noise8_qp0_s5``, and ``short_s11`` on
+       The scaled budget keeps an unscaled allowance of 336 cycles, and the budget register's legal range is
+       1,872 to 2,900 cycles.
+     - Unit level: the ``md`` runs at budget 1,872 (``smooth10_qp51_s4``, ``noise8_qp0_s5``, and ``short_s11`` on
        a 136x72 picture whose last row and column are 8 samples high and wide) complete pass 1 and compare every
-       decision and pass count with the model. At the top level, ``top_intra/budget1728_8b_q37`` encodes a
-       192x120 picture, whose last CTU row is 56 lines high, at budget 1,728 and compares every output and
+       decision and pass count with the model. At the top level, ``top_intra/budget1872_8b_q37`` encodes a
+       192x120 picture, whose last CTU row is 56 lines high, at budget 1,872 and compares every output and
        MD_PASSES with the model
    * - With two above-line pairs, the last lines of row ``r + 2`` overwrite the pair of row ``r`` while row
        ``r + 1``, which needs it, is still loading from a back-to-back source.

@@ -733,14 +733,19 @@ Evaluation  8x8  16x16  32x32  64x64
     Pass 3    6     24     96    384
 ==========  ===  =====  =====  =====
 
-You set ``budget`` in the MD_BUDGET register, whose legal range is 1,728 to 2,900 cycles. The budget of a
-CTU is scaled by its valid 8x8 blocks, with an unscaled allowance ``A`` for the FME lead and the closing
-decision, because those latencies do not shrink with the CTU:
+You set ``budget`` in the MD_BUDGET register, whose legal range is 1,872 to 2,900 cycles. The budget of a
+CTU is scaled by its valid 8x8 blocks, with an unscaled allowance ``A`` for the lead and the closing decision,
+because those latencies do not shrink with the CTU:
 
 .. code-block:: none
 
-   T_lead  = 96        T_close = 96        A = T_lead + T_close = 192
+   T_lead  = 240       T_close = 96        A = T_lead + T_close = 336
    B_eff   = A + (((budget - A) * n8) >> 6)
+
+``T_lead`` covers what must arrive before engine A can take the first evaluation of a P-picture CTU: jv_fme's
+results for the first CUs, the merge scores from the prediction service that rank those CUs, and the samples of
+the first inter candidate. It is the same for every CTU, so intra-only CTUs keep the same decisions in every
+picture kind.
 
 The passes run in this order, over the CUs inside the picture:
 
@@ -757,11 +762,15 @@ The passes run in this order, over the CUs inside the picture:
 
 Pass 1 always fits. It costs at most 24 cycles per valid 8x8 block (6 for each of the four CU sizes that can
 hold the block), so ``T_lead + (pass 1) + T_close <= A + 24 * n8 <= B_eff`` for every ``budget`` of at
-least ``A + 1536 = 1728``. Every CU therefore has at least one evaluated option. Hardware meets the counter by
+least ``A + 1536 = 1872``. Every CU therefore has at least one evaluated option. Hardware meets the counter by
 construction and ends DECIDE within 64 cycles of ``t + T_close``, while the decisions depend on ``t`` alone.
+Hardware may therefore take the evaluations in another order than the counter does. For example, the 64x64
+CU's pass 1 evaluation can follow the pass 2 evaluations of the smaller CUs, because its jv_fme result and merge
+scores arrive last.
 
-At the full budget a full CTU completes pass 1 and pass 2 (``t`` reaches 2,656) and spends the rest on pass 3
-8x8 CUs. The numbers of completed evaluations of each pass are reported in the MD_PASSES register.
+At the full budget a full CTU completes pass 1 and pass 2 (``t`` reaches 2,800). Pass 3 is then reached only
+when some rank 1 candidates are NxN, because those CUs have no pass 2 evaluation. The numbers of completed
+evaluations of each pass are reported in the MD_PASSES register.
 
 Closing decision
 ~~~~~~~~~~~~~~~~

@@ -230,7 +230,7 @@ These are sampled when a picture starts and hold for that picture.
      - MD_BUDGET
      - RW
      - 2900
-     - [11:0] mode-decision budget in cycles, 1728 to 2900. A write of a value outside this range is refused
+     - [11:0] mode-decision budget in cycles, 1872 to 2900. A write of a value outside this range is refused
        with PSLVERR
    * - 0x034
      - RC_LIMITS

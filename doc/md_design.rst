@@ -77,7 +77,7 @@ candidate, and DC above the CTU row. Post-order brings every same-size left and 
 that needs it. The candidates are ordered by ``(J_satd, index)`` and the CU is appended to three lists: all CUs
 in post-order (pass 1), the CUs whose rank 1 is not NxN (pass 2), and all CUs by size in z-order (pass 3).
 
-``jv_md_seq`` walks the lists with the time counter ``t``, starting at ``T_lead`` = 96, and checks
+``jv_md_seq`` walks the lists with the time counter ``t``, starting at ``T_lead`` = 240, and checks
 ``t + cycles + T_close <= B_eff`` before each pass 2 and pass 3 evaluation exactly as the specification states.
 The checks use the counter, not results, so the sequencer runs ahead of engine A by up to four evaluations.
 
@@ -128,17 +128,17 @@ Schedule
    * - First beat into engine A
      - 30
    * - Last beat into engine A
-     - ``t_end - 68``
+     - ``t_end - 212``
    * - Last estimate of the quantizer
-     - ``t_end + 20``
+     - ``t_end - 124``
    * - Decision slot committed
-     - ``t_end + 72``
+     - ``t_end - 72``
    * - Busy cycles reported
-     - ``t_end + 73``, at most 2,877
+     - ``t_end - 71``, at most 2,733
 
 The figures were measured by ``make test T=md``. The last estimate trails the last beat by about 88 cycles,
 because a 32x32 block delays the column pass of every later block by its own length. DECIDE therefore ends
-87 cycles before the bound ``t_end + T_close + 64`` of the encoding specification.
+231 cycles before the bound ``t_end + T_close + 64`` of the encoding specification.
 
 Ports
 -----
@@ -259,7 +259,7 @@ test's generator.
      - Noise, smooth gradients and a mix of both
    * - QP -12, 0, 22, 37, 51
      - One QP per picture, and a picture whose QP changes every CTU (P picture header bits)
-   * - Budgets 1,728, 2,300, 2,900
+   * - Budgets 1,872, 2,300, 2,900
      - Pass 1 only, pass 2 cut, and pass 3 reached
    * - Partial CTUs
      - 200x120 pictures (56-line last row, 8-sample last column) and a 136x72 picture (8-line last row)

@@ -690,7 +690,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - passed
    * - Mode decision
      - ``md``: 15 runs
-     - Decision words, ``R_ctu``, pass counts and engine-A beats against the model, budgets 1,728 to 2,900, partial CTUs, abort and reset, busy cycles
+     - Decision words, ``R_ctu``, pass counts and engine-A beats against the model, budgets 1,872 to 2,900, partial CTUs, abort and reset, busy cycles
      - passed
    * - RECON
      - ``rec``: 25 runs
@@ -714,7 +714,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - ``top_intra``: 22 runs, 1 of them known failing
      - ``jv_frame`` intra pictures against the model: records, reconstruction, side data, done records, MD_PASSES
        and the completion registers, at 8 and 10 bits, slice QPs -12 to 51, a 56-line last row, a width of 200,
-       budget 1,728, noise with every packet within one stage time, AXI stress, a 10,000-cycle sink stall, AXI
+       budget 1,872, noise with every packet within one stage time, AXI stress, a 10,000-cycle sink stall, AXI
        errors, abort and reset under traffic. The three invariants are checked inside the run: each TU's
        neighbor availability against the units a decoder holds in z-order, each TU's reconstruction against
        the model as RECON writes it, and every stage's busy count against 3,000 and the schedule table
@@ -787,7 +787,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        yet at the top level
      - passed, 1 known failing (README)
    * - Mode decision budget
-     - ``md`` runs at budget 1,728
+     - ``md`` runs at budget 1,872
      - Review case: pass 1 and the closing decision complete at the smallest legal budget, on partial CTUs down to
        8 samples
      - passed

@@ -35,7 +35,7 @@
 `define JV_STAGE_BOUND     3000
 `define JV_CYCLE_COUNT_W   16
 `define JV_MD_BUDGET_MAX   2900
-`define JV_MD_BUDGET_MIN   1728
+`define JV_MD_BUDGET_MIN   1872
 
 // Stage numbers
 `define JV_STAGE_LOAD      0

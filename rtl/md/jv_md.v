@@ -76,7 +76,7 @@ module jv_md (
   localparam [2:0] STATE_WORDS = 3'd4;
   localparam [2:0] STATE_OUT   = 3'd5;
 
-  localparam [11:0] ALLOWANCE = 12'd192;
+  localparam [11:0] ALLOWANCE = 12'd336;
 
   reg  [2:0]             state_reg;
   reg                    running_reg;

@@ -38,7 +38,7 @@ module jv_md_seq (
     output wire [8:0]                 evals_issued
 );
 
-  localparam [12:0] T_LEAD  = 13'd96;
+  localparam [12:0] T_LEAD  = 13'd240;
   localparam [12:0] T_CLOSE = 13'd96;
 
   localparam [1:0] PASS_1 = 2'd1;

@@ -540,7 +540,7 @@ def md_ctu(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, bud
 
     src_y is the source luma picture [y][x] (height x width), src_cb and src_cr the source chroma planes
     (height / 2 x width / 2). ctu_x and ctu_y are the CTU column and row. qp is the CTU's QP_n, budget the
-    MD_BUDGET value (1728 to 2900). cand holds the 85 intra-candidate entries of the CTU, as the dicts of
+    MD_BUDGET value (1872 to 2900). cand holds the 85 intra-candidate entries of the CTU, as the dicts of
     ipre_ctu or as packed words. is_p selects the header bits of a P picture. neighbors is the NeighborMap
     of the picture, which must hold the decisions of every earlier CTU that a neighbor location reaches; a
     new one is made when it is None, which suits the picture's first CTU. The CTU's decisions are recorded

@@ -115,9 +115,9 @@ class TestBudget(unittest.TestCase):
     def test_budget_arithmetic(self):
         print("Effective budget and pass cycles")
         self.assertEqual(tables.effective_budget(2900, 64), 2900)
-        self.assertEqual(tables.effective_budget(2900, 56), 192 + ((2708 * 56) >> 6))
-        self.assertEqual(tables.effective_budget(1728, 48), 192 + 1152)
-        self.assertEqual(tables.MD_BUDGET_MIN, 1728)
+        self.assertEqual(tables.effective_budget(2900, 56), 336 + ((2564 * 56) >> 6))
+        self.assertEqual(tables.effective_budget(1872, 48), 336 + 1152)
+        self.assertEqual(tables.MD_BUDGET_MIN, 1872)
         self.assertEqual([tables.MD_PASS_CYCLES[1][size] for size in (8, 16, 32, 64)], [6, 24, 96, 384])
         self.assertEqual([tables.MD_PASS_CYCLES[2][size] for size in (8, 16, 32, 64)], [4, 16, 64, 256])
 
@@ -127,8 +127,8 @@ class TestBudget(unittest.TestCase):
         cand = ipre.ipre_ctu(planes[0], 64, 64, 0, 0, 8)
         result = md.md_ctu(*planes, 64, 64, 0, 0, 8, QP, 2900, cand)
 
-        # Pass 1 ends at 1632, pass 2 at 2656, then 24 8x8 CUs of pass 3
-        self.assertEqual(result["passes"], (85, 85, 24))
+        # Pass 1 ends at 1776 and pass 2 at 2800, which leaves no room for a pass 3 8x8 CU
+        self.assertEqual(result["passes"], (85, 85, 0))
         self.assertEqual(result["t_end"], 2800)
         self.assertEqual(result["b_eff"], 2900)
 
@@ -150,23 +150,23 @@ class TestBudget(unittest.TestCase):
         print("Minimum budget stops after pass 1")
         planes = flat_picture(64, 64)
         cand = ipre.ipre_ctu(planes[0], 64, 64, 0, 0, 8)
-        result = md.md_ctu(*planes, 64, 64, 0, 0, 8, QP, 1728, cand)
+        result = md.md_ctu(*planes, 64, 64, 0, 0, 8, QP, 1872, cand)
         self.assertEqual(result["passes"], (85, 0, 0))
-        self.assertEqual(result["t_end"], 1632)
+        self.assertEqual(result["t_end"], 1776)
 
     def test_budget_cuts_pass_two(self):
-        print("Budget 1800 ends pass 2 after twelve CUs")
+        print("Budget 1944 ends pass 2 after twelve CUs")
         planes = flat_picture(64, 64)
         cand = ipre.ipre_ctu(planes[0], 64, 64, 0, 0, 8)
-        result = md.md_ctu(*planes, 64, 64, 0, 0, 8, QP, 1800, cand)
+        result = md.md_ctu(*planes, 64, 64, 0, 0, 8, QP, 1944, cand)
         self.assertEqual(result["passes"], (85, 12, 0))
-        self.assertEqual(result["t_end"], 1632 + 4 * 4 + 16 + 4 * 4 + 16 + 2 * 4)
+        self.assertEqual(result["t_end"], 1776 + 4 * 4 + 16 + 4 * 4 + 16 + 2 * 4)
 
     def test_budget_range(self):
         print("Budget outside the register range")
         planes = flat_picture(64, 64)
         cand = ipre.ipre_ctu(planes[0], 64, 64, 0, 0, 8)
-        for budget in (1727, 2901):
+        for budget in (1871, 2901):
             with self.assertRaises(ValueError):
                 md.md_ctu(*planes, 64, 64, 0, 0, 8, QP, budget, cand)
 
@@ -380,13 +380,13 @@ class TestPictures(unittest.TestCase):
         # Count the coded split flags of two 32x32 and four 16x16 nodes
         self.assertEqual(result["r_ctu"], 6 + 2 * 7 + 4 * 7 + 8 * 8)
         self.assertEqual(result["n8"], 56)
-        self.assertEqual(result["b_eff"], 192 + ((2708 * 56) >> 6))
+        self.assertEqual(result["b_eff"], 336 + ((2564 * 56) >> 6))
         self.check_result(result, 0, 1, width, height, planes, 8, QP)
 
     def test_noise_pictures(self):
         print("Noise pictures at 8 and 10 bits")
         checked = 0
-        for width, height, bitdepth, qp, budget in ((128, 120, 8, QP, 2900), (72, 64, 10, -12, 1728),
+        for width, height, bitdepth, qp, budget in ((128, 120, 8, QP, 2900), (72, 64, 10, -12, 1872),
                                                     (64, 64, 10, 51, 2400), (64, 64, 8, 0, 2900)):
             planes = noise_picture(width, height, bitdepth, width + qp)
             results = run_picture(planes, width, height, bitdepth, qp, budget)

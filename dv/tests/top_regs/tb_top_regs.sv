@@ -272,10 +272,10 @@ module tb_top_regs;
     end
   endtask
 
-  // MD_BUDGET takes 1728 to 2900 and refuses the rest
+  // MD_BUDGET takes 1872 to 2900 and refuses the rest
   task automatic check_md_budget();
-    int accepted [6] = '{1728, 2900, 2048, 1729, 2899, 2345};
-    int refused [8] = '{1727, 2901, 0, 4095, 3000, 1, 1024, 2902};
+    int accepted [6] = '{1872, 2900, 2048, 1873, 2899, 2345};
+    int refused [9] = '{1871, 2901, 0, 4095, 3000, 1, 1024, 2902, 1728};
     env.section = "md budget";
     foreach (accepted[i]) begin
       check_write("MD_BUDGET in range", `JV_REG_MD_BUDGET, 32'(accepted[i]), 4'hF, 1'b0);

@@ -118,7 +118,7 @@ slow corner for setup and fast corner for hold).
 | LOAD busy cycles per CTU, frame build (`src`) | 3,000 | 230 at 8 bits, 430 at 10 bits for a full CTU; every CTU within its schedule figure plus 64 |
 | LOAD busy cycles of the 8x8 CTU of a 200x72 picture at 10 bits (`top_intra`, run `width200_10b_q37`) | schedule 44 | 44 |
 | SEARCH busy cycles, full CTU (`ipre`) | 3,000 (schedule 1,728) | 1,759 |
-| DECIDE busy cycles, worst CTU at budget 2,900 (`md`) | 3,000 | 2,877 |
+| DECIDE busy cycles, worst CTU at budget 2,900 (`md`) | 3,000 | 2,733 |
 | RECON busy cycles, noise at QP 0 with every TU 4x4 (`rec`) | 3,000 (schedule 2,560) | 2,585 |
 | RECON busy cycles, noise at QP 0 with every TU 8x8, 10 bits (`rec`) | 3,000 (schedule 2,560) | 2,589 |
 | Busy cycles per stage in `jv_frame`, noise at QP 0, 8 bits (`top_intra`, run `worst_noise_8b_q0`) | 3,000 each | LOAD 230, SEARCH 1,759, DECIDE 2,877, RECON 1,981 |
