@@ -17,6 +17,8 @@ module jv_md (
     input  wire                         pic_ten_bit,
     input  wire [11:0]                  pic_md_budget,
     input  wire                         pic_inter,
+    input  wire                         pic_refresh,
+    input  wire [5:0]                   pic_refresh_column,
 
     // CTUs from SEARCH
     input  wire                         in_valid,
@@ -51,6 +53,37 @@ module jv_md (
     output wire [`JV_PU_W-1:0]          cand_rd_pu,
     input  wire [`JV_CAND_W-1:0]        cand_rd_data,
     output wire                         cand_release,
+
+    // Motion results of jv_fme
+    output wire                         fmv_rd_en,
+    output wire [`JV_PU_W-1:0]          fmv_rd_pu,
+    input  wire [`JV_FMV_W-1:0]         fmv_rd_data,
+    input  wire [6:0]                   fmv_count,
+
+    // Prediction service requests, scores and sample slots
+    output wire                         pred_req_valid,
+    input  wire                         pred_req_ready,
+    output wire [`JV_PRED_POS_W-1:0]    pred_req_x,
+    output wire [`JV_PRED_POS_W-1:0]    pred_req_y,
+    output wire [`JV_PRED_SIZE_W-1:0]   pred_req_size,
+    output wire [`JV_PRED_MVX_W-1:0]    pred_req_mvx,
+    output wire [`JV_PRED_MVY_W-1:0]    pred_req_mvy,
+    output wire                         pred_req_score,
+    input  wire                         pred_score_valid,
+    output wire                         pred_score_ready,
+    input  wire [`JV_SATD_W-1:0]        pred_score_satd,
+    input  wire [33:0]                  pred_score_sse_y,
+    input  wire [33:0]                  pred_score_sse_cb,
+    input  wire [33:0]                  pred_score_sse_cr,
+    input  wire                         pred_valid,
+    input  wire                         pred_slot,
+    output wire                         pred_rd_en,
+    output wire                         pred_rd_slot,
+    output wire [`JV_PRED_PLANE_W-1:0]  pred_rd_plane,
+    output wire [2:0]                   pred_rd_block_x,
+    output wire [2:0]                   pred_rd_block_y,
+    input  wire [`JV_PRED_DATA_W-1:0]   pred_rd_data,
+    output wire                         pred_release,
 
     // Decision records
     input  wire                         dec_rd_en,
@@ -198,6 +231,24 @@ module jv_md (
   assign rctu_valid   = rctu_valid_reg;
   assign rctu_value   = rctu_reg;
   assign md_passes    = passes_reg;
+
+  // Inter candidates are not built yet, so the motion and prediction ports stay idle
+  assign fmv_rd_en        = 1'b0;
+  assign fmv_rd_pu        = {`JV_PU_W{1'b0}};
+  assign pred_req_valid   = 1'b0;
+  assign pred_req_x       = {`JV_PRED_POS_W{1'b0}};
+  assign pred_req_y       = {`JV_PRED_POS_W{1'b0}};
+  assign pred_req_size    = {`JV_PRED_SIZE_W{1'b0}};
+  assign pred_req_mvx     = {`JV_PRED_MVX_W{1'b0}};
+  assign pred_req_mvy     = {`JV_PRED_MVY_W{1'b0}};
+  assign pred_req_score   = 1'b0;
+  assign pred_score_ready = 1'b0;
+  assign pred_rd_en       = 1'b0;
+  assign pred_rd_slot     = 1'b0;
+  assign pred_rd_plane    = `JV_PRED_PLANE_LUMA;
+  assign pred_rd_block_x  = 3'd0;
+  assign pred_rd_block_y  = 3'd0;
+  assign pred_release     = 1'b0;
 
   // Lambdas of the CTU's QP, held from the setup cycle on
   wire [28:0] lambda_sse_table;

@@ -228,6 +228,24 @@ module jv_frame (
   wire [                2:0] fme_rd_block_y;
   wire [      `JV_FMV_W-1:0] fmv_rd_data;
   wire [                6:0] fmv_count;
+  wire                       fmv_rd_en;
+  wire [       `JV_PU_W-1:0] fmv_rd_pu;
+
+  // Prediction requests of jv_md, which no service answers yet
+  wire                         pred_req_valid;
+  wire [  `JV_PRED_POS_W-1:0]  pred_req_x;
+  wire [  `JV_PRED_POS_W-1:0]  pred_req_y;
+  wire [ `JV_PRED_SIZE_W-1:0]  pred_req_size;
+  wire [  `JV_PRED_MVX_W-1:0]  pred_req_mvx;
+  wire [  `JV_PRED_MVY_W-1:0]  pred_req_mvy;
+  wire                         pred_req_score;
+  wire                         pred_score_ready;
+  wire                         pred_rd_en;
+  wire                         pred_rd_slot;
+  wire [`JV_PRED_PLANE_W-1:0]  pred_rd_plane;
+  wire [                 2:0]  pred_rd_block_x;
+  wire [                 2:0]  pred_rd_block_y;
+  wire                         pred_release;
 
   // DECIDE to RECON
   wire                       decide_valid;
@@ -421,7 +439,10 @@ module jv_frame (
   // Collect the outputs that no unit consumes yet
   wire unused_outputs = &{1'b0, ref_r_error, src_cons_valid, src_cons_slot, src_nb_data[319:240],
                           src_nb_data[159:80], win_rd_data[4*`JV_WIN_DATA_W-1:3*`JV_WIN_DATA_W],
-                          win_rd_data[`JV_WIN_DATA_W-1:`JV_WIN_DEC_DATA_W], fmv_rd_data, fmv_count};
+                          win_rd_data[`JV_WIN_DATA_W-1:`JV_WIN_DEC_DATA_W], pred_req_valid, pred_req_x,
+                          pred_req_y, pred_req_size, pred_req_mvx, pred_req_mvy, pred_req_score,
+                          pred_score_ready, pred_rd_en, pred_rd_slot, pred_rd_plane, pred_rd_block_x,
+                          pred_rd_block_y, pred_release};
 
   jv_ctl #(
       .STREAM_BUILD(0)
@@ -839,8 +860,8 @@ module jv_frame (
       .win_rd_row_b      (win_rd_row_b),
       .win_rd_data_b     (win_rd_data_b),
       .win_phase         (win_phase),
-      .fmv_rd_en         (1'b0),
-      .fmv_rd_pu         ({`JV_PU_W{1'b0}}),
+      .fmv_rd_en         (fmv_rd_en),
+      .fmv_rd_pu         (fmv_rd_pu),
       .fmv_rd_data       (fmv_rd_data),
       .fmv_count         (fmv_count),
       .done              (fme_done),
@@ -875,51 +896,80 @@ module jv_frame (
 
   // DECIDE
   jv_md u_md (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .abort        (abort_units),
-      .idle         (md_idle),
-      .pic_width    (pic_width),
-      .pic_height   (pic_height),
-      .pic_ten_bit  (pic_ten_bit),
-      .pic_md_budget(pic_md_budget),
-      .pic_inter    (pic_inter),
-      .in_valid     (refine_out_valid && fme_in_ready),
-      .in_ready     (md_in_ready),
-      .in_desc      (refine_desc),
-      .in_src_slot  (refine_src_slot),
-      .in_cand_slot (refine_cand_slot),
-      .out_valid    (decide_valid),
-      .out_ready    (decide_ready),
-      .out_desc     (decide_desc),
-      .out_src_slot (decide_src_slot),
-      .out_dec_slot (decide_dec_slot),
-      .rd_en        (md_rd_en),
-      .rd_slot      (md_rd_slot),
-      .rd_plane     (md_rd_plane),
-      .rd_block_x   (md_rd_block_x),
-      .rd_block_y   (md_rd_block_y),
-      .rd_data      (src_rd_data[1919:1280]),
-      .nb_en        (src_nb_en[2]),
-      .nb_slot      (src_nb_slot[8:6]),
-      .nb_line      (src_nb_line[8:6]),
-      .nb_group     (src_nb_group[14:10]),
-      .nb_data      (src_nb_data[239:160]),
-      .cand_rd_en   (cand_rd_en),
-      .cand_rd_slot (cand_rd_slot),
-      .cand_rd_pu   (cand_rd_pu),
-      .cand_rd_data (cand_rd_data),
-      .cand_release (cand_release),
-      .dec_rd_en    (dec_rd_en),
-      .dec_rd_slot  (dec_rd_slot),
-      .dec_rd_block (dec_rd_block),
-      .dec_rd_data  (dec_rd_data),
-      .dec_release  (dec_release),
-      .rctu_valid   (rctu_valid),
-      .rctu_value   (rctu_value),
-      .md_passes    (md_passes),
-      .stat_valid   (md_stat_valid),
-      .stat_cycles  (md_stat_cycles)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .abort             (abort_units),
+      .idle              (md_idle),
+      .pic_width         (pic_width),
+      .pic_height        (pic_height),
+      .pic_ten_bit       (pic_ten_bit),
+      .pic_md_budget     (pic_md_budget),
+      .pic_inter         (pic_inter),
+      .pic_refresh       (pic_refresh),
+      .pic_refresh_column(pic_refresh_column),
+      .in_valid          (refine_out_valid && fme_in_ready),
+      .in_ready          (md_in_ready),
+      .in_desc           (refine_desc),
+      .in_src_slot       (refine_src_slot),
+      .in_cand_slot      (refine_cand_slot),
+      .out_valid         (decide_valid),
+      .out_ready         (decide_ready),
+      .out_desc          (decide_desc),
+      .out_src_slot      (decide_src_slot),
+      .out_dec_slot      (decide_dec_slot),
+      .rd_en             (md_rd_en),
+      .rd_slot           (md_rd_slot),
+      .rd_plane          (md_rd_plane),
+      .rd_block_x        (md_rd_block_x),
+      .rd_block_y        (md_rd_block_y),
+      .rd_data           (src_rd_data[1919:1280]),
+      .nb_en             (src_nb_en[2]),
+      .nb_slot           (src_nb_slot[8:6]),
+      .nb_line           (src_nb_line[8:6]),
+      .nb_group          (src_nb_group[14:10]),
+      .nb_data           (src_nb_data[239:160]),
+      .cand_rd_en        (cand_rd_en),
+      .cand_rd_slot      (cand_rd_slot),
+      .cand_rd_pu        (cand_rd_pu),
+      .cand_rd_data      (cand_rd_data),
+      .cand_release      (cand_release),
+      .fmv_rd_en         (fmv_rd_en),
+      .fmv_rd_pu         (fmv_rd_pu),
+      .fmv_rd_data       (fmv_rd_data),
+      .fmv_count         (fmv_count),
+      .pred_req_valid    (pred_req_valid),
+      .pred_req_ready    (1'b0),
+      .pred_req_x        (pred_req_x),
+      .pred_req_y        (pred_req_y),
+      .pred_req_size     (pred_req_size),
+      .pred_req_mvx      (pred_req_mvx),
+      .pred_req_mvy      (pred_req_mvy),
+      .pred_req_score    (pred_req_score),
+      .pred_score_valid  (1'b0),
+      .pred_score_ready  (pred_score_ready),
+      .pred_score_satd   ({`JV_SATD_W{1'b0}}),
+      .pred_score_sse_y  (34'd0),
+      .pred_score_sse_cb (34'd0),
+      .pred_score_sse_cr (34'd0),
+      .pred_valid        (1'b0),
+      .pred_slot         (1'b0),
+      .pred_rd_en        (pred_rd_en),
+      .pred_rd_slot      (pred_rd_slot),
+      .pred_rd_plane     (pred_rd_plane),
+      .pred_rd_block_x   (pred_rd_block_x),
+      .pred_rd_block_y   (pred_rd_block_y),
+      .pred_rd_data      ({`JV_PRED_DATA_W{1'b0}}),
+      .pred_release      (pred_release),
+      .dec_rd_en         (dec_rd_en),
+      .dec_rd_slot       (dec_rd_slot),
+      .dec_rd_block      (dec_rd_block),
+      .dec_rd_data       (dec_rd_data),
+      .dec_release       (dec_release),
+      .rctu_valid        (rctu_valid),
+      .rctu_value        (rctu_value),
+      .md_passes         (md_passes),
+      .stat_valid        (md_stat_valid),
+      .stat_cycles       (md_stat_cycles)
   );
 
   // RECON

@@ -7,9 +7,10 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
-from jvmodel import intra, ipre, md, transform  # noqa: E402
+from jvmodel import cost, intra, ipre, md, motion, transform  # noqa: E402
 
 SIZE_CODE = {4: 0, 8: 1, 16: 2, 32: 3}
+KIND_CODE = {"open": 0, "clean": 1, "intra": 2}
 
 
 def plusargs(arguments):
@@ -43,6 +44,62 @@ def picture(rng, width, height, bitdepth, content):
     return planes
 
 
+def reference(rng, planes, bitdepth, content, kind, pan):
+    """Reference planes: the source panned by an even luma vector, an unrelated picture, or noise."""
+    top = (1 << bitdepth) - 1
+    if kind == "pan":
+        out = []
+        for plane, scale in zip(planes, (1, 2, 2)):
+            rows, columns = plane.shape
+            ys = np.clip(np.arange(rows)[:, None] - pan[1] // scale, 0, rows - 1)
+            xs = np.clip(np.arange(columns)[None, :] - pan[0] // scale, 0, columns - 1)
+            moved = plane[ys, xs] + rng.integers(-2, 3, plane.shape)
+            out.append(np.clip(moved, 0, top).astype(np.int64))
+        return out
+    height, width = planes[0].shape
+    return picture(rng, width, height, bitdepth, "noise" if kind == "noise" else content)
+
+
+def block_lines(samples):
+    """8x8 blocks of one plane of a prediction in raster order, each as one 640-bit hex line."""
+    size = samples.shape[0]
+    lines = []
+    for by in range(max(size // 8, 1)):
+        for bx in range(max(size // 8, 1)):
+            block = np.zeros((8, 8), dtype=np.int64)
+            part = samples[8 * by:8 * by + 8, 8 * bx:8 * bx + 8]
+            block[:part.shape[0], :part.shape[1]] = part
+            word = 0
+            for index, value in enumerate(block.flat):
+                word |= int(value) << (10 * index)
+            lines.append(f"{word:0160x}")
+    return lines
+
+
+def prediction_table(planes, ref, bitdepth, number, result, x0, y0):
+    """Scores and samples of every inter prediction that the model's decision of one CTU used."""
+    keys = []
+    for node in result["nodes"]:
+        for candidate in node.candidates:
+            if candidate["kind"] in ("merge", "amvp"):
+                key = (node.x, node.y, node.size, candidate["mv"])
+                if key not in keys:
+                    keys.append(key)
+    rows = []
+    lines = []
+    for x, y, size, mv in keys:
+        luma = motion.luma_pred(ref, x, y, size, size, mv[0], mv[1], bitdepth)
+        cb, cr = motion.chroma_pred(ref, x // 2, y // 2, size // 2, size // 2, mv[0], mv[1], bitdepth)
+        src_y = planes[0][y:y + size, x:x + size]
+        src_cb = planes[1][y // 2:(y + size) // 2, x // 2:(x + size) // 2]
+        src_cr = planes[2][y // 2:(y + size) // 2, x // 2:(x + size) // 2]
+        rows.append((number, (x - x0) // 8, (y - y0) // 8, size.bit_length() - 4, mv[0], mv[1],
+                     int(cost.satd(src_y - luma)), cost.sse(src_y, luma), cost.sse(src_cb, cb),
+                     cost.sse(src_cr, cr)))
+        lines += block_lines(luma) + block_lines(cb) + block_lines(cr)
+    return rows, lines
+
+
 def beats_of(blocks, user, last_block):
     """Row beats of one engine block (a TU, or a pair of 4x4 TUs) with their control words."""
     size = blocks[0].shape[0]
@@ -70,18 +127,34 @@ def evaluation_order(result, root):
     return order
 
 
-def expected_beats(ctx, result, root):
+def expected_beats(ctx, result, root, ref=None):
     lines = []
     for node, candidate, variant, chroma in evaluation_order(result, root):
         blocks = []
-        for x, y, size, mode in md.luma_tus(node, candidate, variant):
-            pred = md.source_prediction(ctx, 0, x, y, size, mode)
-            blocks.append((ctx.src[0][y:y + size, x:x + size] - pred, size, 0))
-        if chroma:
-            for cidx in (1, 2):
-                for x, y, size, mode in md.chroma_tus(node, candidate):
-                    pred = md.source_prediction(ctx, cidx, x, y, size, mode)
-                    blocks.append((ctx.src[cidx][y:y + size, x:x + size] - pred, size, 1))
+        if candidate["kind"] in ("merge", "amvp"):
+            mv = candidate["mv"]
+            prediction = (motion.luma_pred(ref, node.x, node.y, node.size, node.size, mv[0], mv[1], ctx.bitdepth),)
+            prediction += motion.chroma_pred(ref, node.x // 2, node.y // 2, node.size // 2, node.size // 2, mv[0],
+                                             mv[1], ctx.bitdepth)
+            for x, y, size, _ in md.inter_luma_tus(node, variant):
+                part = prediction[0][y - node.y:y - node.y + size, x - node.x:x - node.x + size]
+                blocks.append((ctx.src[0][y:y + size, x:x + size] - part, size, 0, 0))
+            if chroma:
+                for cidx in (1, 2):
+                    for x, y, size, _ in md.inter_chroma_tus(node):
+                        left = x - node.x // 2
+                        top = y - node.y // 2
+                        part = prediction[cidx][top:top + size, left:left + size]
+                        blocks.append((ctx.src[cidx][y:y + size, x:x + size] - part, size, 1, 0))
+        else:
+            for x, y, size, mode in md.luma_tus(node, candidate, variant):
+                pred = md.source_prediction(ctx, 0, x, y, size, mode)
+                blocks.append((ctx.src[0][y:y + size, x:x + size] - pred, size, 0, 1))
+            if chroma:
+                for cidx in (1, 2):
+                    for x, y, size, mode in md.chroma_tus(node, candidate):
+                        pred = md.source_prediction(ctx, cidx, x, y, size, mode)
+                        blocks.append((ctx.src[cidx][y:y + size, x:x + size] - pred, size, 1, 1))
 
         # Pair the 4x4 TUs in order, luma with luma and Cb with Cr
         groups = []
@@ -95,9 +168,15 @@ def expected_beats(ctx, result, root):
                 index += 1
         for number, group in enumerate(groups):
             size = group[0][1]
-            user = {"dst": int(group[0][2] == 0 and size == 4), "chroma": group[0][2]}
-            lines += beats_of([block for block, _, _ in group], user, number == len(groups) - 1)
+            user = {"dst": int(group[0][2] == 0 and size == 4 and group[0][3]), "chroma": group[0][2]}
+            lines += beats_of([block for block, _, _, _ in group], user, number == len(groups) - 1)
     return lines
+
+
+def write_words(words, path, width):
+    digits = (width + 3) // 4
+    with open(path, "w") as handle:
+        handle.write("".join(f"{int(word):0{digits}x}\n" for word in words))
 
 
 def main():
@@ -110,12 +189,17 @@ def main():
     budget = int(options.get("budget", "2900"))
     content = options.get("content", "noise")
     inter = int(options.get("inter", "0"))
+    ref_kind = options.get("ref", "")
+    pan = [int(value) for value in options.get("pan", "0,0").split(",")]
+    refresh = tuple(int(value) for value in options["refresh"].split(",")) if "refresh" in options else None
     qps = [int(value) for value in options.get("qp", "22").split(",")]
     rng = np.random.default_rng(seed)
 
     planes = picture(rng, width, height, bitdepth, content)
     columns = (width + 63) // 64
     rows = (height + 63) // 64
+    if ref_kind:
+        inter = 2
     print(f"gen: {width}x{height} at {bitdepth} bits, {content}, QP {qps}, budget {budget}, "
           f"{'P' if inter else 'I'} picture, {columns * rows} CTUs", flush=True)
 
@@ -125,9 +209,23 @@ def main():
             for value in plane.flat:
                 handle.write(f"{int(value):03x}\n")
 
+    # Search the reference of a P picture with motion
+    ctu_motion = None
+    ref = None
+    if inter == 2:
+        ref_planes = reference(rng, planes, bitdepth, content, ref_kind, pan)
+        ref = motion.Reference(*ref_planes, bitdepth)
+        qp_list = [qps[number % len(qps)] for number in range(columns * rows)]
+        print(f"gen: {ref_kind} reference, pan {pan}, refresh {refresh}, motion search started", flush=True)
+        ctu_motion = motion.picture_motion(planes, ref, qp_list, bitdepth, refresh=refresh)
+
     neighbors = md.NeighborMap(width, height)
     cand_words = []
     decision_words = []
+    fmv_words = []
+    kinds = []
+    pred_rows = []
+    pred_lines = []
     table = []
     beat_lines = []
     for row in range(rows):
@@ -135,12 +233,27 @@ def main():
             number = row * columns + column
             qp = qps[number % len(qps)]
             cand = ipre.ipre_ctu(planes[0], width, height, column, row, bitdepth)
+            motion_data = None
+            if ctu_motion is not None:
+                entry = ctu_motion[number]
+                motion_data = md.inter_ctu(ref, entry, refresh)
+                fmv_words += entry["fmv_words"]
+                clean_x = motion_data["clean_x"]
+                kinds.append(f"{KIND_CODE[entry['kind']]} {-1 if clean_x is None else clean_x}")
             result = md.md_ctu(planes[0], planes[1], planes[2], width, height, column, row, bitdepth, qp, budget,
-                               cand, is_p=bool(inter), neighbors=neighbors)
+                               cand, is_p=bool(inter), neighbors=neighbors, inter=motion_data)
             ctx = md.Context(planes[0], planes[1], planes[2], width, height, column, row, bitdepth, qp,
                              md.normalize_candidates(cand), bool(inter), neighbors)
             root = md.Node(ctx.x0, ctx.y0, 64, width, height)
-            beats = expected_beats(ctx, result, root)
+            beats = expected_beats(ctx, result, root, ref)
+            if ctu_motion is not None:
+                found, lines = prediction_table(planes, ref, bitdepth, number, result, ctx.x0, ctx.y0)
+                first = len(pred_lines)
+                for found_row in found:
+                    pred_rows.append(found_row + (first,))
+                    size = 8 << found_row[3]
+                    first += (size // 8) ** 2 + 2 * max(size // 16, 1) ** 2
+                pred_lines += lines
             cand_words += [entry["word"] for entry in cand]
             decision_words += result["words"]
             beat_lines += beats
@@ -148,9 +261,21 @@ def main():
             h = min(64, height - 64 * row)
             table.append(f"{column} {row} {qp} {w} {h} {result['r_ctu']} {result['md_passes']} {result['t_end']} "
                          f"{result['b_eff']} {len(beats)}")
+            inter_cus = sum(1 for record in result["cus"] if record["pred"] <= md.PRED_AMVP)
             print(f"gen: CTU {number} ({column}, {row}) QP {qp}: passes {result['passes']}, t_end {result['t_end']}, "
                   f"B_eff {result['b_eff']}, R_ctu {result['r_ctu']}, {len(beats)} engine beats, "
-                  f"{len(result['cus'])} leaf CUs", flush=True)
+                  f"{len(result['cus'])} leaf CUs, {inter_cus} inter", flush=True)
+
+    if ctu_motion is not None:
+        write_words(fmv_words, os.path.join(rundir, "md_fmv.hex"), motion.FMV_W)
+        with open(os.path.join(rundir, "md_motion.txt"), "w") as handle:
+            first, count = refresh if refresh is not None else (-1, 0)
+            handle.write(f"{len(pred_rows)} {len(pred_lines)} {first} {count}\n")
+            handle.write("\n".join(kinds) + "\n")
+            handle.write("".join(" ".join(str(value) for value in found_row) + "\n" for found_row in pred_rows))
+        with open(os.path.join(rundir, "md_pred.hex"), "w") as handle:
+            handle.write("\n".join(pred_lines) + "\n")
+        print(f"gen: {len(pred_rows)} predictions, {len(pred_lines)} sample blocks", flush=True)
 
     ipre.write_hex(cand_words, os.path.join(rundir, "md_cand.hex"), ipre.CAND_W)
     ipre.write_hex(decision_words, os.path.join(rundir, "md_words.hex"), md.DEC_W)

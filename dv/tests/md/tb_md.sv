@@ -25,6 +25,8 @@ module tb_md;
   logic                         pic_ten_bit;
   logic [11:0]                  pic_md_budget;
   logic                         pic_inter;
+  logic                         pic_refresh;
+  logic [5:0]                   pic_refresh_column;
 
   logic                         in_valid;
   logic                         in_ready;
@@ -67,53 +69,152 @@ module tb_md;
   logic                         stat_valid;
   logic [`JV_CYCLE_COUNT_W-1:0] stat_cycles;
 
+  logic                         fmv_rd_en;
+  logic [`JV_PU_W-1:0]          fmv_rd_pu;
+  logic [`JV_FMV_W-1:0]         fmv_rd_data;
+  logic [6:0]                   fmv_count;
+  logic                         pred_req_valid;
+  logic                         pred_req_ready;
+  logic [`JV_PRED_POS_W-1:0]    pred_req_x;
+  logic [`JV_PRED_POS_W-1:0]    pred_req_y;
+  logic [`JV_PRED_SIZE_W-1:0]   pred_req_size;
+  logic [`JV_PRED_MVX_W-1:0]    pred_req_mvx;
+  logic [`JV_PRED_MVY_W-1:0]    pred_req_mvy;
+  logic                         pred_req_score;
+  logic                         pred_score_valid;
+  logic                         pred_score_ready;
+  logic [`JV_SATD_W-1:0]        pred_score_satd;
+  logic [33:0]                  pred_score_sse_y;
+  logic [33:0]                  pred_score_sse_cb;
+  logic [33:0]                  pred_score_sse_cr;
+  logic                         pred_valid;
+  logic                         pred_slot;
+  logic                         pred_rd_en;
+  logic                         pred_rd_slot;
+  logic [`JV_PRED_PLANE_W-1:0]  pred_rd_plane;
+  logic [2:0]                   pred_rd_block_x;
+  logic [2:0]                   pred_rd_block_y;
+  logic [`JV_PRED_DATA_W-1:0]   pred_rd_data;
+  logic                         pred_release;
+
   jv_md dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .abort        (abort),
-      .idle         (idle),
-      .pic_width    (pic_width),
-      .pic_height   (pic_height),
-      .pic_ten_bit  (pic_ten_bit),
-      .pic_md_budget(pic_md_budget),
-      .pic_inter    (pic_inter),
-      .in_valid     (in_valid),
-      .in_ready     (in_ready),
-      .in_desc      (in_desc),
-      .in_src_slot  (in_src_slot),
-      .in_cand_slot (in_cand_slot),
-      .out_valid    (out_valid),
-      .out_ready    (out_ready),
-      .out_desc     (out_desc),
-      .out_src_slot (out_src_slot),
-      .out_dec_slot (out_dec_slot),
-      .rd_en        (rd_en),
-      .rd_slot      (rd_slot),
-      .rd_plane     (rd_plane),
-      .rd_block_x   (rd_block_x),
-      .rd_block_y   (rd_block_y),
-      .rd_data      (rd_data),
-      .nb_en        (nb_en),
-      .nb_slot      (nb_slot),
-      .nb_line      (nb_line),
-      .nb_group     (nb_group),
-      .nb_data      (nb_data),
-      .cand_rd_en   (cand_rd_en),
-      .cand_rd_slot (cand_rd_slot),
-      .cand_rd_pu   (cand_rd_pu),
-      .cand_rd_data (cand_rd_data),
-      .cand_release (cand_release),
-      .dec_rd_en    (dec_rd_en),
-      .dec_rd_slot  (dec_rd_slot),
-      .dec_rd_block (dec_rd_block),
-      .dec_rd_data  (dec_rd_data),
-      .dec_release  (dec_release),
-      .rctu_valid   (rctu_valid),
-      .rctu_value   (rctu_value),
-      .md_passes    (md_passes),
-      .stat_valid   (stat_valid),
-      .stat_cycles  (stat_cycles)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .abort             (abort),
+      .idle              (idle),
+      .pic_width         (pic_width),
+      .pic_height        (pic_height),
+      .pic_ten_bit       (pic_ten_bit),
+      .pic_md_budget     (pic_md_budget),
+      .pic_inter         (pic_inter),
+      .pic_refresh       (pic_refresh),
+      .pic_refresh_column(pic_refresh_column),
+      .in_valid          (in_valid),
+      .in_ready          (in_ready),
+      .in_desc           (in_desc),
+      .in_src_slot       (in_src_slot),
+      .in_cand_slot      (in_cand_slot),
+      .out_valid         (out_valid),
+      .out_ready         (out_ready),
+      .out_desc          (out_desc),
+      .out_src_slot      (out_src_slot),
+      .out_dec_slot      (out_dec_slot),
+      .rd_en             (rd_en),
+      .rd_slot           (rd_slot),
+      .rd_plane          (rd_plane),
+      .rd_block_x        (rd_block_x),
+      .rd_block_y        (rd_block_y),
+      .rd_data           (rd_data),
+      .nb_en             (nb_en),
+      .nb_slot           (nb_slot),
+      .nb_line           (nb_line),
+      .nb_group          (nb_group),
+      .nb_data           (nb_data),
+      .cand_rd_en        (cand_rd_en),
+      .cand_rd_slot      (cand_rd_slot),
+      .cand_rd_pu        (cand_rd_pu),
+      .cand_rd_data      (cand_rd_data),
+      .cand_release      (cand_release),
+      .fmv_rd_en         (fmv_rd_en),
+      .fmv_rd_pu         (fmv_rd_pu),
+      .fmv_rd_data       (fmv_rd_data),
+      .fmv_count         (fmv_count),
+      .pred_req_valid    (pred_req_valid),
+      .pred_req_ready    (pred_req_ready),
+      .pred_req_x        (pred_req_x),
+      .pred_req_y        (pred_req_y),
+      .pred_req_size     (pred_req_size),
+      .pred_req_mvx      (pred_req_mvx),
+      .pred_req_mvy      (pred_req_mvy),
+      .pred_req_score    (pred_req_score),
+      .pred_score_valid  (pred_score_valid),
+      .pred_score_ready  (pred_score_ready),
+      .pred_score_satd   (pred_score_satd),
+      .pred_score_sse_y  (pred_score_sse_y),
+      .pred_score_sse_cb (pred_score_sse_cb),
+      .pred_score_sse_cr (pred_score_sse_cr),
+      .pred_valid        (pred_valid),
+      .pred_slot         (pred_slot),
+      .pred_rd_en        (pred_rd_en),
+      .pred_rd_slot      (pred_rd_slot),
+      .pred_rd_plane     (pred_rd_plane),
+      .pred_rd_block_x   (pred_rd_block_x),
+      .pred_rd_block_y   (pred_rd_block_y),
+      .pred_rd_data      (pred_rd_data),
+      .pred_release      (pred_release),
+      .dec_rd_en         (dec_rd_en),
+      .dec_rd_slot       (dec_rd_slot),
+      .dec_rd_block      (dec_rd_block),
+      .dec_rd_data       (dec_rd_data),
+      .dec_release       (dec_release),
+      .rctu_valid        (rctu_valid),
+      .rctu_value        (rctu_value),
+      .md_passes         (md_passes),
+      .stat_valid        (stat_valid),
+      .stat_cycles       (stat_cycles)
   );
+
+  // Prediction service and jv_fme results from the model
+  logic ctu_start;
+
+  tb_md_pred #(
+      .MAX_CTUS(MAX_CTUS)
+  ) pred_model (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .abort            (abort),
+      .ctu              (current_ctu),
+      .ctu_start        (ctu_start),
+      .fmv_rd_en        (fmv_rd_en),
+      .fmv_rd_pu        (fmv_rd_pu),
+      .fmv_rd_data      (fmv_rd_data),
+      .fmv_count        (fmv_count),
+      .pred_req_valid   (pred_req_valid),
+      .pred_req_ready   (pred_req_ready),
+      .pred_req_x       (pred_req_x),
+      .pred_req_y       (pred_req_y),
+      .pred_req_size    (pred_req_size),
+      .pred_req_mvx     (pred_req_mvx),
+      .pred_req_mvy     (pred_req_mvy),
+      .pred_req_score   (pred_req_score),
+      .pred_score_valid (pred_score_valid),
+      .pred_score_ready (pred_score_ready),
+      .pred_score_satd  (pred_score_satd),
+      .pred_score_sse_y (pred_score_sse_y),
+      .pred_score_sse_cb(pred_score_sse_cb),
+      .pred_score_sse_cr(pred_score_sse_cr),
+      .pred_valid       (pred_valid),
+      .pred_slot        (pred_slot),
+      .pred_rd_en       (pred_rd_en),
+      .pred_rd_slot     (pred_rd_slot),
+      .pred_rd_plane    (pred_rd_plane),
+      .pred_rd_block_x  (pred_rd_block_x),
+      .pred_rd_block_y  (pred_rd_block_y),
+      .pred_rd_data     (pred_rd_data),
+      .pred_release     (pred_release)
+  );
+
+  assign ctu_start = in_valid && in_ready;
 
   bind jv_quant jv_quant_chk #(
       .USER_W(USER_W)
@@ -343,6 +444,7 @@ module tb_md;
     if (beat_ctrl.size() != ctu_first_beat[ctus-1] + ctu_beats[ctus-1])
       $fatal(1, "TEST FAILED: %0d engine beats in md_beats.hex, expected %0d", beat_ctrl.size(),
              ctu_first_beat[ctus-1] + ctu_beats[ctus-1]);
+    if (inter == 2) pred_model.load(ctus);
     $display("tb_md: %0dx%0d at %0d bits, budget %0d, %s picture, %0d CTUs, %0d engine beats, seed %0d", width,
              height, bits, budget, inter ? "P" : "I", ctus, beat_ctrl.size(), seed);
   end
@@ -365,7 +467,8 @@ module tb_md;
     desc[`JV_DESC_PIC] = 8'd3;
     desc[`JV_DESC_FIRST] = (n == 0);
     desc[`JV_DESC_LAST] = (n == ctus - 1);
-    desc[`JV_DESC_INTRA] = 1'b1;
+    desc[`JV_DESC_INTRA] = (inter != 2) || (pred_model.ctu_kind[n] == 2);
+    desc[`JV_DESC_REFRESH] = (inter == 2) && (pred_model.ctu_kind[n] == 2);
     desc[`JV_DESC_ROW_FIRST] = (ctu_col[n] == 0);
     desc[`JV_DESC_ROW_LAST] = (n == ctus - 1) || (ctu_row[n+1] != ctu_row[n]);
     return desc;
@@ -426,6 +529,8 @@ module tb_md;
     pic_ten_bit = (bits == 10);
     pic_md_budget = 12'(budget);
     pic_inter = 1'(inter);
+    pic_refresh = 1'b0;
+    pic_refresh_column = 6'd0;
     repeat (5) @(posedge clk);
     #1;
     pic_width = 12'(width);
@@ -433,6 +538,8 @@ module tb_md;
     pic_ten_bit = (bits == 10);
     pic_md_budget = 12'(budget);
     pic_inter = 1'(inter);
+    pic_refresh = (inter == 2) && (pred_model.refresh_first >= 0);
+    pic_refresh_column = (inter == 2 && pred_model.refresh_first >= 0) ? 6'(pred_model.refresh_first) : 6'd0;
     boot_done = 1'b1;
   end
 
@@ -518,7 +625,7 @@ module tb_md;
         end
       end
 
-      if (current_ctu == trace_ctu && cycle - accept_cycle < 100)
+      if (trace_ctu >= 0 && current_ctu == trace_ctu && cycle - accept_cycle < 100)
         $display("tb_md: %0d tu %0d/%0d tudata %h ref %0d/%0d issue %0d half %0d fifo %0d infl %0d xfm %0d/%0d evals_empty %0d seq_push %0d",
                  cycle - accept_cycle, dut.tu_valid, dut.tu_ready, dut.tu_data, dut.ref_valid, dut.ref_ready,
                  dut.u_pred.issue, dut.u_pred.half_reg, dut.u_pred.fifo_count, dut.u_pred.inflight_reg,
@@ -634,7 +741,8 @@ module tb_md;
       cycle <= cycle + 1;
       reset_count++;
       if (reset_count > 1 && (in_ready || out_valid || rctu_valid || stat_valid || cand_release || rd_en || nb_en
-                              || cand_rd_en || dut.xfm_in_valid))
+                              || cand_rd_en || dut.xfm_in_valid || fmv_rd_en || pred_req_valid || pred_rd_en
+                              || pred_release))
         error("an output is high while the stage is in reset");
       if (reset_count == 6) begin
         reset_hold <= 1'b0;
@@ -674,6 +782,11 @@ module tb_md;
   endtask
 
   task automatic finish();
+    errors += pred_model.errors;
+    if (inter == 2)
+      $display("tb_md: %0d score and %0d sample requests, %0d unknown, worst score latency %0d cycles, %0d motion reads",
+               pred_model.score_requests, pred_model.sample_requests, pred_model.unknown_requests,
+               pred_model.worst_latency, pred_model.fmv_reads);
     if (bubbles > 0) error($sformatf("engine A missed %0d row cycles while a CTU had beats to send", bubbles));
     if (ctus_checked != ctus) error($sformatf("%0d of %0d CTUs checked", ctus_checked, ctus));
     if (abort_ctu >= 0 && aborts_done == 0) error("the abort was never applied");
