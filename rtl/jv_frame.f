@@ -61,6 +61,8 @@ rtl/md/jv_md_pred.v
 rtl/md/jv_md_eval.v
 rtl/md/jv_md_close.v
 rtl/md/jv_md_nbr.v
+rtl/md/jv_md_mvp.v
+rtl/md/jv_md_score.v
 rtl/md/jv_md.v
 rtl/ime/jv_ime_bits.v
 rtl/ime/jv_ime_coarse.v

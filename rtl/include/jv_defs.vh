@@ -422,6 +422,7 @@
 `define JV_MD_WORD_NXN          41:18
 
 // Mode decision: final decision of a left 4-row unit and of an above 8-column entry
+`define JV_MD_MV_W              32
 `define JV_MD_LEFT_W            40
 `define JV_MD_LEFT_MODE         5:0
 `define JV_MD_LEFT_KIND         7:6

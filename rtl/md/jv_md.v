@@ -2,7 +2,9 @@
 
 `include "jv_defs.vh"
 
-module jv_md (
+module jv_md #(
+    parameter PRED_SERVICE = 1
+) (
     input  wire                         clk,
     input  wire                         rst_n,
     // verilator lint_off SYMRSVDWORD
@@ -127,6 +129,8 @@ module jv_md (
   wire                       ring_ready;
   wire                       ring_slot;
   wire                       seq_done;
+  wire                       mvp_done;
+  wire                       score_idle;
   wire [8:0]                 evals_issued;
   wire [8:0]                 evals_done;
   wire                       close_done;
@@ -151,7 +155,7 @@ module jv_md (
   // Stage control
   wire accept = in_valid && in_ready;
   wire start  = (state_reg == STATE_SETUP);
-  wire run_end = (state_reg == STATE_RUN) && seq_done && (evals_done == evals_issued);
+  wire run_end = (state_reg == STATE_RUN) && seq_done && (evals_done == evals_issued) && mvp_done && score_idle;
   wire commit = (state_reg == STATE_WORDS) && close_done;
 
   assign in_ready = running_reg && (state_reg == STATE_IDLE) && ring_ready && !abort;
@@ -232,17 +236,8 @@ module jv_md (
   assign rctu_value   = rctu_reg;
   assign md_passes    = passes_reg;
 
-  // Inter candidates are not built yet, so the motion and prediction ports stay idle
-  assign fmv_rd_en        = 1'b0;
-  assign fmv_rd_pu        = {`JV_PU_W{1'b0}};
-  assign pred_req_valid   = 1'b0;
-  assign pred_req_x       = {`JV_PRED_POS_W{1'b0}};
-  assign pred_req_y       = {`JV_PRED_POS_W{1'b0}};
-  assign pred_req_size    = {`JV_PRED_SIZE_W{1'b0}};
-  assign pred_req_mvx     = {`JV_PRED_MVX_W{1'b0}};
-  assign pred_req_mvy     = {`JV_PRED_MVY_W{1'b0}};
-  assign pred_req_score   = 1'b0;
-  assign pred_score_ready = 1'b0;
+  // Evaluations of inter candidates are not built yet, so jv_md asks only for scores and reads no slot
+  assign pred_req_score   = 1'b1;
   assign pred_rd_en       = 1'b0;
   assign pred_rd_slot     = 1'b0;
   assign pred_rd_plane    = `JV_PRED_PLANE_LUMA;
@@ -371,6 +366,8 @@ module jv_md (
   wire [1:0]                  above_wr_group;
   wire [2*`JV_MD_ABOVE_W-1:0] above_wr_data;
   wire [2*`JV_MD_ABOVE_W-1:0] above_rd_data;
+  wire                        above_rd_en;
+  wire [7:0]                  above_rd_addr;
 
   jv_md_nbr u_nbr (
       .clk          (clk),
@@ -381,8 +378,8 @@ module jv_md (
       .above_wr_en  (above_wr_en),
       .above_wr_addr({ctu_col, above_wr_group}),
       .above_wr_data(above_wr_data),
-      .above_rd_en  (1'b0),
-      .above_rd_addr(8'd0),
+      .above_rd_en  (above_rd_en),
+      .above_rd_addr(above_rd_addr),
       .above_rd_data(above_rd_data)
   );
 
@@ -402,6 +399,106 @@ module jv_md (
       wire unused_mv = &{1'b0, left_unit[`JV_MD_LEFT_MV]};
     end
   endgenerate
+
+  // Merge and AMVP candidates of every CU
+  wire                       ctu_motion = pic_inter && !desc_reg[`JV_DESC_INTRA];
+  wire                       ctu_clean  = pic_refresh && ctu_motion && (ctu_col < pic_refresh_column);
+  wire                       mvp_valid;
+  wire [2:0]                 mvp_space;
+  wire [`JV_PU_W-1:0]        mvp_pu;
+  wire [7:0]                 mvp_place;
+  wire [2:0]                 mvp_merge_exists;
+  wire [3*`JV_MD_MV_W-1:0]   mvp_merge_mv;
+  wire                       mvp_amvp_valid;
+  wire [`JV_MD_MV_W-1:0]     mvp_amvp_mv;
+  wire [`JV_SATD_W-1:0]      mvp_amvp_satd;
+  wire                       mvp_idx;
+  wire [5:0]                 mvp_amvp_header;
+
+  jv_md_mvp u_mvp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (abort),
+      .start          (start),
+      .active         (ctu_motion),
+      .ctu_col        (ctu_col),
+      .ctu_row        (ctu_row),
+      .ctu_width8     (width8),
+      .ctu_height8    (height8),
+      .pic_width      (pic_width),
+      .pic_height     (pic_height),
+      .clean          (ctu_clean),
+      .clean_x        ({pic_refresh_column, 6'd0}),
+      .fmv_rd_en      (fmv_rd_en),
+      .fmv_rd_pu      (fmv_rd_pu),
+      .fmv_rd_data    (fmv_rd_data),
+      .fmv_count      (fmv_count),
+      .left_units     (left_units),
+      .above_rd_en    (above_rd_en),
+      .above_rd_addr  (above_rd_addr),
+      .above_rd_data  (above_rd_data),
+      .cu_valid       (mvp_valid),
+      .cu_space       (mvp_space),
+      .cu_pu          (mvp_pu),
+      .cu_place       (mvp_place),
+      .cu_merge_exists(mvp_merge_exists),
+      .cu_merge_mv    (mvp_merge_mv),
+      .cu_amvp_valid  (mvp_amvp_valid),
+      .cu_amvp_mv     (mvp_amvp_mv),
+      .cu_amvp_satd   (mvp_amvp_satd),
+      .cu_mvp_idx     (mvp_idx),
+      .cu_amvp_header (mvp_amvp_header),
+      .done           (mvp_done)
+  );
+
+  // J_satd and J_skip of the merge candidates from the prediction service's scores. A build without the
+  // service (PRED_SERVICE 0) scores nothing, so that DECIDE never waits for an answer
+  wire                       score_valid;
+  wire [`JV_PU_W-1:0]        score_pu;
+  wire [2:0]                 score_merge_exists;
+  wire [3*29-1:0]            score_merge_cost;
+  wire [3*40-1:0]            score_skip_cost;
+  wire                       score_amvp_valid;
+  wire [28:0]                score_amvp_cost;
+
+  jv_md_score u_score (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (abort),
+      .start            (start),
+      .lambda_satd      (lambda_satd),
+      .lambda_sse       (lambda_sse),
+      .cu_valid         (mvp_valid && (PRED_SERVICE != 0)),
+      .cu_pu            (mvp_pu),
+      .cu_place         (mvp_place),
+      .cu_merge_exists  (mvp_merge_exists),
+      .cu_merge_mv      (mvp_merge_mv),
+      .cu_amvp_valid    (mvp_amvp_valid),
+      .cu_amvp_satd     (mvp_amvp_satd),
+      .cu_amvp_header   (mvp_amvp_header),
+      .cu_space         (mvp_space),
+      .pred_req_valid   (pred_req_valid),
+      .pred_req_ready   (pred_req_ready),
+      .pred_req_x       (pred_req_x),
+      .pred_req_y       (pred_req_y),
+      .pred_req_size    (pred_req_size),
+      .pred_req_mvx     (pred_req_mvx),
+      .pred_req_mvy     (pred_req_mvy),
+      .pred_score_valid (pred_score_valid),
+      .pred_score_ready (pred_score_ready),
+      .pred_score_satd  (pred_score_satd),
+      .pred_score_sse_y (pred_score_sse_y),
+      .pred_score_sse_cb(pred_score_sse_cb),
+      .pred_score_sse_cr(pred_score_sse_cr),
+      .out_valid        (score_valid),
+      .out_pu           (score_pu),
+      .out_merge_exists (score_merge_exists),
+      .out_merge_cost   (score_merge_cost),
+      .out_skip_cost    (score_skip_cost),
+      .out_amvp_valid   (score_amvp_valid),
+      .out_amvp_cost    (score_amvp_cost),
+      .idle             (score_idle)
+  );
 
   // Candidate ranking
   wire                       rank_done;
@@ -804,8 +901,7 @@ module jv_md (
 
   assign idle = running_reg && (state_reg == STATE_IDLE) && (blocks_reg == 7'd0) && pred_idle;
 
-  // The above line is read by the merge and AMVP candidates; the MPM estimate never looks above the CTU row
-  wire unused_ok = &{1'b0, above_rd_data, left_units, ring_cons_valid, ring_cons_slot, ring_count, quant_valid,
+  wire unused_ok = &{1'b0, ring_cons_valid, ring_cons_slot, ring_count, quant_valid,
                      quant_level, quant_dequant, quant_last, quant_size, quant_user, est_nonzero, xfm_out_inverse,
                      xfm_out_dst, eval_idle, tugen_idle, time_count, eval_count, ctu_width[2:0], ctu_height[2:0],
                      width_rest[2:0], budget_scaled[18], budget_scaled[5:0]};

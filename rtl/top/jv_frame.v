@@ -895,7 +895,9 @@ module jv_frame (
   );
 
   // DECIDE
-  jv_md u_md (
+  jv_md #(
+      .PRED_SERVICE(0)
+  ) u_md (
       .clk               (clk),
       .rst_n             (rst_n),
       .abort             (abort_units),

@@ -100,6 +100,29 @@ def prediction_table(planes, ref, bitdepth, number, result, x0, y0):
     return rows, lines
 
 
+def candidate_lines(number, result, x0, y0):
+    """Merge and AMVP candidates of every CU in post-order with their J_satd and J_skip."""
+    lines = []
+    for node in result["nodes"]:
+        merge = [(0, 0, 0)] * 3
+        amvp = (0, 0, 0, 0, 0, 0)
+        costs = [0] * 7
+        for candidate in node.candidates:
+            if candidate["kind"] == "merge":
+                merge[candidate["index"]] = (1,) + tuple(candidate["mv"])
+                costs[candidate["index"]] = candidate["j_satd"]
+            elif candidate["kind"] == "amvp":
+                amvp = (1,) + tuple(candidate["mv"]) + (candidate["satd"], candidate["mvp_idx"], candidate["r_hdr"])
+                costs[6] = candidate["j_satd"]
+        for option in node.options:
+            if option["variant"] == md.SKIP:
+                costs[3 + option["index"]] = option["j"]
+        pu = ipre.pu_index(node.size, node.x - x0, node.y - y0)
+        fields = (number, pu) + tuple(value for entry in merge for value in entry) + amvp + tuple(costs)
+        lines.append(" ".join(str(int(value)) for value in fields))
+    return lines
+
+
 def beats_of(blocks, user, last_block):
     """Row beats of one engine block (a TU, or a pair of 4x4 TUs) with their control words."""
     size = blocks[0].shape[0]
@@ -226,6 +249,7 @@ def main():
     kinds = []
     pred_rows = []
     pred_lines = []
+    list_lines = []
     table = []
     beat_lines = []
     for row in range(rows):
@@ -254,6 +278,8 @@ def main():
                     size = 8 << found_row[3]
                     first += (size // 8) ** 2 + 2 * max(size // 16, 1) ** 2
                 pred_lines += lines
+                if entry["kind"] != "intra":
+                    list_lines += candidate_lines(number, result, ctx.x0, ctx.y0)
             cand_words += [entry["word"] for entry in cand]
             decision_words += result["words"]
             beat_lines += beats
@@ -273,6 +299,8 @@ def main():
             handle.write(f"{len(pred_rows)} {len(pred_lines)} {first} {count}\n")
             handle.write("\n".join(kinds) + "\n")
             handle.write("".join(" ".join(str(value) for value in found_row) + "\n" for found_row in pred_rows))
+        with open(os.path.join(rundir, "md_lists.txt"), "w") as handle:
+            handle.write(f"{len(list_lines)}\n" + "".join(line + "\n" for line in list_lines))
         with open(os.path.join(rundir, "md_pred.hex"), "w") as handle:
             handle.write("\n".join(pred_lines) + "\n")
         print(f"gen: {len(pred_rows)} predictions, {len(pred_lines)} sample blocks", flush=True)

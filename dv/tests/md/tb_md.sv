@@ -263,7 +263,14 @@ module tb_md;
   logic [6:0]            beat_ctrl[$];
   logic [511:0]          beat_data[$];
 
+  // Merge and AMVP candidates of the model, by CTU and PU
+  int     list_line[longint];
+  longint list_fields[$][24];
+  bit     list_seen[longint];
+  int     lists_checked;
+
   // Options
+  int lists_only;
   int seed;
   int gap_max;
   int out_stall;
@@ -414,6 +421,7 @@ module tb_md;
     if (!$value$plusargs("reset_delay=%d", reset_delay)) reset_delay = 900;
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 0;
     if (!$value$plusargs("trace_ctu=%d", trace_ctu)) trace_ctu = -1;
+    if (!$value$plusargs("lists_only=%d", lists_only)) lists_only = 0;
     void'($urandom(seed));
 
     handle = $fopen("md_config.txt", "r");
@@ -444,7 +452,24 @@ module tb_md;
     if (beat_ctrl.size() != ctu_first_beat[ctus-1] + ctu_beats[ctus-1])
       $fatal(1, "TEST FAILED: %0d engine beats in md_beats.hex, expected %0d", beat_ctrl.size(),
              ctu_first_beat[ctus-1] + ctu_beats[ctus-1]);
-    if (inter == 2) pred_model.load(ctus);
+    if (inter == 2) begin
+      int count;
+      longint fields[24];
+      pred_model.load(ctus);
+      handle = $fopen("md_lists.txt", "r");
+      if (handle == 0) $fatal(1, "TEST FAILED: cannot open md_lists.txt");
+      code = $fscanf(handle, "%d\n", count);
+      if (code != 1) $fatal(1, "TEST FAILED: unreadable md_lists.txt");
+      for (int line = 0; line < count; line++) begin
+        for (int f = 0; f < 24; f++) begin
+          code = $fscanf(handle, "%d", fields[f]);
+          if (code != 1) $fatal(1, "TEST FAILED: unreadable line %0d of md_lists.txt", line + 2);
+        end
+        list_fields.push_back(fields);
+        list_line[{32'(fields[0]), 32'(fields[1])}] = line;
+      end
+      $fclose(handle);
+    end
     $display("tb_md: %0dx%0d at %0d bits, budget %0d, %s picture, %0d CTUs, %0d engine beats, seed %0d", width,
              height, bits, budget, inter ? "P" : "I", ctus, beat_ctrl.size(), seed);
   end
@@ -528,7 +553,7 @@ module tb_md;
     pic_height = 12'(height);
     pic_ten_bit = (bits == 10);
     pic_md_budget = 12'(budget);
-    pic_inter = 1'(inter);
+    pic_inter = (inter != 0);
     pic_refresh = 1'b0;
     pic_refresh_column = 6'd0;
     repeat (5) @(posedge clk);
@@ -537,7 +562,7 @@ module tb_md;
     pic_height = 12'(height);
     pic_ten_bit = (bits == 10);
     pic_md_budget = 12'(budget);
-    pic_inter = 1'(inter);
+    pic_inter = (inter != 0);
     pic_refresh = (inter == 2) && (pred_model.refresh_first >= 0);
     pic_refresh_column = (inter == 2 && pred_model.refresh_first >= 0) ? 6'(pred_model.refresh_first) : 6'd0;
     boot_done = 1'b1;
@@ -592,7 +617,7 @@ module tb_md;
         int b;
         n = read_queue[0];
         b = int'(read_pipe_block[2]);
-        if (dec_rd_data !== dec_words[n*64+b])
+        if (!lists_only && dec_rd_data !== dec_words[n*64+b])
           error($sformatf("CTU %0d block %0d: decision word %h, expected %h", n, b, dec_rd_data, dec_words[n*64+b]));
       end
       read_pipe_valid[2] = read_pipe_valid[1];
@@ -643,9 +668,9 @@ module tb_md;
       if (rctu_valid) begin
         int n;
         n = rctu_queue.pop_front();
-        if (int'(rctu_value) != ctu_rctu[n]) error($sformatf("CTU %0d: R_ctu %0d, expected %0d", n, rctu_value,
+        if (!lists_only && int'(rctu_value) != ctu_rctu[n]) error($sformatf("CTU %0d: R_ctu %0d, expected %0d", n, rctu_value,
                                                              ctu_rctu[n]));
-        if (int'(md_passes) != ctu_passes[n])
+        if (!lists_only && int'(md_passes) != ctu_passes[n])
           error($sformatf("CTU %0d: pass counts %0d/%0d/%0d, expected %0d/%0d/%0d", n, md_passes[9:0],
                           md_passes[19:10], md_passes[29:20], ctu_passes[n] & 1023, (ctu_passes[n] >> 10) & 1023,
                           (ctu_passes[n] >> 20) & 1023));
@@ -660,7 +685,7 @@ module tb_md;
         bound = ctu_tend[n] + T_CLOSE + DRAIN;
         $display("tb_md: CTU %0d busy %0d cycles, t_end %0d, bound t_end + T_close + 64 = %0d, margin %0d, B_eff %0d",
                  n, stat_cycles, ctu_tend[n], bound, bound - int'(stat_cycles), ctu_beff[n]);
-        if (int'(stat_cycles) > bound) error($sformatf("CTU %0d busy %0d cycles, above %0d", n, stat_cycles, bound));
+        if (!lists_only && int'(stat_cycles) > bound) error($sformatf("CTU %0d busy %0d cycles, above %0d", n, stat_cycles, bound));
         if (bound - int'(stat_cycles) < worst_margin) worst_margin = bound - int'(stat_cycles);
         if (int'(stat_cycles) > worst_cycles) worst_cycles = int'(stat_cycles);
         stats_seen++;
@@ -671,10 +696,10 @@ module tb_md;
         logic [6:0] seen;
         seen = {dut.xfm_in_user[2], dut.xfm_in_user[1], dut.xfm_in_user[0], dut.xfm_in_last, dut.xfm_in_dst,
                 dut.xfm_in_size};
-        if (beat_index >= beat_ctrl.size()) begin
+        if (beat_index >= beat_ctrl.size() && !lists_only) begin
           error("engine beat beyond the expected ones");
         end else begin
-          if (seen !== beat_ctrl[beat_index] || dut.xfm_in_data !== beat_data[beat_index]) begin
+          if (!lists_only && (seen !== beat_ctrl[beat_index] || dut.xfm_in_data !== beat_data[beat_index])) begin
             error($sformatf("engine beat %0d (CTU %0d, beat %0d of it): control %h data %h, expected %h %h",
                             beat_index, current_ctu, beat_index - ctu_first_beat[current_ctu], seen,
                             dut.xfm_in_data, beat_ctrl[beat_index], beat_data[beat_index]));
@@ -684,7 +709,7 @@ module tb_md;
         beats_started = 1;
         last_beat_cycle = cycle;
         beat_index++;
-        if (current_ctu >= 0 && beat_index == ctu_first_beat[current_ctu] + ctu_beats[current_ctu]) begin
+        if (!lists_only && current_ctu >= 0 && beat_index == ctu_first_beat[current_ctu] + ctu_beats[current_ctu]) begin
           if (verbose || ctu_bubbles > 0)
             $display("tb_md: CTU %0d engine beats from cycle %0d to %0d, %0d idle ready cycles", current_ctu,
                      first_beat_cycle - accept_cycle, last_beat_cycle - accept_cycle, ctu_bubbles);
@@ -753,6 +778,73 @@ module tb_md;
     end
   end
 
+  // Merge and AMVP candidates of each CU against the model
+  function automatic logic [31:0] vector(input int mvx, input int mvy);
+    return {16'(mvy), 16'(mvx)};
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && !abort && dut.mvp_valid) begin
+      longint key;
+      int line;
+      longint f[24];
+      key = {32'(current_ctu), 32'(dut.mvp_pu)};
+      if (inter != 2 || !list_line.exists(key)) begin
+        error($sformatf("CTU %0d: candidates of PU %0d, which the model does not list", current_ctu, dut.mvp_pu));
+      end else begin
+        line = list_line[key];
+        f = list_fields[line];
+        for (int m = 0; m < 3; m++) begin
+          if (dut.mvp_merge_exists[m] !== 1'(f[2+3*m])
+              || (f[2+3*m] != 0 && dut.mvp_merge_mv[32*m+:32] !== vector(f[3+3*m], f[4+3*m])))
+            error($sformatf("CTU %0d PU %0d: merge candidate %0d exists %0d vector (%0d, %0d), expected %0d (%0d, %0d)",
+                            current_ctu, dut.mvp_pu, m, dut.mvp_merge_exists[m],
+                            shortint'(dut.mvp_merge_mv[32*m+:16]), shortint'(dut.mvp_merge_mv[32*m+16+:16]),
+                            f[2+3*m], f[3+3*m], f[4+3*m]));
+        end
+        if (dut.mvp_amvp_valid !== 1'(f[11])
+            || (f[11] != 0 && (dut.mvp_amvp_mv !== vector(f[12], f[13]) || int'(dut.mvp_amvp_satd) != f[14]
+                               || int'(dut.mvp_idx) != f[15] || int'(dut.mvp_amvp_header) != f[16])))
+          error($sformatf("CTU %0d PU %0d: AMVP %0d (%0d, %0d) SATD %0d predictor %0d R_hdr %0d, expected %0d (%0d, %0d) %0d %0d %0d",
+                          current_ctu, dut.mvp_pu, dut.mvp_amvp_valid, shortint'(dut.mvp_amvp_mv[15:0]),
+                          shortint'(dut.mvp_amvp_mv[31:16]), dut.mvp_amvp_satd, dut.mvp_idx, dut.mvp_amvp_header,
+                          f[11], f[12], f[13], f[14], f[15], f[16]));
+        if (!list_seen.exists(key)) lists_checked++;
+        list_seen[key] = 1;
+      end
+    end
+  end
+
+  // J_satd and J_skip of each CU's merge candidates and J_satd of its AMVP candidate against the model
+  int costs_checked;
+
+  always @(posedge clk) begin
+    if (rst_n && !abort && dut.score_valid) begin
+      longint key;
+      longint f[24];
+      key = {32'(current_ctu), 32'(dut.score_pu)};
+      if (inter != 2 || !list_line.exists(key)) begin
+        error($sformatf("CTU %0d: scores of PU %0d, which the model does not list", current_ctu, dut.score_pu));
+      end else begin
+        f = list_fields[list_line[key]];
+        for (int m = 0; m < 3; m++) begin
+          if (f[2+3*m] != 0 && (longint'(dut.score_merge_cost[29*m+:29]) != f[17+m]
+                                || longint'(dut.score_skip_cost[40*m+:40]) != f[20+m]))
+            error($sformatf("CTU %0d PU %0d: merge candidate %0d J_satd %0d J_skip %0d, expected %0d %0d", current_ctu,
+                            dut.score_pu, m, dut.score_merge_cost[29*m+:29], dut.score_skip_cost[40*m+:40],
+                            f[17+m], f[20+m]));
+        end
+        if (dut.score_merge_exists !== {1'(f[8]), 1'(f[5]), 1'(f[2])})
+          error($sformatf("CTU %0d PU %0d: scored merge candidates %b", current_ctu, dut.score_pu,
+                          dut.score_merge_exists));
+        if (f[11] != 0 && longint'(dut.score_amvp_cost) != f[23])
+          error($sformatf("CTU %0d PU %0d: AMVP J_satd %0d, expected %0d", current_ctu, dut.score_pu,
+                          dut.score_amvp_cost, f[23]));
+        costs_checked++;
+      end
+    end
+  end
+
   // Cycle limit: every CTU within its stage time, plus slack
   jv_watchdog #(
       .NAME ("md_watchdog"),
@@ -783,11 +875,18 @@ module tb_md;
 
   task automatic finish();
     errors += pred_model.errors;
+    if (inter == 2 && lists_checked != list_fields.size())
+      error($sformatf("candidates of %0d of %0d CUs checked", lists_checked, list_fields.size()));
+    if (inter == 2 && costs_checked < list_fields.size())
+      error($sformatf("scores of %0d of %0d CUs checked", costs_checked, list_fields.size()));
+    if (lists_only) $display("tb_md: decisions, rates and engine beats not compared in this run");
+    if (inter == 2)
+      $display("tb_md: candidates of %0d CUs and scores of %0d checked", lists_checked, costs_checked);
     if (inter == 2)
       $display("tb_md: %0d score and %0d sample requests, %0d unknown, worst score latency %0d cycles, %0d motion reads",
                pred_model.score_requests, pred_model.sample_requests, pred_model.unknown_requests,
                pred_model.worst_latency, pred_model.fmv_reads);
-    if (bubbles > 0) error($sformatf("engine A missed %0d row cycles while a CTU had beats to send", bubbles));
+    if (!lists_only && bubbles > 0) error($sformatf("engine A missed %0d row cycles while a CTU had beats to send", bubbles));
     if (ctus_checked != ctus) error($sformatf("%0d of %0d CTUs checked", ctus_checked, ctus));
     if (abort_ctu >= 0 && aborts_done == 0) error("the abort was never applied");
     if (reset_ctu >= 0 && resets_done == 0) error("the reset was never applied");

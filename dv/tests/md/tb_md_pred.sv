@@ -45,9 +45,10 @@ module tb_md_pred #(
 );
 
   localparam int DEPTH = 4;
+  localparam int LATENCY = 24;
 
   // Model data
-  bit                         enabled;
+  bit                         enabled = 1'b0;
   int                         ctus;
   int                         rows;
   int                         blocks;
@@ -67,12 +68,12 @@ module tb_md_pred #(
   int     pred_slow;
   int     ready_stall;
   int     fmv_interval;
-  int     errors;
-  int     score_requests;
-  int     sample_requests;
-  int     unknown_requests;
-  int     fmv_reads;
-  int     worst_latency;
+  int     errors = 0;
+  int     score_requests = 0;
+  int     sample_requests = 0;
+  int     unknown_requests = 0;
+  int     fmv_reads = 0;
+  int     worst_latency = 0;
 
   task automatic error(input string text);
     errors++;
@@ -144,11 +145,12 @@ module tb_md_pred #(
     return (m >> 4) * 21 + ((m >> 2) & 3) * 5 + (m & 3);
   endfunction
 
-  // Serial service time of one request, never shorter than the service's own
+  // Occupancy of the service by one request: 64 samples a cycle of the luma and chroma footprint, plus a
+  // few cycles of set-up. Results come LATENCY cycles after the occupancy ends
   function automatic int cost(input int size, input bit score);
     int samples;
     samples = size * size * 3 / 2;
-    return pred_slow * (score ? 16 + samples / 64 : 24 + samples / 48);
+    return pred_slow * ((score ? 2 : 4) + samples / 64);
   endfunction
 
   // jv_fme results, one more PU in post-order every fmv_interval cycles
@@ -194,7 +196,7 @@ module tb_md_pred #(
 
   request_t score_queue[$];
   request_t sample_queue[$];
-  longint   cycle;
+  longint   cycle = 0;
   longint   busy_until;
   int       slot_row[2];
   bit       slot_full[2];
@@ -243,7 +245,7 @@ module tb_md_pred #(
         end
         if (busy_until < cycle) busy_until = cycle;
         busy_until += cost(size, pred_req_score);
-        request.due = busy_until;
+        request.due = busy_until + LATENCY * pred_slow;
         if (pred_req_score) begin
           score_queue.push_back(request);
           score_requests++;
@@ -326,17 +328,6 @@ module tb_md_pred #(
     if (rst_n && !abort && ctu_start && (score_queue.size() > 0 || sample_queue.size() > 0 || complete.size() > 0))
       error($sformatf("CTU %0d starts with %0d score, %0d sample requests and %0d slots left", ctu,
                       score_queue.size(), sample_queue.size(), complete.size()));
-  end
-
-  initial begin
-    enabled = 0;
-    errors = 0;
-    cycle = 0;
-    score_requests = 0;
-    sample_requests = 0;
-    unknown_requests = 0;
-    fmv_reads = 0;
-    worst_latency = 0;
   end
 
 endmodule
