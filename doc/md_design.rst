@@ -8,9 +8,11 @@ encoding specification, closes the CU quadtree and writes one decision word per 
 ring for RECON. Every decision follows the encoding specification's section on mode decision bit for bit, so
 the unit's words, ``R_ctu`` and pass counts equal those of the reference model's ``md_ctu``.
 
-This version decides intra-only CTUs: every CTU of an I picture and the refresh column of a P picture. The
-candidate indices 0 to 3 (merge and AMVP) keep their place in the ordering keys and the decision word, but no
-such candidate exists yet, so a CTU that is not intra-only is decided as if it were.
+This version decides from intra candidates only. For a CTU of a P picture outside the refresh column it also
+forms the merge and AMVP candidates of every CU and scores the merge candidates on the prediction service, but
+the ranking, the evaluations and the closing decision do not use them yet. A CTU that is not intra-only is
+therefore decided as if it were, and its words differ from the model's where the model chooses an inter
+candidate.
 
 Structure
 ---------
@@ -46,6 +48,10 @@ Structure
      - Closing decision, decision words, ``R_ctu`` and the neighbor updates
    * - ``jv_md_nbr``
      - Left-column and above-line buffers of final decisions
+   * - ``jv_md_mvp``
+     - Reads jv_fme's motion results, estimates the neighbors and forms the merge and AMVP candidates
+   * - ``jv_md_score``
+     - Score requests of the merge candidates, ``J_satd`` of the merge and AMVP candidates and ``J_skip``
    * - ``jv_md_lambda``, ``jv_md_fifo``
      - Lambda table of the encoding specification, register FIFO
 
@@ -117,6 +123,33 @@ Once the last result is in, ``jv_md_close`` closes the 16 16x16 nodes, then the 
 of four 8x8 blocks a cycle, adds ``R_ctu`` and updates the neighbor buffers. ``jv_md`` commits the decision
 slot, pulses ``rctu_valid`` and ``cand_release``, reports the busy cycles and offers the CTU to RECON.
 
+Inter candidates
+~~~~~~~~~~~~~~~~
+
+``jv_md_mvp`` works on CTUs that are neither in an I picture nor in the refresh column. It reads the word of
+every PU from ``jv_fme`` on the fmv port in post-order, each as soon as ``fmv_count`` has passed it, and keeps
+the valid flag, vector and SATD of all 85 PUs. It also reads five words of the above line, from 8 columns left
+of the CTU to 72 columns right of its left edge. The entry left of the CTU is taken from the previous CTU's
+read instead, because the previous CTU has written its own bottom row over it by then.
+
+Once a CU's own word is loaded, the CU's same-size neighbors inside the CTU are loaded too, because they come
+earlier in post-order. The unit then takes one CU a cycle through three stages:
+
+#. Neighbors A1, B1, B0, A0 and B2 by position (picture edges, z-scan order for B0 and A0 inside the CTU, no
+   A0 below the CTU row), with their vectors from the same-size PU inside the CTU or from the left-column and
+   above-line buffers outside it.
+#. The merge list of three with the pruning pairs and zero candidates, and the two AMVP predictors.
+#. The allowed merge candidates (range and, in a clean CTU, the clean area left of the refresh column) that
+   differ from the candidates before them, and the predictor with fewer vector-difference bits, ties to index
+   0, with ``R_hdr = 6 + R_mv(mvd)``.
+
+``jv_md_score`` queues up to four CUs. It sends one score request per existing merge candidate, in candidate
+order, and pairs each returning score with the oldest CU. It forms ``J_satd = SATD + rnd(lambda_satd, 4 +
+TU(i))`` and ``J_skip = sat40(SSE_Y + SSE_Cb + SSE_Cr + rnd(lambda_sse, 1 + TU(i)))`` for each merge
+candidate, and ``J_satd`` of the AMVP candidate from jv_fme's SATD. DECIDE does not close a CTU before both
+units are done. A build without the prediction service sets ``PRED_SERVICE`` to 0, which scores nothing, so
+that DECIDE never waits for a service that is not there.
+
 Schedule
 ~~~~~~~~
 
@@ -170,6 +203,10 @@ Ports
      - in
      - 12
      - MD_BUDGET
+   * - ``pic_refresh``, ``pic_refresh_column``
+     - in
+     - 1, 6
+     - Column intra refresh on, and its first CTU column, which is the clean-area edge of the CTUs left of it
    * - ``in_valid``, ``in_ready``, ``in_desc``, ``in_src_slot``, ``in_cand_slot``
      - in, out, in, in, in
      - 1, 1, 64, 3, 2
@@ -194,6 +231,15 @@ Ports
      - out
      - 1
      - Frees the oldest intra-candidate slot, at the end of every CTU
+   * - ``fmv_rd_en``, ``fmv_rd_pu``, ``fmv_rd_data``, ``fmv_count``
+     - out, out, in, in
+     - 1, 7, 49, 7
+     - Motion-result port of ``jv_fme``, data two cycles after the read
+   * - ``pred_req_*``, ``pred_score_*``, ``pred_valid``, ``pred_slot``, ``pred_rd_*``, ``pred_release``
+     - out and in
+     - as the service
+     - Prediction service of the DECIDE stage (section "Predictions for mode decision" of the
+       microarchitecture). This version sends score requests only and never reads a slot
    * - ``dec_rd_en``, ``dec_rd_slot``, ``dec_rd_block``, ``dec_rd_data``
      - in, in, in, out
      - 1, 1, 6, 64
@@ -215,8 +261,19 @@ Ports
      - 1, 16
      - Busy cycles of the last CTU, from acceptance to the commit of its decision slot
 
-``in_ready`` is high only in idle state with a free decision slot, out of reset and without abort. The unit does
-not wait on any port while it works on a CTU, so only the wait for ``out_ready`` is left out of the busy count.
+``in_ready`` is high only in idle state with a free decision slot, out of reset and without abort. While the
+unit works on a CTU it waits only for ``jv_fme`` and the prediction service, which belong to DECIDE, so only
+the wait for ``out_ready`` is left out of the busy count.
+
+.. list-table:: Parameter
+   :header-rows: 1
+
+   * - Name
+     - Default
+     - Description
+   * - ``PRED_SERVICE``
+     - 1
+     - 0 in a build that has no prediction service: the merge candidates are then not scored
 
 Decision ring and neighbor buffers
 ----------------------------------
@@ -227,9 +284,9 @@ the slot that RECON owns.
 
 The left-column buffer holds the final decision (kind, mode and vector) of each 4-row unit of the previous
 CTU's last 4x4 column, which is the left neighbor of the next CTU in the row. The above-line buffer holds the
-last 4x4 row of every CTU in one word per 16 columns of a picture up to 3,840 samples wide. The MPM estimate
-never reads the above line, because clause 8.4.2 takes DC above the CTU row, and the merge and AMVP
-candidates will read it.
+last 4x4 row of every CTU in one word per 16 columns of a picture up to 3,840 samples wide. Only the merge and
+AMVP candidates read the above line, because the MPM estimate takes DC above the CTU row by clause 8.4.2.
+Because every decision is still intra, the closing decision writes the intra kind and a zero vector.
 
 Abort and reset
 ---------------
@@ -250,6 +307,34 @@ output descriptor and slots, and it checks the busy cycles against ``t_end + T_c
 that engine A misses no row cycle. The expected values come from ``ipre_ctu`` and ``md_ctu`` through the
 test's generator.
 
+For P pictures with motion (the run options ``ref``, ``pan`` and ``refresh``), the generator searches a panned,
+unrelated or noise reference with the model's ``picture_motion`` and decides each CTU with ``md_ctu`` on that
+motion. The testbench module ``tb_md_pred`` then stands in for ``jv_fme``'s motion-result port, whose count
+rises by one PU every 12 cycles after the accept, and for the prediction service. The service model answers
+from the model's predictions (``motion.luma_pred``, ``motion.chroma_pred``, ``cost.satd`` and ``cost.sse``),
+in request order, with the timing below, and flags any request that the model never makes and any read of a
+slot that holds no result. The testbench compares every CU's merge and AMVP candidates, ``J_satd`` and
+``J_skip`` with the model, in addition to the words, rates and beats.
+
+.. list-table:: Prediction service model
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Occupancy of a score request
+     - ``2 + 3 * S * S / 128`` cycles for an ``S`` x ``S`` CU, one request after another
+   * - Occupancy of a sample request
+     - ``4 + 3 * S * S / 128`` cycles
+   * - Latency after the occupancy
+     - 24 cycles
+   * - Requests taken before ``pred_req_ready`` falls
+     - 4
+   * - Run options
+     - ``pred_slow`` multiplies every figure, ``pred_stall`` drops ``pred_req_ready`` in that percentage of
+       cycles
+
+These figures stand in for the service's own until its design note gives them.
+
 .. list-table::
    :header-rows: 1
 
@@ -268,7 +353,20 @@ test's generator.
    * - Abort and reset
      - Abort in the middle of a CTU and while a CTU waits at the output, reset in the middle of a CTU, each
        followed by the whole picture again
+   * - P pictures (``p_*``)
+     - Panned, unrelated and noise references, 8 and 10 bits, QP 0, -12 and 51, cut CTUs, budgets 1,872 and
+       2,900, a clean CTU and a refresh-column CTU, a slow service. These runs are known to fail until the
+       inter candidates are ranked, evaluated and decided
+   * - Candidates (``lists_*``)
+     - Single-CTU pictures (full and 56x40) and a clean CTU left of the refresh column, compared on candidates
+       and costs only (``lists_only``), including abort and reset in the middle of the CTU
 
 The bound checker ``jv_md_chk`` asserts the handshakes, the alternating source reads, one release and one rate
 per commit, the time counter within ``B_eff - T_close``, the busy cycles within ``t_end + T_close + 64`` and
-3,000, the engine fed in every row cycle while beats remain, and the room of every queue.
+3,000, the engine fed in every row cycle while beats remain, and the room of every queue. ``jv_md_score_chk``
+asserts that a score request is held until it is taken, that the CU queue never overflows, and that a score is
+taken only while it is valid.
+
+The ``lists_*`` runs compare candidates only on CTUs whose neighbors in earlier CTUs are not inter, because
+the left-column and above-line buffers hold jv_md's own final decisions, which are still intra. The paths from
+those buffers into the candidates are therefore exercised only by the known failing ``p_*`` runs.

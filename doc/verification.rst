@@ -689,9 +689,9 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - Every candidate word against the model, edges and partial CTUs, abort and reset, busy cycles against the schedule
      - passed
    * - Mode decision
-     - ``md``: 15 runs
-     - Decision words, ``R_ctu``, pass counts and engine-A beats against the model, budgets 1,872 to 2,900, partial CTUs, abort and reset, busy cycles
-     - passed
+     - ``md``: 29 runs, 7 of them known failing
+     - Decision words, ``R_ctu``, pass counts and engine-A beats against the model, budgets 1,872 to 2,900, partial CTUs, abort and reset, busy cycles. On P pictures also every CU's merge and AMVP candidates, ``J_satd`` and ``J_skip``, with models of jv_fme's motion results and of the prediction service
+     - passed, 7 known failing (README)
    * - RECON
      - ``rec``: 25 runs
      - Reconstruction, records, side data, levels, CU events and busy cycles of the whole stage against the model,

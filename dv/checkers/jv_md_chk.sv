@@ -185,3 +185,48 @@ bind jv_md_pred jv_md_pred_chk u_jv_md_pred_chk (
     .inflight  (inflight_reg),
     .fifo_count(fifo_count)
 );
+
+// Merge candidate scores
+module jv_md_score_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       flush,
+    input logic       start,
+    input logic       cu_valid,
+    input logic [2:0] fill,
+    input logic [2:0] pending,
+    input logic       req_valid,
+    input logic       req_ready,
+    input logic [7:0] req_fields,
+    input logic [19:0] req_vector,
+    input logic       score_valid,
+    input logic       score_ready
+);
+
+  a_request_held: assert property (@(posedge clk) disable iff (!rst_n || flush || start)
+    req_valid && !req_ready |=> req_valid && $stable({req_fields, req_vector}))
+    else $error("jv_md_score_chk: score request withdrawn or changed before pred_req_ready");
+  a_queue_room: assert property (@(posedge clk) disable iff (!rst_n) cu_valid |-> fill < 3'd4)
+    else $error("jv_md_score_chk: CU pushed into a full queue");
+  a_pending_within_fill: assert property (@(posedge clk) disable iff (!rst_n) pending <= fill)
+    else $error("jv_md_score_chk: %0d CUs issued of %0d queued", pending, fill);
+  a_score_taken_when_valid: assert property (@(posedge clk) disable iff (!rst_n) score_ready |-> score_valid)
+    else $error("jv_md_score_chk: score taken without pred_score_valid");
+
+endmodule
+
+bind jv_md_score jv_md_score_chk u_jv_md_score_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .start      (start),
+    .cu_valid   (cu_valid),
+    .fill       (fill_reg),
+    .pending    (pending_reg),
+    .req_valid  (pred_req_valid),
+    .req_ready  (pred_req_ready),
+    .req_fields ({pred_req_x, pred_req_y, pred_req_size}),
+    .req_vector ({pred_req_mvx, pred_req_mvy}),
+    .score_valid(pred_score_valid),
+    .score_ready(pred_score_ready)
+);

@@ -48,7 +48,7 @@ units carry them:
 | `jv_ipre` | SEARCH | 35-mode intra preselection with the NxN phase and the intra-candidate ring |
 | `jv_ime` | SEARCH, REFINE | Decimated full search and full-pel refinement of all 85 partitions, with the coarse and integer-motion rings |
 | `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, and the chroma interpolation that mode decision will use |
-| `jv_md` | DECIDE | Mode decision from the intra candidates on transform engine A, with the decision ring |
+| `jv_md` | DECIDE | Mode decision from the intra candidates on transform engine A, with the decision ring, and the merge and AMVP candidates of P-picture CUs with their scores |
 | `jv_rec` | RECON | Exact intra reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers |
 | `jv_rec_syntax`, `jv_rec_side` | RECON | Syntax records, QpY per CU with the modular QP delta, deblocking side data |
 | `jv_recw` | RECON | Recon-out ring, reconstruction (ID 2) and side-data (ID 3) writes, done records |
@@ -59,8 +59,8 @@ units carry them:
 
 In a P picture the reference window fetches every column once per CTU row as the reference rows are reported,
 and `jv_ime` and `jv_fme` search every CTU into the integer-motion ring and the fractional-motion store. Mode
-decision does not read the motion results yet, so P pictures are still decided and coded as intra, with the
-header bits of a P picture. Each unit has its own testbench. `top_intra` compares every output of `jv_frame`
+decision reads the motion results and forms the merge and AMVP candidates of every CU, but does not rank or
+evaluate them yet, so P pictures are still decided and coded as intra, with the header bits of a P picture. Each unit has its own testbench. `top_intra` compares every output of `jv_frame`
 with the reference model on I pictures, and `top_p` does the same on P pictures and also compares every motion
 word at the rings. The reference model in `dv/model` covers transforms, quantization, intra preselection, motion
 search, mode decision with inter candidates, and RECON with inter CUs, and writes the expected files of both
@@ -73,8 +73,8 @@ connected in `jv_stream`:
 | --- | --- | --- |
 | `jv_stream_src` | LOAD | The stream build's source: `s_axis_*` intake, two-CTU-row store, above-line ring of three pairs, and LOAD into the same source slots as `jv_src` |
 
-Not built yet: the predictions that `jv_fme` serves to mode decision, inter candidates in `jv_md`, inter
-reconstruction in RECON, and the stream build `jv_stream`.
+Not built yet: the prediction service of mode decision, the ranking, evaluation and decision of inter
+candidates in `jv_md`, inter reconstruction in RECON, and the stream build `jv_stream`.
 
 ## Running the checks
 
@@ -121,8 +121,8 @@ slow corner for setup and fast corner for hold).
 | DECIDE busy cycles, worst CTU at budget 2,900 (`md`) | 3,000 | 2,733 |
 | RECON busy cycles, noise at QP 0 with every TU 4x4 (`rec`) | 3,000 (schedule 2,560) | 2,585 |
 | RECON busy cycles, noise at QP 0 with every TU 8x8, 10 bits (`rec`) | 3,000 (schedule 2,560) | 2,589 |
-| Busy cycles per stage in `jv_frame`, noise at QP 0, 8 bits (`top_intra`, run `worst_noise_8b_q0`) | 3,000 each | LOAD 230, SEARCH 1,759, DECIDE 2,877, RECON 1,981 |
-| Busy cycles per stage in `jv_frame`, noise at QP -12, 10 bits (`top_intra`, run `worst_noise_10b_qm12`) | 3,000 each | LOAD 430, SEARCH 1,759, DECIDE 2,876, RECON 2,587 |
+| Busy cycles per stage in `jv_frame`, noise at QP 0, 8 bits (`top_intra`, run `worst_noise_8b_q0`) | 3,000 each | LOAD 226, SEARCH 1,759, DECIDE 2,733, RECON 1,981 |
+| Busy cycles per stage in `jv_frame`, noise at QP -12, 10 bits (`top_intra`, run `worst_noise_10b_qm12`) | 3,000 each | LOAD 424, SEARCH 1,759, DECIDE 2,733, RECON 2,587 |
 | Largest RECON busy count in `jv_frame` over every run (`top_intra`, run `pan_8b_q0_two`) | 3,000 (schedule 2,560) | 2,593 |
 | Syntax beats of a noise CTU in `jv_frame` with a ready sink (`top_intra`, runs `worst_noise_*`) | one stage time | 1,163 beats in 2,013 cycles at QP 0, 8 bits; 1,615 beats in 2,600 cycles at QP -12, 10 bits |
 | Intra 4x4 TU, issue to reconstruction (`rec`) | 10 cycles | 10 cycles |
@@ -174,9 +174,10 @@ Each line is a feature not built yet, a missed target, a known failing test run 
 
 Features not built yet:
 
-- P pictures are still decided as intra. Inter candidates in `jv_md`, inter reconstruction in RECON and the
-  predictions that `jv_fme` serves to mode decision are not built, so `jv_md` decides every CU from its intra
-  candidates although the motion units search every CTU of a P picture. RECON holds window port 3 for each CTU
+- P pictures are still decided as intra. `jv_md` forms the merge and AMVP candidates of every CU and scores the
+  merge candidates on the prediction service, but does not rank, evaluate or decide them, and inter
+  reconstruction in RECON and the prediction service are not built. `jv_frame` builds `jv_md` with
+  `PRED_SERVICE` 0, so no merge candidate is scored there. RECON holds window port 3 for each CTU
   but does not read the window.
 - The predictions that `jv_fme` serves to mode decision need more window rows than port 2 delivers: three
   merge candidates and `mv_p` for every CU of a full CTU read 9,840 rows, 4,920 cycles of port 2 at two rows a
@@ -222,6 +223,11 @@ Missed targets:
   requires. Padding on the read side, from each line's length and the above-line ring, would remove it.
 
 Known failing runs:
+
+- `md`: the seven `p_*` runs (P pictures with motion: panned, unrelated and noise references, QP 0, -12 and 51,
+  cut CTUs, both budget ends, a clean CTU and a refresh-column CTU) expect the model's inter decisions, and
+  `jv_md` still decides every CU from its intra candidates. Their engine beats, words, rates and pass counts
+  differ from the first inter CU on.
 
 - `stream`: `ready_short_s22` and `ready_sof_s23` check `s_axis_tready` against the store-full rule and fail on
   the padding stalls above. Every slot they load matches the model.
