@@ -283,7 +283,7 @@ module jv_md_mvp (
     end
   end
 
-  // Neighbor locations A1, B1, B0, A0 and B2 of the CU
+  // Locate the neighbors A1, B1, B0, A0 and B2 of the CU
   wire [3:0] x4 = {walk_x8, 1'b0};
   wire [3:0] y4 = {walk_y8, 1'b0};
   wire [4:0] span4 = {walk_span, 1'b0};
@@ -387,7 +387,7 @@ module jv_md_mvp (
     end
   end
 
-  // Stage 1: neighbor vectors
+  // Stage 1: fetch the neighbor vectors
   reg [6:0]            s1_pu_reg;
   reg [7:0]            s1_place_reg;
   reg [`JV_DIM_W-1:0]  s1_x_reg;
@@ -424,7 +424,7 @@ module jv_md_mvp (
     s1_amvp_satd_reg  <= motion_satd_reg[own_pu];
   end
 
-  // Stage 2: pruned spatial merge list of three, padded with zero vectors, and the AMVP list
+  // Stage 2: prune the spatial merge list, pad it to three with zero vectors, and form the AMVP list
   wire [MV_W-1:0] mv_a1 = s1_mv_reg[0+:MV_W];
   wire [MV_W-1:0] mv_b1 = s1_mv_reg[MV_W+:MV_W];
   wire [MV_W-1:0] mv_b0 = s1_mv_reg[2*MV_W+:MV_W];
@@ -496,7 +496,7 @@ module jv_md_mvp (
     s2_mvp1_reg       <= mvp1;
   end
 
-  // Stage 3: allowed merge vectors, distinct from the earlier ones, and the bits of both predictors
+  // Stage 3: keep the allowed merge vectors that differ from earlier ones, and pick the cheaper predictor
   wire [MV_W-1:0] merge0 = s2_merge_reg[0+:MV_W];
   wire [MV_W-1:0] merge1 = s2_merge_reg[MV_W+:MV_W];
   wire [MV_W-1:0] merge2 = s2_merge_reg[2*MV_W+:MV_W];

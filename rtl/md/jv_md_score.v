@@ -50,8 +50,8 @@ module jv_md_score (
   localparam integer DEPTH = 4;
   localparam integer MV_W = `JV_MD_MV_W;
 
-  // Header terms of the CTU, rnd(lambda, R) = (lambda * R + 2^15) >> 16: merge with residual 5 and 6 bins,
-  // skip 2 and 3 bins
+  // Round the header terms of the CTU, rnd(lambda, R) = (lambda * R + 2^15) >> 16: merge with residual 5
+  // and 6 bins, skip 2 and 3 bins
   wire [25:0] satd_times5 = {3'd0, lambda_satd} * 26'd5;
   wire [25:0] satd_times6 = {3'd0, lambda_satd} * 26'd6;
   wire [30:0] sse_times2  = {1'b0, lambda_sse, 1'b0};
@@ -67,7 +67,7 @@ module jv_md_score (
     skip_term_reg[1]  <= sse_times3[30:16] + {14'd0, sse_times3[15]};
   end
 
-  // CU queue: requests go out from the issue entry, scores return to the oldest entry
+  // Queue the CUs: requests go out from the issue entry, scores return to the oldest entry
   reg [2:0]                pending_reg;
   reg [2:0]                fill_reg;
   reg [1:0]                head_reg;
@@ -113,7 +113,7 @@ module jv_md_score (
   assign pred_req_mvx   = issue_mv[`JV_PRED_MVX_W-1:0];
   assign pred_req_mvy   = issue_mv[MV_W/2+:`JV_PRED_MVY_W];
 
-  // Scores return to the oldest entry in the order of its existing candidates
+  // Pair each returning score with the oldest entry, in the order of its existing candidates
   reg  [2:0]  scored_reg;
   reg  [28:0] merge_cost_reg[0:2];
   reg  [39:0] skip_cost_reg[0:2];
@@ -167,7 +167,7 @@ module jv_md_score (
     end
   end
 
-  // Queue pointers
+  // Advance the queue pointers
   always @(posedge clk) begin
     if (!rst_n || flush || start) begin
       fill_reg    <= 3'd0;

@@ -323,7 +323,7 @@ module tb_md_pred #(
     end
   end
 
-  // Restart the service of a new CTU from empty queues
+  // Check that every CTU starts with empty queues
   always @(posedge clk) begin
     if (rst_n && !abort && ctu_start && (score_queue.size() > 0 || sample_queue.size() > 0 || complete.size() > 0))
       error($sformatf("CTU %0d starts with %0d score, %0d sample requests and %0d slots left", ctu,
