@@ -692,9 +692,9 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - Every candidate word against the model, edges and partial CTUs, abort and reset, busy cycles against the schedule
      - passed
    * - Mode decision
-     - ``md``: 15 runs
-     - Decision words, ``R_ctu``, pass counts and engine-A beats against the model, budgets 1,728 to 2,900, partial CTUs, abort and reset, busy cycles
-     - passed
+     - ``md``: 29 runs, 7 of them known failing
+     - Decision words, ``R_ctu``, pass counts and engine-A beats against the model, budgets 1,872 to 2,900, partial CTUs, abort and reset, busy cycles. On P pictures also every CU's merge and AMVP candidates, ``J_satd`` and ``J_skip``, with models of jv_fme's motion results and of the prediction service
+     - passed, 7 known failing (README)
    * - RECON
      - ``rec``: 25 runs
      - Reconstruction, records, side data, levels, CU events and busy cycles of the whole stage against the model,
@@ -717,7 +717,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - ``top_intra``: 23 runs; ``long_runs``: 1 run outside ``make test``
      - ``jv_frame`` intra pictures against the model: records, reconstruction, side data, done records, MD_PASSES
        and the completion registers, at 8 and 10 bits, slice QPs -12 to 51, a 56-line last row, a width of 200,
-       budget 1,728, noise with every packet within one stage time, AXI stress, a 10,000-cycle sink stall, AXI
+       budget 1,872, noise with every packet within one stage time, AXI stress, a 10,000-cycle sink stall, AXI
        errors, abort and reset under traffic. The three invariants are checked inside the run: each TU's
        neighbor availability against the units a decoder holds in z-order, each TU's reconstruction against
        the model as RECON writes it, and every stage's busy count against 3,000 and the schedule table. Rate
@@ -808,7 +808,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        level in ``top_intra/rc_on_8b_q30``, ``top_p/refresh_rc_8b_q30`` and ``top_p/abort_lag_rc_10b_q30``
      - passed, 1 known failing (README)
    * - Mode decision budget
-     - ``md`` runs at budget 1,728
+     - ``md`` runs at budget 1,872
      - Review case: pass 1 and the closing decision complete at the smallest legal budget, on partial CTUs down to
        8 samples
      - passed

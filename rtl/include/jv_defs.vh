@@ -35,7 +35,7 @@
 `define JV_STAGE_BOUND     3000
 `define JV_CYCLE_COUNT_W   16
 `define JV_MD_BUDGET_MAX   2900
-`define JV_MD_BUDGET_MIN   1728
+`define JV_MD_BUDGET_MIN   1872
 
 // Stage numbers
 `define JV_STAGE_LOAD      0
@@ -423,6 +423,7 @@
 `define JV_MD_WORD_NXN          41:18
 
 // Mode decision: final decision of a left 4-row unit and of an above 8-column entry
+`define JV_MD_MV_W              32
 `define JV_MD_LEFT_W            40
 `define JV_MD_LEFT_MODE         5:0
 `define JV_MD_LEFT_KIND         7:6

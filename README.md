@@ -48,7 +48,7 @@ units carry them:
 | `jv_ipre` | SEARCH | 35-mode intra preselection with the NxN phase and the intra-candidate ring |
 | `jv_ime` | SEARCH, REFINE | Decimated full search and full-pel refinement of all 85 partitions, with the coarse and integer-motion rings |
 | `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, and the chroma interpolation that mode decision will use |
-| `jv_md` | DECIDE | Mode decision from the intra candidates on transform engine A, with the decision ring |
+| `jv_md` | DECIDE | Mode decision from the intra candidates on transform engine A, with the decision ring, and the merge and AMVP candidates of P-picture CUs with their scores |
 | `jv_rec` | RECON | Exact intra and inter reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers and motion compensation from window port 3 |
 | `jv_rec_syntax`, `jv_rec_side`, `jv_rec_mv` | RECON | Syntax records, QpY per CU with the modular QP delta, exact merge and AMVP coding of inter CUs, deblocking side data with the vector rule |
 | `jv_recw` | RECON | Recon-out ring, reconstruction (ID 2) and side-data (ID 3) writes, done records |
@@ -59,8 +59,8 @@ units carry them:
 
 In a P picture the reference window fetches every column once per CTU row as the reference rows are reported,
 and `jv_ime` and `jv_fme` search every CTU into the integer-motion ring and the fractional-motion store. Mode
-decision does not read the motion results yet, so P pictures are still decided and coded as intra, with the
-header bits of a P picture. Each unit has its own testbench. `top_intra` compares every output of `jv_frame`
+decision reads the motion results and forms the merge and AMVP candidates of every CU, but does not rank or
+evaluate them yet, so P pictures are still decided and coded as intra, with the header bits of a P picture. Each unit has its own testbench. `top_intra` compares every output of `jv_frame`
 with the reference model on I pictures, and `top_p` does the same on P pictures and also compares every motion
 word at the rings. `top_p` also sweeps the column intra refresh across narrow pictures, holds every vector of a
 clean CTU against the clean edge, and runs the design-review cases of P pictures (abort, reset, AXI errors, a
@@ -75,8 +75,8 @@ connected in `jv_stream`:
 | --- | --- | --- |
 | `jv_stream_src` | LOAD | The stream build's source: `s_axis_*` intake, two-CTU-row store, above-line ring of three pairs, and LOAD into the same source slots as `jv_src` |
 
-Not built yet: the predictions that `jv_fme` serves to mode decision, inter candidates in `jv_md`, the inter
-syntax of RECON, and the stream build `jv_stream`.
+Not built yet: the connection of the prediction service `jv_pred` into `jv_frame`, the ranking, evaluation and
+decision of inter candidates in `jv_md`, and the stream build `jv_stream`.
 
 ## Running the checks
 
@@ -139,11 +139,11 @@ slow corner for setup and fast corner for hold).
 | LOAD busy cycles per CTU, frame build (`src`) | 3,000 | 230 at 8 bits, 430 at 10 bits for a full CTU; every CTU within its schedule figure plus 64 |
 | LOAD busy cycles of the 8x8 CTU of a 200x72 picture at 10 bits (`top_intra`, run `width200_10b_q37`) | schedule 44 | 44 |
 | SEARCH busy cycles, full CTU (`ipre`) | 3,000 (schedule 1,728) | 1,759 |
-| DECIDE busy cycles, worst CTU at budget 2,900 (`md`) | 3,000 | 2,877 |
+| DECIDE busy cycles, worst CTU at budget 2,900 (`md`) | 3,000 | 2,733 |
 | RECON busy cycles, noise at QP 0 with every TU 4x4 (`rec`) | 3,000 (schedule 2,560) | 2,585 |
 | RECON busy cycles, noise at QP 0 with every TU 8x8, 10 bits (`rec`) | 3,000 (schedule 2,560) | 2,589 |
-| Busy cycles per stage in `jv_frame`, noise at QP 0, 8 bits (`top_intra`, run `worst_noise_8b_q0`) | 3,000 each | LOAD 230, SEARCH 1,759, DECIDE 2,877, RECON 1,981 |
-| Busy cycles per stage in `jv_frame`, noise at QP -12, 10 bits (`top_intra`, run `worst_noise_10b_qm12`) | 3,000 each | LOAD 430, SEARCH 1,759, DECIDE 2,876, RECON 2,587 |
+| Busy cycles per stage in `jv_frame`, noise at QP 0, 8 bits (`top_intra`, run `worst_noise_8b_q0`) | 3,000 each | LOAD 226, SEARCH 1,759, DECIDE 2,733, RECON 1,981 |
+| Busy cycles per stage in `jv_frame`, noise at QP -12, 10 bits (`top_intra`, run `worst_noise_10b_qm12`) | 3,000 each | LOAD 424, SEARCH 1,759, DECIDE 2,733, RECON 2,587 |
 | Largest RECON busy count in `jv_frame` over every run (`top_intra`, run `pan_8b_q0_two`) | 3,000 (schedule 2,560) | 2,593 |
 | Syntax beats of a noise CTU in `jv_frame` with a ready sink (`top_intra`, runs `worst_noise_*`) | one stage time | 1,163 beats in 2,013 cycles at QP 0, 8 bits; 1,615 beats in 2,600 cycles at QP -12, 10 bits |
 | Intra 4x4 TU, issue to reconstruction (`rec`) | 10 cycles | 10 cycles |
@@ -198,10 +198,11 @@ Each line is a feature not built yet, a missed target, a known failing test run 
 
 Features not built yet:
 
-- P pictures are still decided as intra, so `jv_md` decides every CU from its intra candidates although the
-  motion units search every CTU of a P picture. RECON reconstructs and codes inter CUs in its own testbenches
-  (`make test T=rec`, runs `inter_*`, and `make test T=rec_syntax`, runs `ip_*`) and reads window port 3 in
-  `jv_frame`, where it receives no inter CU yet.
+- P pictures are still decided as intra. `jv_md` forms the merge and AMVP candidates of every CU and scores the
+  merge candidates on the prediction service, but does not rank, evaluate or decide them. `jv_frame` builds
+  `jv_md` with `PRED_SERVICE` 0, so no merge candidate is scored there. RECON reconstructs and codes inter CUs in
+  its own testbenches (`make test T=rec`, runs `inter_*`, and `make test T=rec_syntax`, runs `ip_*`) and reads
+  window port 3 in `jv_frame`, where it receives no inter CU yet.
 - The prediction service `jv_pred` passes its own testbench on four window lanes but is not connected in
   `jv_frame`. The window serves DECIDE on six lanes of two rows each, `jv_fme` reads its footprints on lanes 0, 2
   and 4, and `jv_frame` leaves lanes 1, 3 and 5 idle. The service's figures were measured on four lanes, not on
@@ -254,6 +255,11 @@ Known failing runs:
   read on the window lanes takes one more word when it starts on an odd window row and waits up to three cycles
   for the phase of its first word, which the pair reads at the start of a run make up for only on average.
   Every word it compares before the checker stops it matches the model.
+
+- `md`: the seven `p_*` runs (P pictures with motion: panned, unrelated and noise references, QP 0, -12 and 51,
+  cut CTUs, both budget ends, a clean CTU and a refresh-column CTU) expect the model's inter decisions, and
+  `jv_md` still decides every CU from its intra candidates. Their engine beats, words, rates and pass counts
+  differ from the first inter CU on.
 
 - `stream`: `ready_short_s22` and `ready_sof_s23` check `s_axis_tready` against the store-full rule and fail on
   the padding stalls above. Every slot they load matches the model.
