@@ -78,6 +78,12 @@ module jv_ctl #(
     input wire                  stream_err_line,
     input wire                  stream_err_sof,
 
+    // Geometry of the picture on the stream, and its first beat taken
+    input  wire                 stream_sof,
+    output wire [`JV_DIM_W-1:0] stream_width,
+    output wire [`JV_DIM_W-1:0] stream_height,
+    output wire                 stream_ten_bit,
+
     // CTU done records from RECON
     input  wire                       rec_done_valid,
     output wire                       rec_done_ready,
@@ -198,6 +204,7 @@ module jv_ctl #(
 
   wire [CMD_W-1:0] push_data;
   wire [CMD_W-1:0] head_data;
+  wire [CMD_W-1:0] next_data;
 
   // Control wires
   wire cmd_push;
@@ -239,6 +246,7 @@ module jv_ctl #(
     1'b0,
     s_apb_pprot,
     se_mon_tdata,
+    next_data,
     done_sent_data[`JV_DONE_DATA_W-1:`JV_DONE_ERROR],
     done_sent_data[`JV_DONE_ROW],
     done_sent_data[`JV_DONE_COL],
@@ -405,6 +413,7 @@ module jv_ctl #(
       .pop      (queue_pop),
       .clear    (queue_clear),
       .head_data(head_data),
+      .next_data(next_data),
       .level    (queue_level),
       .empty    (queue_empty),
       .full     (queue_full)
@@ -539,6 +548,30 @@ module jv_ctl #(
       .matched_pic  (rc_count_pic),
       .error        (bits_err)
   );
+
+  // Follow the picture on the stream, which may be the running one, the oldest queued command or the one after
+  localparam [1:0] STREAM_RUNNING = 2'd0;
+  localparam [1:0] STREAM_HEAD = 2'd1;
+  localparam [1:0] STREAM_NEXT = 2'd2;
+
+  reg [1:0] stream_lead_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || queue_clear) begin
+      stream_lead_reg <= STREAM_HEAD;
+    end else if (stream_sof && !queue_pop && stream_lead_reg != STREAM_NEXT) begin
+      stream_lead_reg <= stream_lead_reg + 2'd1;
+    end else if (queue_pop && !stream_sof && stream_lead_reg != STREAM_RUNNING) begin
+      stream_lead_reg <= stream_lead_reg - 2'd1;
+    end
+  end
+
+  assign stream_width   = stream_lead_reg == STREAM_RUNNING ? pic_width :
+      stream_lead_reg == STREAM_HEAD ? cmd_width : next_data[C_WIDTH+:DW];
+  assign stream_height  = stream_lead_reg == STREAM_RUNNING ? pic_height :
+      stream_lead_reg == STREAM_HEAD ? cmd_height : next_data[C_HEIGHT+:DW];
+  assign stream_ten_bit = stream_lead_reg == STREAM_RUNNING ? pic_ten_bit :
+      stream_lead_reg == STREAM_HEAD ? cmd_ten_bit : next_data[C_TEN_BIT];
 
   jv_ctl_refp u_refp (
       .clk         (clk),

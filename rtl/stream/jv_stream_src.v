@@ -55,7 +55,8 @@ module jv_stream_src #(
     output wire                         stat_valid,
     output wire [`JV_CYCLE_COUNT_W-1:0] stat_cycles,
 
-    // Stream faults: line of wrong length, early start of frame
+    // First beat of a picture taken, and the stream faults: line of wrong length, early start of frame
+    output wire picture_start,
     output wire err_line,
     output wire err_sof,
 
@@ -243,6 +244,7 @@ module jv_stream_src #(
       .half_state0   (half_state0),
       .half_state1   (half_state1),
       .fifo_count    (fifo_count),
+      .picture_start (picture_start),
       .err_line      (err_line),
       .err_sof       (err_sof)
   );

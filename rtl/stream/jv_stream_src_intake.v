@@ -54,6 +54,7 @@ module jv_stream_src_intake #(
     output wire [1:0] half_state0,
     output wire [1:0] half_state1,
     output wire [2:0] fifo_count,
+    output wire       picture_start,
     output wire       err_line,
     output wire       err_sof
 );
@@ -505,13 +506,14 @@ module jv_stream_src_intake #(
     end
   end
 
-  assign row_ready   = half_state_reg[load_half_reg] == HALF_FULL;
-  assign row_half    = load_half_reg;
-  assign row_width   = half_width_reg[load_half_reg];
-  assign half_state0 = half_state_reg[0];
-  assign half_state1 = half_state_reg[1];
-  assign fifo_count  = fifo_count_reg;
-  assign err_line    = short_line || long_line;
-  assign err_sof     = cut_mid_line || cut_at_line;
+  assign row_ready     = half_state_reg[load_half_reg] == HALF_FULL;
+  assign row_half      = load_half_reg;
+  assign row_width     = half_width_reg[load_half_reg];
+  assign half_state0   = half_state_reg[0];
+  assign half_state1   = half_state_reg[1];
+  assign fifo_count    = fifo_count_reg;
+  assign picture_start = axis_use && starting;
+  assign err_line      = short_line || long_line;
+  assign err_sof       = cut_mid_line || cut_at_line;
 
 endmodule

@@ -56,6 +56,7 @@ module tb_stream;
 
   logic stat_valid;
   logic [`JV_CYCLE_COUNT_W-1:0] stat_cycles;
+  logic picture_start;
   logic err_line;
   logic err_sof;
   logic aborting;
@@ -99,6 +100,7 @@ module tb_stream;
       .nb_data       (nb_data),
       .stat_valid    (stat_valid),
       .stat_cycles   (stat_cycles),
+      .picture_start (picture_start),
       .err_line      (err_line),
       .err_sof       (err_sof),
       .aborting      (aborting),
@@ -560,6 +562,8 @@ module tb_stream;
 
   int line_errors;
   int sof_errors;
+  int sof_beats;
+  int picture_starts;
   longint unsigned ready_low_cycles;
   longint unsigned ready_room_cycles;
   bit ready_check;
@@ -586,6 +590,8 @@ module tb_stream;
     if (rst_n) begin
       if (err_line) line_errors++;
       if (err_sof) sof_errors++;
+      if (s_axis_tvalid && s_axis_tready && source_tuser[0] && !aborting) sof_beats++;
+      if (picture_start) picture_starts++;
       if (!s_axis_tready) ready_low_cycles++;
       if (ready_check && !aborting && !s_axis_tready && !store_full) begin
         if (ready_room_cycles == 0) $display("s_axis_tready low with room in the store at cycle %0d", cycle);
@@ -748,6 +754,9 @@ module tb_stream;
     $display("source: %0d beats, %0d stall cycles, %0d cycles with s_axis_tready low, %0d row-end stalls",
              source.beats_sent, source.stall_cycles, ready_low_cycles, stalls);
     $display("errors: %0d line length, %0d early start", line_errors, sof_errors);
+    $display("picture starts: %0d reported for %0d start-of-frame beats taken", picture_starts, sof_beats);
+    if (picture_starts != sof_beats) fail($sformatf("%0d picture starts reported for %0d start-of-frame beats",
+                                                    picture_starts, sof_beats));
     if (ready_check) begin
       $display("ready: %0d cycles with s_axis_tready low while the store had room", ready_room_cycles);
       if (ready_room_cycles != 0) fail($sformatf("s_axis_tready low for %0d cycles with room in the store",
