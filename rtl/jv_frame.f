@@ -128,4 +128,5 @@ rtl/ctl/jv_ctl.v
 rtl/top/jv_stat_join.v
 rtl/top/jv_decide_sync.v
 rtl/top/jv_win_hold.v
+rtl/top/jv_core.v
 rtl/top/jv_frame.v

@@ -1,10 +1,10 @@
 // Top-level test environment
 `include "jv_defs.vh"
 
-// Hierarchy of the pipeline under the design instance, for the stage statistics and the RECON taps. A
-// build whose pipeline sits one level down sets it with +define+JV_TOP_CORE=dut.<instance>.
+// Hierarchy of the shared stages under the design instance, for the stage statistics and the RECON taps.
+// Both builds place them in jv_core, instance u_core.
 `ifndef JV_TOP_CORE
-`define JV_TOP_CORE dut
+`define JV_TOP_CORE dut.u_core
 `endif
 
 module jv_top_env;

@@ -155,4 +155,4 @@ module jv_frame_motion_chk (
 
 endmodule
 
-bind jv_frame jv_frame_motion_chk u_jv_frame_motion_chk (.*);
+bind jv_core jv_frame_motion_chk u_jv_frame_motion_chk (.*);
