@@ -30,6 +30,7 @@ module jv_axis_source
   int vblank_max;
   int gap_permille;
   int line_period;
+  int row_stall;
   bit junk;
   bit verbose;
 
@@ -67,6 +68,7 @@ module jv_axis_source
     vblank_max = jv_plusarg_int({NAME, "_vblank_max"}, 100);
     gap_permille = jv_plusarg_int({NAME, "_gap"}, 50);
     line_period = jv_plusarg_int({NAME, "_line_period"}, 0);
+    row_stall = jv_plusarg_int({NAME, "_row_stall"}, 0);
     junk = jv_plusarg_int({NAME, "_junk"}, 1) != 0;
     verbose = jv_plusarg_int({NAME, "_verbose"}, 0) != 0;
     fault_picture = jv_plusarg_int({NAME, "_fault_picture"}, -1);
@@ -251,6 +253,8 @@ module jv_axis_source
         if (cycle < line_start + longint'(line_period)) idle(int'(line_start + longint'(line_period) - cycle));
         else period_overruns++;
       end
+      // Hold the CbCr line that ends a CTU row, or the picture's last line
+      if (row_stall > 0 && (line % 96 == 95 || line == 3 * ((picture.height + 1) / 2) - 1)) idle(row_stall);
       line_start = cycle;
       entry.picture = number;
       entry.line = line;

@@ -442,9 +442,16 @@ module jv_top_env;
     .progress(progress)
   );
 
+`ifdef JV_TOP_STREAM
+  // A slow source delivers a whole CTU row before the first output of a picture
+  wire source_progress = s_axis_tvalid && s_axis_tready;
+`else
+  wire source_progress = 1'b0;
+`endif
+
   assign progress = !rst_n || (apb_progress && s_apb_psel && s_apb_penable) || (m_axi_rvalid && m_axi_rready) ||
                     (m_axi_bvalid && m_axi_bready) || (m_se_tvalid && m_se_tready) ||
-                    (m_done_tvalid && m_done_tready);
+                    (m_done_tvalid && m_done_tready) || source_progress;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;

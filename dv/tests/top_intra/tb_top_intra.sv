@@ -6,6 +6,14 @@ module tb_top_intra;
 
   localparam int RESET_CYCLES = 6;
   localparam int STAGE_FILL = 64;
+
+  // The stream build's LOAD figure is a bound, because a full CTU loads in 223 cycles of its 224
+`ifdef JV_TOP_STREAM
+  localparam bit STREAM_BUILD = 1'b1;
+`else
+  localparam bit STREAM_BUILD = 1'b0;
+`endif
+
   localparam int POLL_CYCLES = 400;
   localparam longint unsigned PICTURE_BASE = 64'h12_0000_0000;
   localparam longint unsigned PICTURE_STEP = 64'h100_0000;
@@ -466,7 +474,7 @@ module tb_top_intra;
       env.checks += 2;
       if (seen_max > `JV_STAGE_BOUND) fail($sformatf("STAGE_MAX%0d is %0d, above %0d", stage, seen_max,
                                                      `JV_STAGE_BOUND));
-      if (stage == `JV_STAGE_DECIDE || stage == `JV_STAGE_RECON) begin
+      if (stage == `JV_STAGE_DECIDE || stage == `JV_STAGE_RECON || (STREAM_BUILD && stage == `JV_STAGE_LOAD)) begin
         if (seen_last > last[stage] + STAGE_FILL || seen_last == 0) begin
           fail($sformatf("STAGE_LAST%0d (%s) %0d outside 1..%0d", stage, env.stage_name(stage), seen_last,
                          last[stage] + STAGE_FILL));

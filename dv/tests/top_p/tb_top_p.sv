@@ -5,6 +5,14 @@ module tb_top_p;
   import jv_tb_pkg::*;
 
   localparam int STAGE_FILL = 64;
+
+  // The stream build's LOAD figure is a bound, because a full CTU loads in 223 cycles of its 224
+`ifdef JV_TOP_STREAM
+  localparam bit STREAM_BUILD = 1'b1;
+`else
+  localparam bit STREAM_BUILD = 1'b0;
+`endif
+
   localparam int POLL_CYCLES = 400;
   localparam longint unsigned PICTURE_BASE = 64'h12_0000_0000;
   localparam longint unsigned PICTURE_STEP = 64'h100_0000;
@@ -665,7 +673,7 @@ module tb_top_p;
                                                      `JV_STAGE_BOUND));
       if (stage == `JV_STAGE_RECON) begin
         if (seen_last == 0 || seen_max == 0) fail("RECON reported no busy cycles");
-      end else if (stage == `JV_STAGE_DECIDE) begin
+      end else if (stage == `JV_STAGE_DECIDE || (STREAM_BUILD && stage == `JV_STAGE_LOAD)) begin
         if (seen_last > last[stage] + STAGE_FILL || seen_last == 0) begin
           fail($sformatf("STAGE_LAST%0d (%s) %0d outside 1..%0d", stage, env.stage_name(stage), seen_last,
                          last[stage] + STAGE_FILL));
