@@ -7,9 +7,10 @@ module tb_top_stream;
   localparam int MAX_PICTURES = 8;
   localparam int MAX_ROWS = `JV_MAX_HEIGHT / 64 + 1;
 
-  // Line time of 3840x2160 at 60 frames per second and 384 MHz, in cycles a luma line
+  // Line time of 3840x2160 at 60 frames per second and 384 MHz, in cycles a luma line, with 2,250 lines a frame
   localparam real UHD_LINE_CYCLES = 2844.0;
   localparam int UHD_COLUMNS = 60;
+  localparam int UHD_BLANK_LINES = 90;
 
   jv_top_env env ();
 
@@ -80,21 +81,28 @@ module tb_top_stream;
   end
 
   // Keep the 4K60 ratio of line time to CTU time at the test's width: three stream lines per two luma lines
+  function automatic real luma_line();
+    return UHD_LINE_CYCLES * real'(columns) / real'(UHD_COLUMNS);
+  endfunction
+
   function automatic int line_period();
-    real luma_line = UHD_LINE_CYCLES * real'(columns) / real'(UHD_COLUMNS);
-    return int'(luma_line * 2.0 / 3.0);
+    return int'(luma_line() * 2.0 / 3.0);
   endfunction
 
   task automatic feed();
     jv_picture picture;
-    if (jv_plusarg_int("uhd_timing", 0) != 0) begin
+    bit uhd_timing = jv_plusarg_int("uhd_timing", 0) != 0;
+    int vertical_blank = int'(real'(UHD_BLANK_LINES) * luma_line());
+    if (uhd_timing) begin
       env.source.set_line_period(line_period());
-      env.source.set_blanking(0, 0, jv_plusarg_int("axis_vblank_min", 20), jv_plusarg_int("axis_vblank_max", 100));
+      env.source.set_blanking(0, 0, 20, 100);
       env.source.set_gap(0);
-      $display("stream: 4K60 line timing, a stream line every %0d cycles", line_period());
+      $display("stream: 4K60 line timing, a stream line every %0d cycles and %0d cycles between pictures",
+               line_period(), vertical_blank);
     end
     wait (env.rst_n);
     foreach (frames[number]) begin
+      if (uhd_timing && number > 0) env.source.set_blanking(0, 0, vertical_blank, vertical_blank);
       picture = new(width, height, ten_bit);
       if (!picture.read_file("source.yuv", frames[number])) begin
         fail($sformatf("cannot read frame %0d of source.yuv", frames[number]));
