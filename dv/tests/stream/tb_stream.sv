@@ -569,9 +569,10 @@ module tb_stream;
   bit ready_check;
   bit reset_before;
 
-  // The store is full when the beat in hand opens a row and the next half or above-line pair is held
-  wire store_full = dut.u_intake.row_start && !dut.u_intake.row_open_reg
-                    && !(dut.u_intake.half_free && dut.pair_ready);
+  // The store is full when the beat in hand opens a CTU row, a start of frame included, and both halves are held
+  // by rows that are not yet loaded. A held start of frame opens a row even while the cut picture is padded.
+  wire opens_row = (dut.u_intake.row_start && !dut.u_intake.row_open_reg) || (s_axis_tvalid && source_tuser[0]);
+  wire store_full = opens_row && dut.u_intake.half_state_reg[0] != 2'd0 && dut.u_intake.half_state_reg[1] != 2'd0;
 
   longint unsigned reset_end;
   bit beat_after_reset;
