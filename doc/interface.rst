@@ -832,6 +832,12 @@ CbCr line carries Cb and Cr interleaved (Cb 0, Cr 0, Cb 1, ...), so every line h
 ``ceil(width / 4)`` beats. The samples of the last beat beyond the width are ignored. ``tuser[0]`` is set on the
 first beat of a picture and ``tlast`` on the last beat of every line.
 
+Pictures on the stream are paired with frame commands in order. The first picture after reset or after an abort
+belongs to the first command pushed after it, the second picture to the second command, and so on. A picture takes its width, height and bit depth from its
+own command, which must be in the queue or running when the picture's first beat arrives. A picture can start on
+the stream while the previous one is still in the pipeline, so it may belong to the oldest queued command or the
+one after it.
+
 A CTU row starts loading when the CbCr line that follows its last luma line has been completely received. A line
 shorter than the width is padded by repeating its last sample, and the samples beyond the width of a longer line
 are dropped; both set ERR_CAUSE[2]. A ``tuser[0]`` before the picture's last line sets ERR_CAUSE[3] and starts the

@@ -235,10 +235,20 @@ source slots and their ``jv_src_store`` are the same, so every consumer stage is
 client, and AXI ID 1 stays idle. In place of the frame build's ``pic_src_*`` inputs it takes ``s_axis_*`` and
 the geometry of the picture on the stream (``stream_width``, ``stream_height``, ``stream_ten_bit``), which it
 samples with the picture's first beat, and it reports stream faults on ``err_line`` and ``err_sof`` (one-cycle
-pulses for ERR_CAUSE[2] and ERR_CAUSE[3]). The top level ``jv_stream`` is ``jv_frame`` with this unit in place
-of ``jv_src`` and ``s_axis_*`` added. Because a picture's lines can arrive while the previous picture is still
-in the pipeline, ``jv_ctl`` must present the geometry of the picture on the stream, not that of the running
-picture, on these inputs.
+pulses for ERR_CAUSE[2] and ERR_CAUSE[3]).
+
+Both top levels instantiate ``jv_core``, which holds ``jv_ctl``, ``jv_axi`` and every stage after LOAD, and add
+their own source unit beside it: ``jv_frame`` adds ``jv_src`` on the AXI source port of ``jv_core``, and
+``jv_stream`` adds ``jv_stream_src`` and ``s_axis_*`` and ties that port off. The parameter ``STREAM_BUILD`` of
+``jv_core`` sets the build bit of the BUILD register.
+
+A picture's lines can arrive while the previous picture is still in the pipeline, so ``jv_ctl`` presents the
+geometry of the picture on the stream, not that of the running picture. It counts the pictures whose first beat
+``jv_stream_src`` has taken (``picture_start``) against the commands it has popped, and selects the running
+picture's geometry, the oldest queued command's or the next one's. The picture on the stream is never more than
+two commands ahead of the running picture, because every picture that has landed holds a row-store half until
+LOAD, which takes only the running picture, frees it. The count restarts at reset and at the end
+of an abort, when the queue is cleared.
 
 Reference window
 ----------------

@@ -44,6 +44,10 @@ The descriptor, slot, read-port, busy and abort ports are those of ``jv_src``. T
      - in, out, in, in, in
      - 1, 1, 64, 1, 1
      - Source lines in the order of the interface specification
+   * - ``picture_start``
+     - out
+     - 1
+     - Pulse: the first beat of a picture was taken, and the geometry inputs were sampled
    * - ``err_line``
      - out
      - 1
@@ -232,8 +236,9 @@ Run ``cut_kinds_s19`` loads CTUs of every width and height from 8 to 64 inside t
 checks each CTU's busy cycles against the LOAD figure. Runs ``early_sof_luma_s20`` and ``early_sof_first_s21``
 cut a picture after two luma lines and after one. The testbench checks that ``s_axis_tready`` is high in the
 first cycle after every reset, and in run ``reset_quick_s18`` the next picture's first beat is taken in the second
-cycle after the reset. With ``+ready_check=1`` it also counts the cycles in which ``s_axis_tready`` is low while
-the beat in hand does not open a row into a held half. Runs ``ready_short_s22`` and ``ready_sof_s23`` set it with
+cycle after the reset. With ``+ready_check=1`` it also counts the cycles in which ``s_axis_tready`` is low although
+the store is not full by the rule of the interface specification, that is, unless the beat in hand opens a CTU
+row (a held start of frame included) while both halves are held. Runs ``ready_short_s22`` and ``ready_sof_s23`` set it with
 a back-to-back source and a short line or an early start of frame, and are listed as known failing.
 ``dv/tests/stream/long_runs`` lists two 3840-wide pictures, of three rows at 10 bits and two rows at 8 bits, that
 ``make test`` does not read because of their length. You run them with ``make test-long T=stream``.
@@ -257,12 +262,54 @@ a back-to-back source and a short line or an early start of frame, and are liste
      - proof
      - pass, k-induction at depth 12
 
+Top level
+---------
+
+``jv_stream`` is ``jv_core`` with this unit as its LOAD stage, so every stage after LOAD, ``jv_ctl`` and
+``jv_axi`` are the frame build's. The geometry inputs come from ``jv_ctl``, which follows the picture on the
+stream with ``picture_start`` as described in the microarchitecture document (Stream build source), and the fault
+pulses go to ERR_CAUSE. The AXI source port of ``jv_core`` is tied off, so AXI ID 1 stays idle.
+
+``dv/tests/top_stream`` builds the shared top-level environment with ``JV_TOP_STREAM`` around ``jv_stream`` and
+runs the frame build's picture tests on it unchanged: ``+flow=intra`` the checks of ``top_intra`` and
+``+flow=p`` those of ``top_p``, so records, reconstruction, side data, done records and every stage's busy bound
+are compared with the reference model. The testbench streams each source frame of the plan once its command has
+been pushed, checks the geometry that ``jv_stream_src`` samples at every start of frame, and measures each CTU
+row's latency from the row's last input beat to the ``tlast`` of the row's last CTU packet. Runs with
+``+latency_check=1`` hold every row to (CTUs per row + 4) x 3,000 cycles, and ``+uhd_timing=1`` starts a stream
+line every 2,844 x 2 / 3 x (CTUs per row) / 60 cycles and leaves 90 luma line times between pictures, which
+keeps the 4K60 ratio of line time to CTU time at 384 MHz (2,250 lines a frame, 2,160 of them active).
+``dv/tests/top_stream/long_runs`` holds a 3840x176 picture on that timing, which you run with
+``make test-long T=top_stream``. The other runs cover a back-to-back source, a source that stalls 2,000 cycles
+before the CbCr line that ends each row, blanking, and a 10,000-cycle sink stall mid-row, with a back-to-back
+source and on the 4K60 timing.
+
+.. list-table:: Row latency
+   :header-rows: 1
+
+   * - Run (``make test T=top_stream``)
+     - Source
+     - Bound (cycles)
+     - Worst row (cycles)
+   * - ``uhd_timing_48_8b_q30``
+     - 4K60 line timing, 256x112 (48-line last row), two I pictures
+     - 24,000
+     - 15,314 (picture 0, row 0); 14,481 on a 48-line row
+   * - ``uhd_timing_p_10b_q30``
+     - 4K60 line timing, 256x112, an I and a P picture at 10 bits
+     - 24,000
+     - 18,388 (picture 1, row 0)
+   * - ``sink_stall_uhd_8b_q30`` (reported, not checked)
+     - 4K60 line timing, 256x112, a 10,000-cycle sink stall in CTU 5
+     - 24,000
+     - 20,748 (picture 1, row 1)
+
 Known limitations
 -----------------
 
 * ``s_axis_tready`` is low while a short line or a cut picture is padded, as listed under Intake, and not only
   while the store is full as the interface specification requires. Runs ``ready_short_s22`` (30 cycles) and
-  ``ready_sof_s23`` (11,265 cycles) fail on it.
+  ``ready_sof_s23`` (9,967 cycles) fail on it.
 * Synthesis has not been run.
 
 RAMs
