@@ -76,6 +76,11 @@ module tb_top_stream;
         fail($sformatf("picture on the stream takes %0dx%0d at %0d bits, its command gives %0dx%0d at %0d bits",
                        env.dut.stream_width, env.dut.stream_height, env.dut.stream_ten_bit ? 10 : 8, width,
                        height, ten_bit ? 10 : 8));
+
+        // Stop at once, because every later check would only follow from the wrong geometry
+        fork
+          env.finish();
+        join_none
       end
     end
   end
