@@ -39,8 +39,9 @@ says why.
        half is freed only when every CTU of its row is loaded.
      - Unit level: the ``stream`` runs ``sink_stall_s16`` and ``sink_stall_48_s17`` hold one CTU for 12,000
        cycles mid-row under a back-to-back source and compare every slot with the model, and ``make formal``
-       (``stream``) proves that no row half is written before LOAD frees it. The top-level case waits for the
-       stream build's top level ``jv_stream``, which is not built
+       (``stream``) proves that no row half is written before LOAD frees it. At the top level, ``top_stream``
+       runs ``back_to_back_10b_q22`` and ``sink_stall_10b_q30`` (a 10,000-cycle sink stall mid-row under a
+       back-to-back source) compare every output of ``jv_stream`` with the model
    * - The first 32x32 CU of a CTU is skip and the second carries the QP delta, so a decoder gives the skip CU
        the predicted QP, not the CTU's QP. Ten CTUs without residual while rate control steps down by 3 leave a
        delta of -30 at 8 bits, outside -26 to 25.
@@ -82,8 +83,11 @@ says why.
      - High: the latency target is missed on every 4K60 picture
      - Mode decision's budget scales with the CTU's valid 8x8 blocks and the other stages shrink with the CTU.
        The last row starts on the picture's last line.
-     - None yet, because the case needs the stream build's top level ``jv_stream``, which is not built. At unit
-       level the ``stream`` runs with 48-line last rows start the last row on the picture's last line
+     - ``top_stream/uhd_timing_48_8b_q30`` holds every row of two I pictures with a 48-line last row to
+       (CTUs per row + 4) x 3,000 cycles on the 4K60 line timing (``uhd_timing_p_10b_q30``, the same with a P
+       picture, is known failing on a jv_fme schedule figure of a 48-line CTU), and the long run
+       ``uhd_3840x176_8b_q30`` does the same for a 3840-wide picture. At unit level the ``stream`` runs with 48-line
+       last rows start the last row on the picture's last line
    * - SEARCH also reads the decimated window columns, so the four stages hold all nine column slots and each
        column is fetched only after RECON frees one. With 1.5 us of memory latency the pipeline falls below
        one CTU per 3,000 cycles while the busy-cycle assertions, which exclude AXI waits, still pass.
@@ -131,7 +135,8 @@ says why.
        picture's last row starts on the picture's last line.
      - Unit level: the ``stream`` run ``row_end_stall_s5`` stalls the source for 500 cycles before the CbCr line
        that ends each row and compares every slot with the model, and the proof and the checker show that LOAD
-       reads only a complete half. The top-level case waits for ``jv_stream``, which is not built
+       reads only a complete half. At the top level, ``top_stream/row_end_stall_8b_q37`` stalls the source for
+       2,000 cycles before each such line and compares every output with the model
    * - A low budget register, or a partial CTU whose scaled budget no longer covers the FME lead and the
        closing decision, stops mode decision inside pass 1, so some CUs have no evaluated option.
      - High: no defined decision for those CUs
@@ -149,8 +154,8 @@ says why.
      - The above-line buffer holds three luma and CbCr line pairs in a ring, and a pair is freed only when
        every CTU of the row below it has been loaded.
      - Unit level: ``sink_stall_s16`` and ``sink_stall_48_s17`` (as above), and ``make formal`` (``stream``)
-       proves that no above-line pair is written while held. The top-level case waits for ``jv_stream``, which
-       is not built
+       proves that no above-line pair is written while held. At the top level, ``top_stream`` runs
+       ``back_to_back_10b_q22`` and ``sink_stall_10b_q30`` compare every output of ``jv_stream`` with the model
    * - Rate control uses whatever bit counts have arrived when it chooses a CTU's QP, so the latency of the
        CABAC engine changes the chosen QPs and no untimed model can predict the output.
      - Medium: the output cannot be checked against the model

@@ -789,10 +789,12 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        stall mid-row and a 48-line last row
      - passed; ``long_runs`` passed by hand
    * - Stream build
-     - not yet written
-     - The review cases at the top level: the row-end stall, and a back-to-back source with a sink stall
-       mid-row on a 4K60 line timing with a 48-line last row, both compared with the model
-     - not yet run
+     - ``top_stream``: 8 runs, 1 more in ``long_runs``
+     - Every output of ``jv_stream`` against the model on I and P pictures, and the review cases at the top
+       level: the row latency of every row on the 4K60 line timing with a 48-line last row, a back-to-back
+       source, a 2,000-cycle row-end stall, blanking, and 10,000-cycle sink stalls mid-row
+     - passed, except ``uhd_timing_p_10b_q30`` (known failing, a jv_fme schedule figure); ``long_runs`` passed by
+       hand before the eight-bank window
    * - Reference progress
      - ``top_p``: runs ``late_rows_10b_q22_three``, ``ref_first_8b_q30`` and ``abort_8b_q30``
      - Review case: a filter-engine model that follows every row report with one for the next picture index,

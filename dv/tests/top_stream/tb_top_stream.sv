@@ -97,6 +97,7 @@ module tb_top_stream;
   task automatic feed();
     jv_picture picture;
     bit uhd_timing = jv_plusarg_int("uhd_timing", 0) != 0;
+    string flow = jv_plusarg_string("flow", "intra");
     int vertical_blank = int'(real'(UHD_BLANK_LINES) * luma_line());
     if (uhd_timing) begin
       env.source.set_line_period(line_period());
@@ -109,7 +110,14 @@ module tb_top_stream;
     foreach (frames[number]) begin
       if (uhd_timing && number > 0) env.source.set_blanking(0, 0, vertical_blank, vertical_blank);
       picture = new(width, height, ten_bit);
-      if (!picture.read_file("source.yuv", frames[number])) begin
+      if (flow == "p") begin
+        // Read the picture's own source file, which the P-picture generator writes for every picture
+        string path = $sformatf("pic%0d_source.yuv", number);
+        if (!picture.read_file(path, 0)) begin
+          fail($sformatf("cannot read %s", path));
+          return;
+        end
+      end else if (!picture.read_file("source.yuv", frames[number])) begin
         fail($sformatf("cannot read frame %0d of source.yuv", frames[number]));
         return;
       end

@@ -49,6 +49,7 @@ units carry them:
 | `jv_ime` | SEARCH, REFINE | Decimated full search and full-pel refinement of all 85 partitions, with the coarse and integer-motion rings |
 | `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, and the chroma interpolation that mode decision will use |
 | `jv_md` | DECIDE | Mode decision from the intra candidates on transform engine A, with the decision ring, and the merge and AMVP candidates of P-picture CUs with their scores |
+| `jv_pred` | DECIDE | Prediction service of mode decision: luma SATD and the SSE of each plane, or the prediction samples in two slots, for a CU and a quarter-sample vector, read on window lanes (built and tested on its own, not yet connected) |
 | `jv_rec` | RECON | Exact intra and inter reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers and motion compensation from window port 3 |
 | `jv_rec_syntax`, `jv_rec_side`, `jv_rec_mv` | RECON | Syntax records, QpY per CU with the modular QP delta, exact merge and AMVP coding of inter CUs, deblocking side data with the vector rule |
 | `jv_recw` | RECON | Recon-out ring, reconstruction (ID 2) and side-data (ID 3) writes, done records |
@@ -60,23 +61,30 @@ units carry them:
 In a P picture the reference window fetches every column once per CTU row as the reference rows are reported,
 and `jv_ime` and `jv_fme` search every CTU into the integer-motion ring and the fractional-motion store. Mode
 decision reads the motion results and forms the merge and AMVP candidates of every CU, but does not rank or
-evaluate them yet, so P pictures are still decided and coded as intra, with the header bits of a P picture. Each unit has its own testbench. `top_intra` compares every output of `jv_frame`
-with the reference model on I pictures, and `top_p` does the same on P pictures and also compares every motion
-word at the rings. `top_p` also sweeps the column intra refresh across narrow pictures, holds every vector of a
-clean CTU against the clean edge, and runs the design-review cases of P pictures (abort, reset, AXI errors, a
-sink stall, reference rows reported late and out of order, and P commands carried out as I). The reference model in `dv/model` covers transforms, quantization, intra preselection, motion
-search, mode decision with inter candidates, and RECON with inter CUs, and writes the expected files of both
-top-level tests. For `top_p` it is told to decide P pictures from intra candidates only, as `jv_md` does today.
+evaluate them yet, so P pictures are still decided and coded as intra, with the header bits of a P picture.
+RECON reconstructs and codes inter CUs exactly in its own testbenches and reads window port 3 in `jv_frame`.
 
-The stream source is built and passes its own testbench against the reference model, and waits to be
-connected in `jv_stream`:
+Each unit has its own testbench. `top_intra` compares every output of `jv_frame` with the reference model on I
+pictures, and `top_p` does the same on P pictures and also compares every motion word at the rings. `top_p` also
+sweeps the column intra refresh across narrow pictures, holds every vector of a clean CTU against the clean
+edge, and runs the design-review cases of P pictures (abort, reset, AXI errors, a sink stall, reference rows
+reported late and out of order, and P commands carried out as I). The reference model in `dv/model` covers
+transforms, quantization, intra preselection, motion search, mode decision with inter candidates, and RECON with
+inter CUs, and writes the expected files of the top-level tests. For the P pictures of the top-level tests it is
+told to decide from intra candidates only, as `jv_md` does today.
+
+The stream build `jv_stream` is built from the same `jv_core` as `jv_frame` (`jv_ctl`, `jv_axi` and every stage
+after LOAD), with this unit as its LOAD stage:
 
 | Unit | Stage | Contents |
 | --- | --- | --- |
 | `jv_stream_src` | LOAD | The stream build's source: `s_axis_*` intake, two-CTU-row store, above-line ring of three pairs, and LOAD into the same source slots as `jv_src` |
 
-Not built yet: the connection of the prediction service `jv_pred` into `jv_frame`, the ranking, evaluation and
-decision of inter candidates in `jv_md`, and the stream build `jv_stream`.
+`top_stream` runs the picture checks of `top_intra` and `top_p` on `jv_stream` with the source on `s_axis_*`,
+and measures the latency of every CTU row.
+
+Not built yet: the connection of the prediction service `jv_pred` into `jv_core`, and the ranking, evaluation
+and decision of inter candidates in `jv_md`.
 
 ## Running the checks
 
@@ -111,6 +119,7 @@ in `make test`:
 | `stream`: `uhd_10bit_s21`, `uhd_8bit_s22` | 3840-wide stream input | `stream/wide_s15` |
 | `top_intra`: `rc_on_10b_q22` | Rate control over two pictures of eight CTUs at 10 bits | `top_intra/rc_on_8b_q30` |
 | `top_p`: `lat576_8b_q30`, `lat576_reads32_8b_q30`, `lat_default_8b_q30` | Gap between done records over 42 CTUs | `period/intra_640_8b_q30`, `refc/period_576_s10` |
+| `top_stream`: `uhd_3840x176_8b_q30` | Row latency of a 3840-wide stream picture on the 4K60 line timing, with a 48-line last row | `top_stream/uhd_timing_48_8b_q30`, `top_stream/uhd_timing_p_10b_q30` |
 | `top_p`: `refresh_w1_wide_8b_q30` | Refresh column swept one column a picture across three CTU columns | `top_p/refresh_w1_8b_q30` (two columns) |
 | `period`: `lat_default_8b_q30`, `lat576_8b_q30`, `pan_lat576_8b_q30` | CTU period of P pictures at the default and at 576 cycles of read latency | `period/intra_640_8b_q30`, `refc/period_576_s10` |
 
@@ -159,7 +168,7 @@ slow corner for setup and fast corner for hold).
 | Reference reads per P picture, 3840x2160 and 1920x1080 at 8 and 10 bits (model test `test_read_ratio`) | under 2.6 times the reference | 2.547 and 2.501 |
 | Reference reads of `jv_refc` on a 1920x1080 picture at 10 bits (`refc`, run `fast_1080p_s9`) | under 2.6 times the reference | 2.501, equal to the model's bytes |
 | Largest window grant wait once the pipeline is full, 576-cycle read latency (`refc`, run `period_576_s10`) | | 2 cycles, RECON period 3,006 cycles for 3,000 of work |
-| Busy cycles per stage in `jv_frame` on P pictures, worst of every run (`top_p`) | 3,000 each | LOAD 430, SEARCH 1,759, REFINE 2,393, DECIDE 2,877, RECON 2,924 |
+| Busy cycles per stage in `jv_frame` on P pictures, worst of every run (`top_p`) | 3,000 each | LOAD 430, SEARCH 1,759, REFINE 2,406, DECIDE 2,733, RECON 2,597 |
 | Bits of each picture with rate control on, against its budget, with a sink that counts 32 bits a record (`top_intra`, runs `rc_on_8b_q30` and `rc_on_10b_q22`; counts from the reference model, which the records match) | PIC_BITS | 91,264 against 20,000 (6 CTUs); 109,824 and 108,672 against 30,000 (8 CTUs). These pictures are too short for the QP, which moves at most 2 a CTU and reacts after 3 CTUs, to reach the budget |
 | CTU period of `jv_frame` once the pipeline is full, I picture of ten CTUs a row: interval between CTUs at every stage boundary and mean interval of the done records (`period`, run `intra_640_8b_q30`) | 3,137 cycles | 2,874 to 2,878 at every boundary, done records 2,860 on average (single gaps 2,587 to 3,182) |
 | Integer-motion and fractional-motion words of every CTU in `jv_frame` against the model (`top_p`, every run) | equal | equal, 0 differing words |
@@ -171,6 +180,10 @@ slow corner for setup and fast corner for hold).
 | REFINE busy cycles of `jv_ime`, full and 56-line CTUs (`ime`) | 3,000 (schedule 2,376 + 64) | 2,406 |
 | DECIDE busy cycles of `jv_fme`, full, 56-line, 48-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792, 704 and 88, each + 64) | 1,430, 829, 755, 145 |
 | DECIDE busy cycles of `jv_fme`, 40x64, 40x48, 64x24, 24x32 and 16x16 CTUs (`fme`) | 3,000 (schedule 616, 418, 264, 132 and 44, each + 64) | 691, 536, 344, 230, 115 (known issue) |
+| Worst prediction request mix of a full CTU, three merge scores for each of the 85 CUs and then the pass 1 and pass 2 sample requests, on four lanes (`pred`, run `mix_s17`) | within DECIDE's 2,900 cycles beside `jv_fme` and the closing decision | 2,664 cycles from the first request to the last result |
+| CTU row latency of `jv_stream` on the 4K60 line timing, 256x112 with a 48-line last row, two I pictures (`top_stream`, run `uhd_timing_48_8b_q30`) | (CTUs per row + 4) x 3,000 = 24,000 cycles | 14,768 at most, 13,433 on the 48-line row |
+| The same with a 10,000-cycle sink stall in the second row (`top_stream`, run `sink_stall_uhd_8b_q30`) | 24,000 cycles | 20,089 |
+| CTU row latency of a 3840x176 stream picture on the 4K60 line timing (`make test-long T=top_stream`, run `uhd_3840x176_8b_q30`, taken before the mode-decision lead grew to 240 cycles and the window moved to eight banks) | 192,000 cycles | 175,845 at most, 166,131 on the 48-line row |
 
 Synthesis and pre-placement timing, one unit at a time (`make synth TOP=<unit>`, 2.6 ns, slow corner for setup
 and fast corner for hold; area includes macros):
@@ -180,15 +193,15 @@ and fast corner for hold; area includes macros):
 | `jv_ring` | 29 | 4 | 0 | +1645.7 | +20.1 |
 | `jv_axi` | 47,494 | 6,696 | 0 | +675.1 | +19.2 |
 | `jv_rc` (with rate control) | 11,301 | 2,202 | 3 | +744.8 | +4.5 |
-| `jv_src` | 283,325 | 89,810 | 192 | +432.1 | +19.2 |
+| `jv_src` (hierarchical mapping) | 331,805 | 95,228 | 192 | +171.7 | +19.2 |
 | `jv_rec_syntax` | 40,068 | 11,916 | 24 | +807.7 | +13.4 |
 | `jv_quant` | 138,553 | 16,954 | 0 | +734.6 | +19.2 |
 | `jv_x4` | 187,273 | 22,440 | 0 | +107.9 | +19.2 |
-| `jv_xfm` | 387,711 | 53,650 | 0 | +739.8 | +19.6 |
+| `jv_xfm` (hierarchical mapping) | 437,330 | 58,635 | 0 | +923.3 | +19.6 |
 | `jv_refc` | 568,916 | 253,552 | 130 | +386.6 | +19.5 |
 | `jv_ime` | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 |
 | `jv_recw` | 698,849 | 96,219 | 0 | +677.3 | +19.6 |
-| `jv_stream_src`, before LOAD shrank with cut CTUs | 327,564 | 585,169 | 366 | +24.2 | +19.2 |
+| `jv_stream_src` (hierarchical mapping) | 355,607 | 588,759 | 366 | +172.0 | +19.2 |
 | `jv_frame` before the stages after LOAD were connected | 27,772 | 3,825 | 0 | +870.0 | +19.6 |
 
 ## Known issues
@@ -209,21 +222,19 @@ Features not built yet:
   the three that the window leaves it.
 - `make synth` has not been run on the rebuilt `jv_refc`, so its figures below are those of the earlier window
   of ten slots in four row banks.
-- The stream build's top level `jv_stream` is not built. Its source `jv_stream_src` passes its own testbench
-  and proof. The top-level environment has a define that selects the stream build, not yet used.
 - `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
-- `make synth` has no figures yet for `jv_ipre`, `jv_md`, `jv_fme`, `jv_rec_core`, `jv_rec` and the connected
-  `jv_frame`. The synthesis of `jv_ipre` ran for 5,678 s and was killed by the out-of-memory handler at 10.7 GB
-  while a second synthesis and testbench builds shared the machine. `jv_fme`, after the rework that keeps three
-  units in flight, was refused by the flow's memory check (register arrays up to 12 x 2,560 bits); its arrays
-  are now packed vectors and generate-block registers, which a Yosys run of the flow's memory steps accepts, but
-  its synthesis has not been run since. `jv_md`,
-  `jv_rec_core`, `jv_rec` and `jv_frame` were not run to the end. The `jv_xfm` figures are those of engine A,
-  because engine B's direct 8x8 path (parameter `DIRECT_8X8`) is built only inside `jv_rec_core`, so that path
-  has not been timed. `jv_src` and `jv_stream_src` were not run again after their loads learned to read only the
-  inside of a cut CTU.
-- The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits) and the stream source's
-  3840-wide runs are outside `make test` and run by `make test-long`.
+- `make synth` has no figures yet for `jv_ipre`, `jv_md`, `jv_fme`, `jv_pred`, `jv_rec_core`, `jv_rec`,
+  `jv_stream` and the connected `jv_frame`. The hierarchical run of `jv_fme` was killed by the out-of-memory
+  handler after 3,211 s at 17.2 GB, in Yosys's technology mapping before ABC, and the flat run of `jv_ipre` was
+  killed at 10.7 GB after 5,678 s, both while testbench builds shared the machine. The run of `jv_pred` was
+  stopped by hand after about 25 minutes, in its coarse synthesis, to give the machine to the CI run. `jv_md`,
+  `jv_rec_core`, `jv_rec`, `jv_stream` and `jv_frame` have not been run. Hierarchical mapping (`HIER=1`) did not
+  shorten runs by a large factor, because ABC time goes to large modules that occur once. The `jv_xfm` figures
+  are those of engine A, so engine B's direct 8x8 path has not been timed, and the figures of `jv_refc`,
+  `jv_rec_syntax` and `jv_ime` predate their changes for the eight-bank window and inter coding.
+- The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits), the stream source's
+  3840-wide runs and the 3840x176 run of `top_stream` (about 50 CPU minutes) are outside `make test` and run by
+  `make test-long`.
 - The `top_p` and `period` long runs of 42 CTUs, `period/pan_lat576_8b_q30` and `top_intra/rc_on_10b_q22` are
   outside `make test` and run by `make test-long`. The 42-CTU runs were not run since both tests moved to the
   shared top-level build, and `period/pan_lat576_8b_q30` and `top_intra/rc_on_10b_q22` were moved unchanged
@@ -247,7 +258,8 @@ Missed targets:
   RECON never sends such a stream, because each component has one TU in flight. Engine A has no direct path.
 - `jv_stream_src` holds `s_axis_tready` low while it pads a short line (one cycle a missing beat) or the rest of
   a picture cut by an early start of frame, not only while the row store is full as the interface specification
-  requires. Padding on the read side, from each line's length and the above-line ring, would remove it.
+  requires. A fill engine that writes the padding beside the stream in groups of eight words, to the banks that
+  the intake does not use, would remove it.
 
 Known failing runs:
 
@@ -261,6 +273,11 @@ Known failing runs:
   `jv_md` still decides every CU from its intra candidates. Their engine beats, words, rates and pass counts
   differ from the first inter CU on.
 
+- `top_stream`: `uhd_timing_p_10b_q30` (I then P picture of 256x112 at 10 bits on the 4K60 line timing) stops at
+  the jv_fme checker's schedule assertion on a 48-line CTU of the P picture, 779 busy cycles against the figure
+  704 + 64 = 768, the narrow and short CTU miss of `jv_fme` above. The I picture and the first row of the P
+  picture match the model and meet the row latency bound (17,748 cycles at most). `p_flow_8b_q30` runs P
+  pictures on the stream with CTU rows of 64 lines.
 - `stream`: `ready_short_s22` and `ready_sof_s23` check `s_axis_tready` against the store-full rule and fail on
   the padding stalls above. Every slot they load matches the model.
 - `fme`: `narrow40_s16`, `narrow40x48_s20`, `short24_s17`, `small24_s18` and `tiny16_s19` exceed the jv_fme
@@ -276,7 +293,8 @@ Known failing runs:
   between two done records is DECIDE's interval plus the difference of two RECON counts. The `period` test
   checks the interval at each stage boundary and the mean interval of the done records instead, and its long
   runs meet both on this clip (mean done interval 2,886 and 2,887 cycles). These figures were taken with inputs
-  from the reference model as it was before its inter reconstruction, and have not been taken again since.
+  from the reference model as it was before its inter reconstruction, and before the mode-decision lead grew
+  to 240 cycles and the window moved to eight banks, and have not been taken again since.
 - `top_p` `long_runs`, `lat576_reads32_8b_q30`: with 576 cycles of read latency and a memory that accepts only 32
   outstanding reads, the window columns arrive too slowly, and the gap between done records reaches 9,461 cycles
   with a window grant wait of 8,134 cycles, against 3,137 cycles (one CTU time of 4K60 at 384 MHz). The stages
