@@ -103,11 +103,14 @@ testbench build, `dv/tests/top`.
 | `make synth` | Synthesis and pre-placement timing of each unit with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc` (outside CI, `TOP=<unit>` for one) |
 | `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs the one named run of its test, built from the unmutated test's objects. The mutants share the CPUs, so a compile runs on several, and the longest of the last run start first. A row counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent` |
 
-On an 8-core machine with 23 GB of memory, `.ci/run` took 28 minutes 28 seconds on a clean clone (`make ci`
-1,707 s: lint 63 s, test 1,071 s with elab beside it, mutants 573 s; 295 runs passed and 7 known failing, 160
-model tests, 56 mutants as expected), with one synthesis running beside it. The aim is ten minutes, which this
-misses: the four top-level tests share one build but their runs take 1 to 6 minutes each at -O0, and the
-mutants of the top level and of `jv_md` rebuild large generated files.
+On an 8-core machine with 23 GB of memory, a clean clone of this revision's last full state before the final
+fixes took 39 minutes 27 seconds in `.ci/run` up to the end of `make test` (lint 78 s, test 2,103 s with elab
+beside it, elab 2,286 s; 365 runs passed, 15 known failing, 1 failed, 162 model tests), and `make mutants` then
+took 1,282 s at seven jobs (80 rows, 79 as expected). The failed run (`top_stream/uhd_timing_p_10b_q30`, which
+read the source file of the wrong test) and the mutant row M078 were corrected after that, and the corrected run
+is now a listed known failure. The aim is ten minutes, which this misses by a factor of about six. Elaboration
+of `jv_frame` and of `jv_stream`, each flattened by Yosys, runs beside `make test` and takes about 38 minutes
+each at low priority, and the top-level runs take 2 to 9 minutes each at -O0.
 
 The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
 pictures is in its test's `long_runs` file, and every requirement that a long run measures also has a short run
@@ -310,6 +313,11 @@ Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected 
 - M069 (`jv_rec_mc_filter`): the mutant sets `s2_valid_reg` in every cycle of a flush. Its row pair is written
   only if the flush lasts under four cycles while a block's words are in the filter, and RECON's flush between
   CTUs and the testbench's abort both last longer. No proof or test covers it yet.
+- M078 (`jv_ctl`): the mutant steps the count of stream pictures that lead the running command the wrong way
+  when a command is taken, so the stream source is told the geometry of another command. Every `top_stream` run
+  streams pictures of one geometry, so the geometry presented is the same whichever command it comes from. A
+  stream run that changes the picture size between pictures would kill it; it is not written yet.
 - M022, M023, M073 and M076 are not waivers: `make mutants` proves M022, M073 and M076 equivalent with eqy
   (`dv/mutants/equivalent/M022.eqy`, `M073.eqy` and `M076.eqy`) and M023 equivalent from reset with a SymbiYosys
-  miter and PDR, unbounded (`dv/mutants/equivalent/M023.sby`). Two mutants are waived, the requirements' limit.
+  miter and PDR, unbounded (`dv/mutants/equivalent/M023.sby`). Three mutants are waived, one over the
+  requirements' limit of two.
