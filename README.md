@@ -47,7 +47,7 @@ units carry them:
 | `jv_src` | LOAD | Source CTUs over AXI4 (ID 1) into six source slots, with neighbor lines and decimated luma |
 | `jv_ipre` | SEARCH | 35-mode intra preselection with the NxN phase and the intra-candidate ring |
 | `jv_ime` | SEARCH, REFINE | Decimated full search and full-pel refinement of all 85 partitions, with the coarse and integer-motion rings |
-| `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, and the chroma interpolation that mode decision will use |
+| `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, from footprints read on window lanes 0, 2 and 4 |
 | `jv_md` | DECIDE | Mode decision from the intra candidates on transform engine A, with the decision ring, and the merge and AMVP candidates of P-picture CUs with their scores |
 | `jv_pred` | DECIDE | Prediction service of mode decision: luma SATD and the SSE of each plane, or the prediction samples in two slots, for a CU and a quarter-sample vector, read on window lanes (built and tested on its own, not yet connected) |
 | `jv_rec` | RECON | Exact intra and inter reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers and motion compensation from window port 3 |
@@ -89,8 +89,8 @@ and decision of inter candidates in `jv_md`.
 ## Running the checks
 
 The test command is `make ci`, which runs `make lint`, then `make test` with `make elab` beside it at low
-priority, then `make mutants`, and prints the wall time and CPU seconds of each. The top-level tests share one
-testbench build, `dv/tests/top`.
+priority, then `make mutants`, and prints the wall time and CPU seconds of each. The top-level tests of the frame
+build share one testbench build, `dv/tests/top`, and `top_stream` has its own.
 `.ci/run` installs what the checks use (ffmpeg from Debian, NumPy and SciPy from PyPI) and then runs `make ci`.
 
 | Target | What it runs |
