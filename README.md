@@ -103,14 +103,11 @@ build share one testbench build, `dv/tests/top`, and `top_stream` has its own.
 | `make synth` | Synthesis and pre-placement timing of each unit with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc` (outside CI, `TOP=<unit>` for one) |
 | `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs the one named run of its test, built from the unmutated test's objects. The mutants share the CPUs, so a compile runs on several, and the longest of the last run start first. A row counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent` |
 
-On an 8-core machine with 23 GB of memory, a clean clone of this revision's last full state before the final
-fixes took 39 minutes 27 seconds in `.ci/run` up to the end of `make test` (lint 78 s, test 2,103 s with elab
-beside it, elab 2,286 s; 365 runs passed, 15 known failing, 1 failed, 162 model tests), and `make mutants` then
-took 1,282 s at seven jobs (80 rows, 79 as expected). The failed run (`top_stream/uhd_timing_p_10b_q30`, which
-read the source file of the wrong test) and the mutant row M078 were corrected after that, and the corrected run
-is now a listed known failure. The aim is ten minutes, which this misses by a factor of about six. Elaboration
-of `jv_frame` and of `jv_stream`, each flattened by Yosys, runs beside `make test` and takes about 38 minutes
-each at low priority, and the top-level runs take 2 to 9 minutes each at -O0.
+On an 8-core machine with 23 GB of memory, `.ci/run` took 48 minutes 49 seconds on a clean clone (`make ci`
+2,927 s: lint 83 s, test 1,827 s with elab beside it, elab 1,900 s, mutants 944 s; 366 runs passed and 16 known
+failing, 162 model tests, 80 mutants as expected). The aim is ten minutes, which this misses by a factor of
+about five. Elaboration of `jv_frame` and of `jv_stream`, each flattened by Yosys, runs beside `make test` and
+sets its end, and the top-level runs take 2 to 9 minutes each at -O0.
 
 The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
 pictures is in its test's `long_runs` file, and every requirement that a long run measures also has a short run
