@@ -392,9 +392,10 @@ sample, every record in order, the side data, and, at the interface of the core,
 every CU event. It also checks the busy count of every CTU. During an abort the sink keeps taking records and
 drops them, as the packer does. The checker ``jv_rec_chk`` asserts the handshakes, the ownership of the
 recon-out slot and the level bank, one TU per component in flight, a valid prediction code in every CU event,
-window reads only under the grant, in the phase of reader 1 and within the rows of the plane, and that no
-queue without backpressure overflows. The checkers of ``jv_xfm``, ``jv_tpm``, ``jv_quant``, ``jv_x4``, ``jv_busy``
-and ``jv_rec_syntax`` are bound as well.
+window reads only under the grant, in the phase of reader 1 and within the rows of the plane, interpolated
+rows written only into a block bank that a block holds, and that no queue without backpressure overflows. The
+checkers of ``jv_xfm``, ``jv_tpm``, ``jv_quant``, ``jv_x4``, ``jv_busy`` and ``jv_rec_syntax`` are bound as
+well.
 
 The runs named ``inter_*`` code P pictures. ``gen.py`` makes a reference picture and gives it to the model
 (``PictureState`` with its reference), and either draws random skip, merge and AMVP decisions with allowed
@@ -425,6 +426,11 @@ the syntax side does not code inter CUs yet. They wait until the syntax side is 
      - A panned picture decided by the mode-decision model with its motion search
    * - ``inter_abort_10``
      - Abort while the window is held
+   * - ``inter_abort_short_8``
+     - Abort in the cycle in which the first luma block of CTU 1 reads its last word. The abort is held only
+       until RECON reports ``idle``, as ``jv_ctl`` holds it, and CTU 0 is offered again in the first cycle
+       after it, so the core is flushed for four cycles while the block's words are in the interpolation
+       pipeline. The run fails if the flush is longer or the last word was not read in the abort's first cycle
 
 .. list-table:: Results of ``make test T=rec``
    :header-rows: 1

@@ -36,6 +36,9 @@ module jv_rec_chk (
     input logic [2:0]  win_phase,
 
     // Internal events
+    input logic        mc_write,
+    input logic        mc_write_bank,
+    input logic [1:0]  mc_bank_busy,
     input logic        issue_valid,
     input logic [1:0]  issue_comp,
     input logic [2:0]  chain_free,
@@ -146,6 +149,11 @@ module jv_rec_chk (
   assert property (win_rd_en |-> win_rd_word <= (win_rd_plane ? 7'd40 : 7'd82))
   else $error("jv_rec_chk: window word %0d beyond the plane", win_rd_word);
 
+  // Interpolated rows go only into a bank that a block holds
+  a_mc_bank :
+  assert property (mc_write |-> mc_bank_busy[mc_write_bank])
+  else $error("jv_rec_chk: interpolated rows written into free block bank %0d", mc_write_bank);
+
   // One TU per component in flight, so the neighbors of the next TU are final
   a_chain :
   assert property (issue_valid |-> chain_free[issue_comp])
@@ -229,6 +237,9 @@ bind jv_rec_core jv_rec_chk u_jv_rec_chk (
     .win_rd_plane    (win_rd_plane),
     .win_rd_word     (win_rd_word),
     .win_phase       (win_phase),
+    .mc_write        (u_mc.filter_valid),
+    .mc_write_bank   (u_mc.filter_bank),
+    .mc_bank_busy    (u_mc.u_buf.busy_reg),
     .issue_valid     (issue_valid),
     .issue_comp      (issue_comp),
     .chain_free      (chain_free),

@@ -246,6 +246,7 @@ module tb_rec;
   int ro_hold;
   int gap;
   int abort_at;
+  int abort_short;
   int reset_at;
   int limit;
   int max4x4;
@@ -427,6 +428,44 @@ module tb_rec;
     int n;
     int px;
     int py;
+
+    // Answer reads before an abort frees the slots, because the core can still read in the abort's first cycle
+
+    // Decision words, two cycles of latency
+    word = 'x;
+    if (dec_rd_en && rst_n) begin
+      if (dec_owner[dec_rd_slot] < 0) begin
+        port_errors++;
+        $display("ERROR cycle %0d: decision read of free slot %0d", cycle, dec_rd_slot);
+      end else begin
+        word = words[dec_owner[dec_rd_slot]*64+dec_rd_block];
+      end
+    end
+    dec_pipe[0] <= word;
+    dec_pipe[1] <= dec_pipe[0];
+
+    // Source blocks, two cycles of latency, picture edges repeated
+    block = 'x;
+    if (src_rd_en && rst_n) begin
+      n = src_owner[src_rd_slot];
+      if (n < 0 || src_rd_plane > 2) begin
+        port_errors++;
+        $display("ERROR cycle %0d: source read of slot %0d plane %0d", cycle, src_rd_slot, src_rd_plane);
+      end else begin
+        for (int y = 0; y < 8; y++) begin
+          for (int x = 0; x < 8; x++) begin
+            px = (n % cols) * (src_rd_plane == 0 ? 64 : 32) + 8 * src_rd_block_x + x;
+            py = (n / cols) * (src_rd_plane == 0 ? 64 : 32) + 8 * src_rd_block_y + y;
+            if (px >= plane_width(src_rd_plane)) px = plane_width(src_rd_plane) - 1;
+            if (py >= plane_height(src_rd_plane)) py = plane_height(src_rd_plane) - 1;
+            block[10*(8*y+x)+:10] = source[src_rd_plane][py*plane_width(src_rd_plane)+px];
+          end
+        end
+      end
+    end
+    src_pipe[0] <= block;
+    src_pipe[1] <= src_pipe[0];
+
     if (clear_models || !rst_n || abort) begin
       for (int s = 0; s < 2; s++) dec_owner[s] = -1;
       for (int s = 0; s < 6; s++) src_owner[s] = -1;
@@ -436,6 +475,16 @@ module tb_rec;
       offer_wait = 0;
       in_valid <= 1'b0;
       if (clear_errors) port_errors = 0;
+
+      // Offer the first CTU again in the cycle in which a short abort ends
+      if (abort_short != 0 && abort && idle && rst_n) begin
+        dec_owner[0] = 0;
+        src_owner[0] = 0;
+        in_valid <= 1'b1;
+        in_desc <= descriptor(0);
+        in_src_slot <= 3'd0;
+        in_dec_slot <= 1'b0;
+      end
     end else begin
       // Offer the next CTU once its slots are free
       if (in_valid && in_ready) begin
@@ -474,40 +523,6 @@ module tb_rec;
       end
     end
 
-    // Decision words, two cycles of latency
-    word = 'x;
-    if (dec_rd_en && rst_n) begin
-      if (dec_owner[dec_rd_slot] < 0) begin
-        port_errors++;
-        $display("ERROR cycle %0d: decision read of free slot %0d", cycle, dec_rd_slot);
-      end else begin
-        word = words[dec_owner[dec_rd_slot]*64+dec_rd_block];
-      end
-    end
-    dec_pipe[0] <= word;
-    dec_pipe[1] <= dec_pipe[0];
-
-    // Source blocks, two cycles of latency, picture edges repeated
-    block = 'x;
-    if (src_rd_en && rst_n) begin
-      n = src_owner[src_rd_slot];
-      if (n < 0 || src_rd_plane > 2) begin
-        port_errors++;
-        $display("ERROR cycle %0d: source read of slot %0d plane %0d", cycle, src_rd_slot, src_rd_plane);
-      end else begin
-        for (int y = 0; y < 8; y++) begin
-          for (int x = 0; x < 8; x++) begin
-            px = (n % cols) * (src_rd_plane == 0 ? 64 : 32) + 8 * src_rd_block_x + x;
-            py = (n / cols) * (src_rd_plane == 0 ? 64 : 32) + 8 * src_rd_block_y + y;
-            if (px >= plane_width(src_rd_plane)) px = plane_width(src_rd_plane) - 1;
-            if (py >= plane_height(src_rd_plane)) py = plane_height(src_rd_plane) - 1;
-            block[10*(8*y+x)+:10] = source[src_rd_plane][py*plane_width(src_rd_plane)+px];
-          end
-        end
-      end
-    end
-    src_pipe[0] <= block;
-    src_pipe[1] <= src_pipe[0];
   end
 
   assign dec_rd_data = dec_pipe[1];
@@ -986,6 +1001,52 @@ module tb_rec;
     end
   end
 
+  // Short abort on the last word of the first luma block of a CTU
+  wire mc_last_next = dut.u_core.u_mc.issue && !dut.u_core.u_mc.block_chroma_reg
+      && dut.u_core.u_mc.cu_reg == 9'd0 && dut.u_core.u_mc.part_reg == 2'd0
+      && dut.u_core.u_mc.index_reg == dut.u_core.u_mc.word_count_reg - 5'd2;
+  logic short_done;
+  logic [1:0] short_state;
+  int short_flush;
+  logic short_last;
+
+  // Measure the flush of the short abort and whether the block's last word was read in its first cycle
+  always @(posedge clk) begin
+    if (abort_short == 0 || (!rst_n && short_state != 2'd2)) begin
+      short_state <= 2'd0;
+      short_flush <= 0;
+      short_last <= 1'b0;
+    end else if (short_state == 2'd0 && abort) begin
+      short_state <= 2'd1;
+      short_flush <= 1;
+      short_last <= dut.u_core.u_mc.issue_last;
+    end else if (short_state == 2'd1 && dut.u_core.flush) begin
+      short_flush <= short_flush + 1;
+    end else if (short_state == 2'd1) begin
+      short_state <= 2'd2;
+      $display("tb_rec: the short abort flushed RECON for %0d cycles, last word of the block %0s in its first cycle",
+               short_flush, short_last ? "read" : "not read");
+    end
+  end
+
+  // Abort as the block's last word is read, hold it only until RECON is idle and offer the first CTU at once
+  task automatic short_abort();
+    $display("tb_rec: short abort at cycle %0d after %0d CTUs, in the last word of the first block", cycle + 1,
+             committed);
+    abort <= 1'b1;
+    clear_models <= 1'b1;
+    short_done = 1'b1;
+    @(posedge clk);
+    do @(posedge clk); while (!idle && cycle - last_progress < PROGRESS_LIMIT);
+    if (!idle) begin
+      $display("TEST FAILED: not idle %0d cycles after the abort", PROGRESS_LIMIT);
+      $fatal(1, "watchdog");
+    end
+    abort <= 1'b0;
+    clear_models <= 1'b0;
+    $display("tb_rec: idle at cycle %0d, picture restarts", cycle);
+  endtask
+
   // Main sequence
   task automatic restart_picture();
     clear_models <= 1'b1;
@@ -1003,6 +1064,7 @@ module tb_rec;
     if (!$value$plusargs("ro_hold=%d", ro_hold)) ro_hold = 0;
     if (!$value$plusargs("gap=%d", gap)) gap = 0;
     if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 0;
+    if (!$value$plusargs("abort_short=%d", abort_short)) abort_short = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("limit=%d", limit)) limit = 2000000;
     if (!$value$plusargs("max4x4=%d", max4x4)) max4x4 = 0;
@@ -1024,6 +1086,7 @@ module tb_rec;
     pic_qp = slice_qp;
     cycle = 0;
     abort = 1'b0;
+    short_done = 1'b0;
     clear_models = 1'b0;
     clear_errors = 1'b1;
     rst_n = 1'b0;
@@ -1035,7 +1098,10 @@ module tb_rec;
     // Run the picture; an abort or a reset part way restarts it from its first CTU
     forever begin
       @(posedge clk);
-      if (abort_at > 0 && cycle == abort_at) begin
+      if (abort_short != 0 && abort_at > 0 && cycle >= abort_at && !short_done && mc_last_next) begin
+        short_abort();
+      end
+      if (abort_short == 0 && abort_at > 0 && cycle == abort_at) begin
         $display("tb_rec: abort at cycle %0d after %0d CTUs", cycle, committed);
         abort <= 1'b1;
         @(posedge clk);
@@ -1085,6 +1151,10 @@ module tb_rec;
     if (!idle) begin
       errors++;
       $display("ERROR: not idle after the last CTU (core %0d, syntax %0d)", dut.core_idle, dut.syntax_idle);
+    end
+    if (abort_short != 0 && !(short_state == 2'd2 && short_last && short_flush <= 4)) begin
+      errors++;
+      $display("ERROR: no flush of at most 4 cycles with the last word of a block in the filter");
     end
     if (stat_count != ctus) begin
       errors++;
