@@ -96,7 +96,8 @@ Intra chroma uses the mode of PU 0. Every TU list is in z-order, and the cbf bit
 order. Merge and AMVP CUs use the same two rows with the decided TU split, and every inter TU takes the DCT,
 4x4 luma included. A skip CU also runs through these TUs (see Inter prediction), so its CU event carries
 cbf bits that are all zero and its level positions are written with zeros. The CU event also carries the
-vector and the merge index of the decision word (``cu_mv_x``, ``cu_mv_y``, ``cu_merge_idx``).
+vector of the decision word (``cu_mv_x``, ``cu_mv_y``). The merge index of the decision word is not read,
+because it indexes mode decision's estimated list, and the syntax side finds the index in the exact list.
 
 Chains and job issue
 ~~~~~~~~~~~~~~~~~~~~
@@ -326,9 +327,9 @@ The core has the ports of ``jv_rec`` that are not driven by the syntax side, and
    * - ``side_done``
      - in
      - The side data of the CTU is written. Taken as a pulse at any time after the start event
-   * - ``cu_mv_x``, ``cu_mv_y``, ``cu_merge_idx``
+   * - ``cu_mv_x``, ``cu_mv_y``
      - out
-     - Vector (16 bits each, signed) and merge index (2 bits) of the CU's decision word, with the CU event
+     - Vector (16 bits each, signed) of the CU's decision word, with the CU event
 
 .. list-table:: Other ports of the core
    :header-rows: 1
@@ -402,9 +403,8 @@ The runs named ``inter_*`` code P pictures. ``gen.py`` makes a reference picture
 vectors or takes the decisions of the mode-decision model after its motion search. A window model in the
 testbench grants port 3 after a random delay, checks that requests follow the CTUs in raster order, and
 answers each read from the padded reference two cycles later, checking the grant, the column range
-``n - 2`` to ``n + 2``, the word range and the phase rule. These runs compare the reconstruction, the levels
-and the CU events, vectors and merge indices included, but not the syntax records and the side data, because
-the syntax side does not code inter CUs yet. They wait until the syntax side is idle after the last CTU.
+``n - 2`` to ``n + 2``, the word range and the phase rule. These runs compare the reconstruction, the levels,
+the CU events with their vectors, the syntax records and the side data.
 
 .. list-table:: P-picture runs
    :header-rows: 1
@@ -513,9 +513,6 @@ The inter figures are set by the TU chains, as for intra CUs: a component still 
 skip CU costs as much as a coded CU of its TU split. The interpolation runs ahead of the chains, limited by the
 four CU table entries and the beat queue. A chain of inter TUs does not need the previous TU's reconstruction,
 so inter TUs could overlap, which this design does not do.
-
-The syntax side does not code inter CUs yet. It receives their CU events, vectors and merge indices and
-finishes every CTU, but its records and side data of P pictures are not compared with the model.
 
 The longest paths are stage A (next-state neighbor arrays, gather, substitution and smoothing) and stage C
 (two 129-input taps and four small products per lane, and for engine B the residual and the engine's input

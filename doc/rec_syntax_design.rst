@@ -13,7 +13,7 @@ Records of CTU n can therefore still be sent while the core reconstructs CTU n +
 
 Inter CUs are coded from the motion of earlier CUs, as a decoder derives it. ``jv_rec_mv`` keeps the vectors
 that the merge and AMVP processes of the CU can reach, and ``jv_rec_mv_list`` forms both lists and chooses the
-coding of the CU, so the decision's own merge index is not needed.
+coding of the CU, so the decision's own merge index is not needed and the core does not pass it on.
 
 Ports
 -----
@@ -48,10 +48,10 @@ and ``side_done`` to the core by name. ``jv_rec_side`` sits inside ``jv_rec_synt
    * - ``cu_valid``, ``cu_ready`` and the ``cu_*`` fields
      - in, out
      - CU event after the last level write of the CU
-   * - ``cu_mv_x``, ``cu_mv_y``, ``cu_merge_idx``
+   * - ``cu_mv_x``, ``cu_mv_y``
      - in
-     - Fields of the CU event from the decision word (``JV_DEC_MV_X``, ``JV_DEC_MV_Y``, ``JV_DEC_MERGE_IDX``):
-       the vector in quarter samples, signed, and the merge index of the estimated list, which is not used
+     - Vector of the CU event from the decision word (``JV_DEC_MV_X``, ``JV_DEC_MV_Y``), in quarter samples,
+       signed
    * - ``ctu_start_valid``, ``ctu_start_ready``, ``ctu_desc``
      - in, out
      - CTU start with its descriptor, before the first CU

@@ -103,7 +103,6 @@ module jv_rec (
   wire [15:0]                cu_cbf_cr;
   wire [`JV_MV_W-1:0]        cu_mv_x;
   wire [`JV_MV_W-1:0]        cu_mv_y;
-  wire [1:0]                 cu_merge_idx;
   wire                       ctu_start_valid;
   wire                       ctu_start_ready;
   wire [`JV_DESC_W-1:0]      ctu_desc;
@@ -183,7 +182,6 @@ module jv_rec (
       .cu_cbf_cr            (cu_cbf_cr),
       .cu_mv_x              (cu_mv_x),
       .cu_mv_y              (cu_mv_y),
-      .cu_merge_idx         (cu_merge_idx),
       .ctu_start_valid      (ctu_start_valid),
       .ctu_start_ready      (ctu_start_ready),
       .ctu_desc             (ctu_desc),
@@ -224,7 +222,6 @@ module jv_rec (
       .cu_cbf_cr      (cu_cbf_cr),
       .cu_mv_x        (cu_mv_x),
       .cu_mv_y        (cu_mv_y),
-      .cu_merge_idx   (cu_merge_idx),
       .ctu_start_valid(ctu_start_valid),
       .ctu_start_ready(ctu_start_ready),
       .ctu_desc       (ctu_desc),

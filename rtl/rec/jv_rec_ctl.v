@@ -51,7 +51,6 @@ module jv_rec_ctl #(
     output wire [15:0]                 cu_cbf_cr,
     output wire [15:0]                 cu_mv_x,
     output wire [15:0]                 cu_mv_y,
-    output wire [1:0]                  cu_merge_idx,
     input  wire [1:0]                  lv_bank_free,
     input  wire                        side_done,
 
@@ -167,14 +166,13 @@ module jv_rec_ctl #(
   assign read_word[WORD_MODES+:24] = {dec_rd_data[`JV_DEC_MODE3], dec_rd_data[`JV_DEC_MODE2],
                                       dec_rd_data[`JV_DEC_MODE1], dec_rd_data[`JV_DEC_MODE0]};
 
-  // Keep the vector and merge index of every word
-  reg [33:0] motion_reg [0:63];
+  // Keep the vector of every word
+  reg [31:0] motion_reg [0:63];
 
   always @(posedge clk) begin
     if (read_pipe_reg[1]) begin
       word_reg[read_block_pipe_reg[1]]   <= read_word;
-      motion_reg[read_block_pipe_reg[1]] <= {dec_rd_data[`JV_DEC_MERGE_IDX], dec_rd_data[`JV_DEC_MV_Y],
-                                             dec_rd_data[`JV_DEC_MV_X]};
+      motion_reg[read_block_pipe_reg[1]] <= {dec_rd_data[`JV_DEC_MV_Y], dec_rd_data[`JV_DEC_MV_X]};
     end
   end
 
@@ -229,7 +227,7 @@ module jv_rec_ctl #(
   reg [8:0]     end_luma_reg [0:CU_SLOTS-1];
   reg [8:0]     end_chroma_reg [0:CU_SLOTS-1];
   reg [15:0]    cbf_reg [0:CU_SLOTS-1][0:2];
-  reg [33:0]    entry_motion_reg [0:CU_SLOTS-1];
+  reg [31:0]    entry_motion_reg [0:CU_SLOTS-1];
 
   wire [8:0] next_luma = cum_luma_reg + {4'd0, walk_luma};
   wire [8:0] next_chroma = cum_chroma_reg + {4'd0, walk_chroma};
@@ -288,7 +286,7 @@ module jv_rec_ctl #(
   generate
     for (slot = 0; slot < CU_SLOTS; slot = slot + 1) begin : g_table
       assign table_cu[E_W*slot+:E_W] = entry_reg[slot];
-      assign table_mv[32*slot+:32] = entry_motion_reg[slot][31:0];
+      assign table_mv[32*slot+:32] = entry_motion_reg[slot];
     end
   endgenerate
 
@@ -504,7 +502,6 @@ module jv_rec_ctl #(
   assign cu_cbf_cr       = cbf_reg[head_slot][2];
   assign cu_mv_x         = entry_motion_reg[head_slot][15:0];
   assign cu_mv_y         = entry_motion_reg[head_slot][31:16];
-  assign cu_merge_idx    = entry_motion_reg[head_slot][33:32];
   assign run             = (state_reg == STATE_RUN);
   assign active          = prep;
   assign bank            = bank_now;
@@ -517,8 +514,9 @@ module jv_rec_ctl #(
   assign line_load       = prep && !load_started_reg;
   assign line_store      = (state_reg == STATE_END) && !store_started_reg;
 
+  // The decided merge index is dropped, because the syntax side codes the index in the exact merge list
   wire unused_bits = &{1'b0, ro_slot, desc_addr[`JV_CTU_ADDR_W-1:1], desc_width[2:0], desc_height[2:0],
-                       head_entry[`JV_REC_CU_TU]};
+                       head_entry[`JV_REC_CU_TU], dec_rd_data[`JV_DEC_MERGE_IDX]};
 
 
 endmodule

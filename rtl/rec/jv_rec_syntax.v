@@ -36,7 +36,6 @@ module jv_rec_syntax (
     input  wire [15:0]                 cu_cbf_cr,
     input  wire [`JV_MV_W-1:0]         cu_mv_x,
     input  wire [`JV_MV_W-1:0]         cu_mv_y,
-    input  wire [1:0]                  cu_merge_idx,
     input  wire                        ctu_start_valid,
     output wire                        ctu_start_ready,
     input  wire [`JV_DESC_W-1:0]       ctu_desc,
@@ -248,9 +247,6 @@ module jv_rec_syntax (
       .mvd_x          (mvd_x),
       .mvd_y          (mvd_y)
   );
-
-  // The syntax side codes the exact merge list, so the decided merge index is not used
-  wire [1:0] unused_merge_idx = cu_merge_idx;
 
   // Level flags per 4x4 block, cleared when a bank is taken
   reg [255:0] flag_y_reg [0:1];

@@ -205,12 +205,12 @@ def expected_ctu(state, planes, cx, cy, words, qp, qp_pred):
         flags = [sum(bit << k for k, bit in enumerate(bits[cidx])) for cidx in range(3)]
         modes = sum(cu["modes"][k] << (6 * k) for k in range(4))
 
-        # The vector and merge index pass from the decision word
+        # The vector passes from the decision word
         word = words[z_block((cu["x"] - x0) // 8, (cu["y"] - y0) // 8)]
         fields = rec.unpack(rec.DEC_LAYOUT, word)
         events.append(((cu["x"] - x0) // 8, (cu["y"] - y0) // 8, cu["size"].bit_length() - 1, cu["pred"],
                        cu["tu_split"], modes, flags[0], flags[1], flags[2], fields["mv_x"] & 0xFFFF,
-                       fields["mv_y"] & 0xFFFF, fields["merge_idx"]))
+                       fields["mv_y"] & 0xFFFF))
     return levels, events, result
 
 

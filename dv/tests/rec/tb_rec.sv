@@ -150,7 +150,6 @@ module tb_rec;
   wire [15:0]  cu_cbf_cr = dut.cu_cbf_cr;
   wire [15:0]  cu_mv_x = dut.cu_mv_x;
   wire [15:0]  cu_mv_y = dut.cu_mv_y;
-  wire [1:0]   cu_merge_idx = dut.cu_merge_idx;
   wire         ctu_start_valid = dut.ctu_start_valid;
   wire         ctu_start_ready = dut.ctu_start_ready;
   wire [63:0]  ctu_desc = dut.ctu_desc;
@@ -234,7 +233,6 @@ module tb_rec;
     logic [15:0] cbf_cr;
     logic [15:0] mv_x;
     logic [15:0] mv_y;
-    logic [1:0]  merge_idx;
   } cu_event_t;
   cu_event_t expect_cu[$][$];
 
@@ -273,7 +271,7 @@ module tb_rec;
     int handle;
     int count;
     int value;
-    int fields[12];
+    int fields[11];
     string name;
     handle = $fopen("rec_params.txt", "r");
     if (handle == 0) $fatal(1, "TEST FAILED: cannot open rec_params.txt");
@@ -366,11 +364,11 @@ module tb_rec;
       if ($fscanf(handle, "%h\n", count) != 1) $fatal(1, "TEST FAILED: short rec_cus.hex");
       for (int i = 0; i < count; i++) begin
         cu_event_t event_value;
-        if ($fscanf(handle, "%h %h %h %h %h %h %h %h %h %h %h %h\n", fields[0], fields[1], fields[2], fields[3],
-                    fields[4], fields[5], fields[6], fields[7], fields[8], fields[9], fields[10], fields[11]) != 12)
+        if ($fscanf(handle, "%h %h %h %h %h %h %h %h %h %h %h\n", fields[0], fields[1], fields[2], fields[3],
+                    fields[4], fields[5], fields[6], fields[7], fields[8], fields[9], fields[10]) != 11)
           $fatal(1, "TEST FAILED: unreadable CU line in rec_cus.hex");
         event_value = '{fields[0], fields[1], fields[2], fields[3], fields[4], fields[5], fields[6], fields[7],
-                        fields[8], fields[9], fields[10], fields[11]};
+                        fields[8], fields[9], fields[10]};
         list.push_back(event_value);
       end
       expect_cu.push_back(list);
@@ -889,15 +887,13 @@ module tb_rec;
       return;
     end
     want = expect_cu[n][index];
-    got = '{cu_x8, cu_y8, cu_log2, cu_pred, cu_tu_split, cu_modes, cu_cbf_y, cu_cbf_cb, cu_cbf_cr, cu_mv_x, cu_mv_y,
-            cu_merge_idx};
+    got = '{cu_x8, cu_y8, cu_log2, cu_pred, cu_tu_split, cu_modes, cu_cbf_y, cu_cbf_cb, cu_cbf_cr, cu_mv_x, cu_mv_y};
     if (got !== want) begin
       syntax_errors++;
-      $display("ERROR cycle %0d: CTU %0d CU %0d: got x8 %0d y8 %0d log2 %0d pred %0d split %0d modes %h cbf %h %h %h mv %0d %0d merge %0d, expected x8 %0d y8 %0d log2 %0d pred %0d split %0d modes %h cbf %h %h %h mv %0d %0d merge %0d",
+      $display("ERROR cycle %0d: CTU %0d CU %0d: got x8 %0d y8 %0d log2 %0d pred %0d split %0d modes %h cbf %h %h %h mv %0d %0d, expected x8 %0d y8 %0d log2 %0d pred %0d split %0d modes %h cbf %h %h %h mv %0d %0d",
                cycle, n, index, got.x8, got.y8, got.log2, got.pred, got.split, got.modes, got.cbf_y, got.cbf_cb,
-               got.cbf_cr, $signed(got.mv_x), $signed(got.mv_y), got.merge_idx, want.x8, want.y8, want.log2,
-               want.pred, want.split, want.modes, want.cbf_y, want.cbf_cb, want.cbf_cr, $signed(want.mv_x),
-               $signed(want.mv_y), want.merge_idx);
+               got.cbf_cr, $signed(got.mv_x), $signed(got.mv_y), want.x8, want.y8, want.log2, want.pred, want.split,
+               want.modes, want.cbf_y, want.cbf_cb, want.cbf_cr, $signed(want.mv_x), $signed(want.mv_y));
     end
   endtask
 

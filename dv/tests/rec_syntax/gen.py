@@ -276,7 +276,7 @@ class Writer:
             modes = sum(leaf.modes[k] << (6 * k) for k in range(4))
             self.stim.write(f"2 {(cu['x'] - x0) // 8} {(cu['y'] - y0) // 8} {cu['size'].bit_length() - 1} {cu['pred']} "
                             f"{cu['tu_split']} {modes:06x} {flags[0]:04x} {flags[1]:04x} {flags[2]:04x} "
-                            f"{leaf.mv[0] & 0xFFFF:04x} {leaf.mv[1] & 0xFFFF:04x} {leaf.merge_idx}\n")
+                            f"{leaf.mv[0] & 0xFFFF:04x} {leaf.mv[1] & 0xFFFF:04x}\n")
             self.tally(cu, residual_seen)
             residual_seen = residual_seen or cu["residual"]
         self.stim.write("3\n")

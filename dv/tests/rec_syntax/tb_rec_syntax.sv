@@ -47,7 +47,6 @@ module tb_rec_syntax;
   logic [15:0]                 cu_cbf_cr = '0;
   logic [`JV_MV_W-1:0]         cu_mv_x = '0;
   logic [`JV_MV_W-1:0]         cu_mv_y = '0;
-  logic [1:0]                  cu_merge_idx = '0;
   logic                        ctu_start_valid = 1'b0;
   logic                        ctu_start_ready;
   logic [`JV_DESC_W-1:0]       ctu_desc = '0;
@@ -91,7 +90,6 @@ module tb_rec_syntax;
       .cu_cbf_cr      (cu_cbf_cr),
       .cu_mv_x        (cu_mv_x),
       .cu_mv_y        (cu_mv_y),
-      .cu_merge_idx   (cu_merge_idx),
       .ctu_start_valid(ctu_start_valid),
       .ctu_start_ready(ctu_start_ready),
       .ctu_desc       (ctu_desc),
@@ -216,7 +214,6 @@ module tb_rec_syntax;
     logic [23:0] modes;
     logic [15:0] cbf_y, cbf_cb, cbf_cr;
     logic [15:0] mv_x, mv_y;
-    int merge_idx;
     logic bank;
     int ctu = 0;
 
@@ -253,8 +250,8 @@ module tb_rec_syntax;
           lv_wr_data = {16{16'hdead}};
         end
         2: begin
-          void'($fscanf(fd, "%d %d %d %d %d %h %h %h %h %h %h %d", x8, y8, log2, pred, split, modes, cbf_y, cbf_cb,
-                        cbf_cr, mv_x, mv_y, merge_idx));
+          void'($fscanf(fd, "%d %d %d %d %d %h %h %h %h %h %h", x8, y8, log2, pred, split, modes, cbf_y, cbf_cb, cbf_cr,
+                        mv_x, mv_y));
           pause();
           cu_bank = bank;
           cu_x8 = x8[2:0];
@@ -268,7 +265,6 @@ module tb_rec_syntax;
           cu_cbf_cr = cbf_cr;
           cu_mv_x = mv_x;
           cu_mv_y = mv_y;
-          cu_merge_idx = merge_idx[1:0];
           cu_valid = 1'b1;
           settle();
           while (!cu_ready) wait_cycle();
