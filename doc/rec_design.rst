@@ -377,7 +377,8 @@ while the syntax port holds a record that the sink does not take.
 Abort and reset
 ---------------
 
-On ``aborting`` the core drops the CTU and flushes its queues. Engine B has no flush, so a block that is half
+On ``aborting`` the core drops the CTU and flushes its queues. In the first cycle of the abort it can still
+issue a decision, source or window read, whose data it drops. Engine B has no flush, so a block that is half
 fed is completed with zero beats, and the core reports ``idle`` only when the engine, the quantizer and
 ``jv_x4`` are empty. Results that leave them during the abort are dropped. The above line, the neighbor arrays
 and the intra flags are not cleared: a new picture starts at CTU 0, where none of them is available. After
