@@ -20,6 +20,8 @@ module jv_stream_src_chk (
     input wire [`JV_CYCLE_COUNT_W-1:0] stat_cycles,
     input wire                         rs_we,
     input wire                         rs_half,
+    input wire [                  2:0] rs_bank,
+    input wire                         rs_two,
     input wire [                  7:0] rs_rd_en,
     input wire                         read_half,
     input wire [                  1:0] half_state0,
@@ -28,6 +30,7 @@ module jv_stream_src_chk (
     input wire                         row_last,
     input wire [                  2:0] fifo_count,
     input wire                         ring_we,
+    input wire [                  1:0] ring_write_pair,
     input wire                         pair_ready,
     input wire [                  1:0] pair_slot,
     input wire                         pair_valid,
@@ -35,24 +38,47 @@ module jv_stream_src_chk (
     input wire [                  1:0] pair_count,
     input wire                         load_ring_re,
     input wire [                  1:0] read_pair,
-    input wire [                  2:0] intake_state,
+    input wire [                  1:0] intake_state,
     input wire                         intake_open_ok,
     input wire                         intake_half_free,
-    input wire                         ring_count_zero
+    input wire                         intake_row_open,
+    input wire                         intake_take,
+    input wire [                  1:0] input_count,
+    input wire                         ring_count_zero,
+    input wire                         write_phase,
+    input wire                         intake_ring_we,
+    input wire                         fill_ring_we,
+    input wire                         fill_ring_re,
+    input wire [                  7:0] fill_we,
+    input wire                         fill_half,
+    input wire                         job_valid,
+    input wire                         job_ready,
+    input wire [                  1:0] jobs0,
+    input wire [                  1:0] jobs1,
+    input wire                         job_add0,
+    input wire                         job_add1,
+    input wire                         job_finish0,
+    input wire                         job_finish1,
+    input wire                         cut,
+    input wire                         fill_walking,
+    input wire                         fill_blocks,
+    input wire                         fill_grant,
+    input wire                         own_pair_release,
+    input wire                         load_from_ring
 );
 
   localparam [1:0] HALF_FILLING = 2'd1;
   localparam [1:0] HALF_FULL = 2'd2;
-  localparam [2:0] STATE_WAIT = 3'd0;
-  localparam [2:0] STATE_RUN = 3'd1;
-  localparam [2:0] STATE_DROP = 3'd2;
+  localparam [1:0] HALF_FREE = 2'd0;
 
   wire [1:0] write_state = rs_half ? half_state1 : half_state0;
   wire [1:0] read_state = read_half ? half_state1 : half_state0;
 
-  // A pair is held from its commit until LOAD releases it
-  wire [1:0] pair_distance = (pair_slot >= pair_cons_slot) ? pair_slot - pair_cons_slot : pair_slot + 2'd3 - pair_cons_slot;
+  // A pair is held from the opening of its row until LOAD releases it
+  wire [1:0] pair_distance = (ring_write_pair >= pair_cons_slot) ? ring_write_pair - pair_cons_slot :
+      ring_write_pair + 2'd3 - pair_cons_slot;
   wire pair_held = pair_distance < pair_count;
+  wire [1:0] fill_state = fill_half ? half_state1 : half_state0;
 
   // Row halves: written only while the intake fills them, read only once complete, freed only by LOAD
   a_half_write :
@@ -73,10 +99,11 @@ module jv_stream_src_chk (
   assert property (@(posedge clk) disable iff (!rst_n) row_release |-> row_last && read_state == HALF_FULL)
   else $error("jv_stream_src: half released before the last CTU of its row");
 
-  // Above-line pairs: written only while free, read only while held
+  // Above-line pairs: written only by the row that holds them, never while LOAD reads them
   a_pair_write :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_we |-> pair_ready && !pair_held)
-  else $error("jv_stream_src: above-line write into held pair %0d", pair_slot);
+  assert property (@(posedge clk) disable iff (!rst_n) ring_we && !aborting |-> pair_held
+      && !(load_from_ring && ring_write_pair == read_pair))
+  else $error("jv_stream_src: above-line write into pair %0d, which no open row holds", ring_write_pair);
   a_pair_read :
   assert property (@(posedge clk) disable iff (!rst_n) load_ring_re |-> pair_valid && read_pair == pair_cons_slot)
   else
@@ -84,20 +111,64 @@ module jv_stream_src_chk (
         "jv_stream_src: LOAD reads pair %0d, the oldest held pair is %0d", read_pair, pair_cons_slot
     );
 
-  // The write FIFO never reaches the level that would hold the stream
+  // The write FIFO holds three words only under lines of fewer than four beats, and then the intake waits
   a_fifo_level :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 3'd2)
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 3'd3)
   else $error("jv_stream_src: write FIFO level %0d", fifo_count);
 
-  // Stream ready: low in reset, otherwise only while the store is full or a line or picture is padded
+  // Stream ready: low in reset, otherwise only while the input FIFO is full and its head waits
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
   else $error("jv_stream_src: s_axis_tready high in reset");
   a_ready_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) !s_axis_tready
-      |-> intake_state > STATE_DROP || !intake_open_ok
-          || (s_axis_sof && (intake_state != STATE_WAIT || !intake_half_free || !pair_ready)))
-  else $error("jv_stream_src: s_axis_tready low with room in the store");
+  assert property (@(posedge clk) disable iff (!rst_n) !s_axis_tready && !aborting
+      |-> input_count == 2'd3 && !intake_take)
+  else $error("jv_stream_src: s_axis_tready low with room in the input FIFO");
+
+  // Fill engine: writes in write-phase cycles, beside the intake, into a half being filled
+  wire [7:0] intake_banks = rs_we ? (8'd1 << rs_bank) | (rs_two ? 8'd1 << (rs_bank + 3'd4) : 8'd0) : 8'd0;
+  a_fill_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_we != 8'd0 |-> write_phase)
+  else $error("jv_stream_src: fill write in a LOAD cycle");
+  a_fill_banks :
+  assert property (@(posedge clk) disable iff (!rst_n) (fill_we & intake_banks) == 8'd0)
+  else $error("jv_stream_src: fill and intake write bank mask %02x in one cycle", fill_we & intake_banks);
+  a_fill_half :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_we != 8'd0 |-> fill_state == HALF_FILLING)
+  else $error("jv_stream_src: fill write into half %0d in state %0d", fill_half, fill_state);
+  a_fill_ring_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_ring_we && intake_ring_we)
+      && !(fill_ring_re && !write_phase))
+  else $error("jv_stream_src: fill engine on a ring port that the intake or LOAD holds");
+  a_job_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_ready)
+  else $error("jv_stream_src: padding job pushed into a full queue");
+
+  // Padding jobs per half: no wrap, and a row completes only after its padding is written
+  a_jobs_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || aborting) !(jobs0 == 2'd3 && job_add0 && !job_finish0)
+      && !(jobs1 == 2'd3 && job_add1 && !job_finish1) && !(jobs0 == 2'd0 && job_finish0)
+      && !(jobs1 == 2'd0 && job_finish1))
+  else $error("jv_stream_src: padding job count of a half wraps");
+  a_full_after_jobs0 :
+  assert property (@(posedge clk) disable iff (!rst_n) half_state0 == HALF_FILLING && jobs0 != 2'd0 && !aborting
+      |=> half_state0 != HALF_FULL)
+  else $error("jv_stream_src: half 0 completed with padding outstanding");
+  a_full_after_jobs1 :
+  assert property (@(posedge clk) disable iff (!rst_n) half_state1 == HALF_FILLING && jobs1 != 2'd0 && !aborting
+      |=> half_state1 != HALF_FULL)
+  else $error("jv_stream_src: half 1 completed with padding outstanding");
+
+  // Rows open in stream order: the next picture waits for every row of a cut picture, and cuts do not overlap
+  a_cut_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !(intake_row_open && (fill_blocks || fill_grant))
+      && !(cut && fill_walking))
+  else $error("jv_stream_src: rows of two pictures opened out of order");
+
+  // A row's own pair goes back only right after its half
+  a_own_pair :
+  assert property (@(posedge clk) disable iff (!rst_n || aborting) own_pair_release |-> $past(row_release))
+  else $error("jv_stream_src: own pair released without a row release");
   a_ready_abort :
   assert property (@(posedge clk) disable iff (!rst_n) aborting |-> s_axis_tready)
   else $error("jv_stream_src: input held during an abort");
@@ -156,8 +227,14 @@ module jv_stream_src_chk (
   // Cover the store filling and the padding of a cut picture
   c_store_full :
   cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready && !intake_open_ok);
-  c_repeat :
-  cover property (@(posedge clk) disable iff (!rst_n) intake_state == 3'd4);
+  c_cut_walk :
+  cover property (@(posedge clk) disable iff (!rst_n) cut);
+  c_fill_deferred :
+  cover property (@(posedge clk) disable iff (!rst_n) write_phase && fill_we != 8'd0 && rs_we);
+  c_direct_claim :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_grant && row_release);
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) !job_ready);
 
 endmodule
 
@@ -179,6 +256,8 @@ bind jv_stream_src jv_stream_src_chk u_jv_stream_src_chk (
     .stat_cycles     (stat_cycles),
     .rs_we           (rs_we),
     .rs_half         (rs_half),
+    .rs_bank         (rs_bank),
+    .rs_two          (rs_two),
     .rs_rd_en        (rs_rd_en),
     .read_half       (read_half),
     .half_state0     (half_state0),
@@ -187,6 +266,7 @@ bind jv_stream_src jv_stream_src_chk u_jv_stream_src_chk (
     .row_last        (u_load.row_last_reg),
     .fifo_count      (fifo_count),
     .ring_we         (ring_we),
+    .ring_write_pair (intake_ring_we ? u_intake.ring_pair : u_fill.exec_pair_reg),
     .pair_ready      (pair_ready),
     .pair_slot       (pair_slot),
     .pair_valid      (pair_valid),
@@ -197,5 +277,28 @@ bind jv_stream_src jv_stream_src_chk u_jv_stream_src_chk (
     .intake_state    (u_intake.state_reg),
     .intake_open_ok  (u_intake.open_ok),
     .intake_half_free(u_intake.half_free),
-    .ring_count_zero (ring_count == 3'd0)
+    .intake_row_open (u_intake.row_open),
+    .intake_take     (u_intake.take),
+    .input_count     (input_count),
+    .ring_count_zero (ring_count == 3'd0),
+    .write_phase     (phase_reg),
+    .intake_ring_we  (intake_ring_we),
+    .fill_ring_we    (fill_ring_we),
+    .fill_ring_re    (fill_ring_re),
+    .fill_we         (fill_we),
+    .fill_half       (u_fill.exec_half_reg),
+    .job_valid       (job_valid),
+    .job_ready       (job_ready),
+    .jobs0           (u_intake.half_jobs_reg[0]),
+    .jobs1           (u_intake.half_jobs_reg[1]),
+    .job_add0        (u_intake.jobs_add0 != 2'd0),
+    .job_add1        (u_intake.jobs_add1 != 2'd0),
+    .job_finish0     (fill_finish && !fill_finish_half),
+    .job_finish1     (fill_finish && fill_finish_half),
+    .cut             (cut),
+    .fill_walking    (fill_walking),
+    .fill_blocks     (fill_blocks),
+    .fill_grant      (fill_grant),
+    .own_pair_release(own_pair_release),
+    .load_from_ring  (u_load.state_reg >= 3'd2 && u_load.state_reg <= 3'd4 && u_load.row_reg != 6'd0)
 );

@@ -181,22 +181,77 @@ module jv_stream_src #(
   wire [8*ROW_ADDR_W-1:0] rs_rd_addr;
   wire [639:0] rs_rd_data;
 
-  wire ring_we;
-  wire [RING_ADDR_W-1:0] ring_waddr;
-  wire [319:0] ring_wdata;
-  wire intake_ring_re;
-  wire [RING_ADDR_W-1:0] intake_ring_raddr;
+  wire intake_ring_we;
+  wire [RING_ADDR_W-1:0] intake_ring_waddr;
+  wire [319:0] intake_ring_wdata;
+  wire fill_ring_we;
+  wire [RING_ADDR_W-1:0] fill_ring_waddr;
+  wire [319:0] fill_ring_wdata;
+  wire fill_ring_re;
+  wire [RING_ADDR_W-1:0] fill_ring_raddr;
+  wire ring_we = intake_ring_we || fill_ring_we;
   wire load_ring_re;
   wire [RING_ADDR_W-1:0] load_ring_raddr;
   wire [319:0] ring_rdata;
 
   wire pair_ready;
   wire [1:0] pair_slot;
-  wire pair_commit;
+  wire intake_pair_commit;
+  wire fill_pair_commit;
+  wire pair_commit = intake_pair_commit || fill_pair_commit;
   wire pair_valid;
   wire [1:0] pair_cons_slot;
-  wire pair_release;
+  wire load_pair_release;
+  wire own_pair_release;
+  wire pair_release = load_pair_release || own_pair_release;
   wire [1:0] pair_count;
+
+  wire job_valid;
+  wire job_ready;
+  wire job_chroma;
+  wire job_half;
+  wire [5:0] job_line;
+  wire [1:0] job_pair;
+  wire [6:0] job_first;
+  wire [3:0] job_lanes;
+  wire job_ring_skip;
+  wire [6:0] job_last;
+  wire [`JV_SAMPLE_W-1:0] job_value_a;
+  wire [`JV_SAMPLE_W-1:0] job_value_b;
+  wire cut;
+  wire [1:0] cut_member;
+  wire [4:0] cut_pair;
+  wire [5:0] cut_row;
+  wire cut_row_open;
+  wire cut_half;
+  wire [1:0] cut_ring_pair;
+  wire [5:0] cut_row_last;
+  wire [4:0] cut_pair_last;
+  wire [6:0] cut_entry_last;
+  wire cut_ten_bit;
+  wire cut_chroma_seen;
+  wire [1:0] cut_luma_source;
+  wire [1:0] cut_chroma_source;
+  wire [2:0] cut_words;
+  wire word_pop;
+  wire fill_claim;
+  wire fill_grant;
+  wire claim_half;
+  wire fill_claim_last;
+  wire fill_blocks;
+  wire fill_walking;
+  wire fill_row_done;
+  wire fill_row_half;
+  wire fill_issue;
+  wire fill_issue_half;
+  wire fill_finish;
+  wire fill_finish_half;
+  wire fill_busy;
+  wire [1:0] queue_count;
+  wire [1:0] input_count;
+  wire [7:0] fill_we;
+  wire [ROW_ADDR_W-1:0] fill_addr;
+  wire [639:0] fill_data;
 
   wire row_ready;
   wire row_half;
@@ -209,44 +264,150 @@ module jv_stream_src #(
   jv_stream_src_intake #(
       .MAX_WIDTH(MAX_WIDTH)
   ) u_intake (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .aborting      (aborting),
-      .write_phase   (phase_reg),
-      .stream_width  (stream_width),
-      .stream_height (stream_height),
-      .stream_ten_bit(stream_ten_bit),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tuser  (s_axis_tuser),
-      .s_axis_tlast  (s_axis_tlast),
-      .rs_we         (rs_we),
-      .rs_bank       (rs_bank),
-      .rs_addr       (rs_addr),
-      .rs_data_a     (rs_data_a),
-      .rs_data_b     (rs_data_b),
-      .rs_two        (rs_two),
-      .rs_half       (rs_half),
-      .ring_we       (ring_we),
-      .ring_waddr    (ring_waddr),
-      .ring_wdata    (ring_wdata),
-      .ring_re       (intake_ring_re),
-      .ring_raddr    (intake_ring_raddr),
-      .ring_rdata    (ring_rdata),
-      .pair_ready    (pair_ready),
-      .pair_slot     (pair_slot),
-      .pair_commit   (pair_commit),
-      .row_ready     (row_ready),
-      .row_half      (row_half),
-      .row_width     (row_width),
-      .row_release   (row_release),
-      .half_state0   (half_state0),
-      .half_state1   (half_state1),
-      .fifo_count    (fifo_count),
-      .picture_start (picture_start),
-      .err_line      (err_line),
-      .err_sof       (err_sof)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .aborting         (aborting),
+      .write_phase      (phase_reg),
+      .stream_width     (stream_width),
+      .stream_height    (stream_height),
+      .stream_ten_bit   (stream_ten_bit),
+      .s_axis_tvalid    (s_axis_tvalid),
+      .s_axis_tready    (s_axis_tready),
+      .s_axis_tdata     (s_axis_tdata),
+      .s_axis_tuser     (s_axis_tuser),
+      .s_axis_tlast     (s_axis_tlast),
+      .rs_we            (rs_we),
+      .rs_bank          (rs_bank),
+      .rs_addr          (rs_addr),
+      .rs_data_a        (rs_data_a),
+      .rs_data_b        (rs_data_b),
+      .rs_two           (rs_two),
+      .rs_half          (rs_half),
+      .ring_we          (intake_ring_we),
+      .ring_waddr       (intake_ring_waddr),
+      .ring_wdata       (intake_ring_wdata),
+      .pair_ready       (pair_ready),
+      .pair_slot        (pair_slot),
+      .pair_commit      (intake_pair_commit),
+      .pair_release     (own_pair_release),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job_chroma       (job_chroma),
+      .job_half         (job_half),
+      .job_line         (job_line),
+      .job_pair         (job_pair),
+      .job_first        (job_first),
+      .job_lanes        (job_lanes),
+      .job_ring_skip    (job_ring_skip),
+      .job_last         (job_last),
+      .job_value_a      (job_value_a),
+      .job_value_b      (job_value_b),
+      .cut              (cut),
+      .cut_member       (cut_member),
+      .cut_pair         (cut_pair),
+      .cut_row          (cut_row),
+      .cut_row_open     (cut_row_open),
+      .cut_half         (cut_half),
+      .cut_ring_pair    (cut_ring_pair),
+      .cut_row_last     (cut_row_last),
+      .cut_pair_last    (cut_pair_last),
+      .cut_entry_last   (cut_entry_last),
+      .cut_ten_bit      (cut_ten_bit),
+      .cut_chroma_seen  (cut_chroma_seen),
+      .cut_luma_source  (cut_luma_source),
+      .cut_chroma_source(cut_chroma_source),
+      .cut_words        (cut_words),
+      .word_pop         (word_pop),
+      .fill_claim       (fill_claim),
+      .fill_grant       (fill_grant),
+      .claim_half       (claim_half),
+      .fill_blocks      (fill_blocks),
+      .fill_walking     (fill_walking),
+      .fill_row_done    (fill_row_done),
+      .fill_row_half    (fill_row_half),
+      .fill_row_last    (fill_claim_last),
+      .fill_issue       (fill_issue),
+      .fill_issue_half  (fill_issue_half),
+      .fill_finish      (fill_finish),
+      .fill_finish_half (fill_finish_half),
+      .row_ready        (row_ready),
+      .row_half         (row_half),
+      .row_width        (row_width),
+      .row_release      (row_release),
+      .half_state0      (half_state0),
+      .half_state1      (half_state1),
+      .fifo_count       (fifo_count),
+      .input_count      (input_count),
+      .picture_start    (picture_start),
+      .err_line         (err_line),
+      .err_sof          (err_sof)
+  );
+
+  jv_stream_src_fill #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) u_fill (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .aborting         (aborting),
+      .write_phase      (phase_reg),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job_chroma       (job_chroma),
+      .job_half         (job_half),
+      .job_line         (job_line),
+      .job_pair         (job_pair),
+      .job_first        (job_first),
+      .job_lanes        (job_lanes),
+      .job_ring_skip    (job_ring_skip),
+      .job_last         (job_last),
+      .job_value_a      (job_value_a),
+      .job_value_b      (job_value_b),
+      .cut              (cut),
+      .cut_member       (cut_member),
+      .cut_pair         (cut_pair),
+      .cut_row          (cut_row),
+      .cut_row_open     (cut_row_open),
+      .cut_half         (cut_half),
+      .cut_ring_pair    (cut_ring_pair),
+      .cut_row_last     (cut_row_last),
+      .cut_pair_last    (cut_pair_last),
+      .cut_entry_last   (cut_entry_last),
+      .cut_ten_bit      (cut_ten_bit),
+      .cut_chroma_seen  (cut_chroma_seen),
+      .cut_luma_source  (cut_luma_source),
+      .cut_chroma_source(cut_chroma_source),
+      .cut_words        (cut_words),
+      .word_pop         (word_pop),
+      .claim            (fill_claim),
+      .claim_grant      (fill_grant),
+      .claim_half       (claim_half),
+      .claim_last       (fill_claim_last),
+      .pair_ready       (pair_ready),
+      .pair_slot        (pair_slot),
+      .pair_commit      (fill_pair_commit),
+      .blocks           (fill_blocks),
+      .row_done         (fill_row_done),
+      .row_done_half    (fill_row_half),
+      .issue            (fill_issue),
+      .issue_half       (fill_issue_half),
+      .finish           (fill_finish),
+      .finish_half      (fill_finish_half),
+      .rs_we            (rs_we),
+      .rs_bank          (rs_bank),
+      .rs_two           (rs_two),
+      .fill_we          (fill_we),
+      .fill_addr        (fill_addr),
+      .fill_data        (fill_data),
+      .intake_ring_we   (intake_ring_we),
+      .ring_we          (fill_ring_we),
+      .ring_waddr       (fill_ring_waddr),
+      .ring_wdata       (fill_ring_wdata),
+      .ring_re          (fill_ring_re),
+      .ring_raddr       (fill_ring_raddr),
+      .ring_rdata       (ring_rdata),
+      .walking          (fill_walking),
+      .busy             (fill_busy),
+      .queue_count      (queue_count)
   );
 
   jv_ring #(
@@ -274,22 +435,26 @@ module jv_stream_src #(
       .wr_data_a(rs_data_a),
       .wr_data_b(rs_data_b),
       .wr_two   (rs_two),
+      .fill_we  (fill_we),
+      .fill_addr(fill_addr),
+      .fill_data(fill_data),
       .rd_en    (rs_rd_en),
       .rd_addr  (rs_rd_addr),
       .rd_data  (rs_rd_data)
   );
 
-  // Ring reads: LOAD in read-phase cycles, the intake's line repeat in write-phase cycles
+  // Ring writes: the intake first, the fill engine in the cycles it leaves. Ring reads: LOAD in read-phase
+  // cycles, the fill engine's line repeat in write-phase cycles
   jv_ram_1r1w #(
       .WIDTH(320),
       .DEPTH(6 * ENTRIES)
   ) u_above (
       .clk  (clk),
       .we   (ring_we),
-      .waddr(ring_waddr),
-      .wdata(ring_wdata),
-      .re   (intake_ring_re || load_ring_re),
-      .raddr(phase_reg ? intake_ring_raddr : load_ring_raddr),
+      .waddr(intake_ring_we ? intake_ring_waddr : fill_ring_waddr),
+      .wdata(intake_ring_we ? intake_ring_wdata : fill_ring_wdata),
+      .re   (fill_ring_re || load_ring_re),
+      .raddr(phase_reg ? fill_ring_raddr : load_ring_raddr),
       .rdata(ring_rdata)
   );
 
@@ -321,7 +486,7 @@ module jv_stream_src #(
       .row_release   (row_release),
       .pair_valid    (pair_valid),
       .pair_slot     (pair_cons_slot),
-      .pair_release  (pair_release),
+      .pair_release  (load_pair_release),
       .rs_rd_en      (rs_rd_en),
       .rs_rd_addr    (rs_rd_addr),
       .rs_rd_data    (rs_rd_data),
@@ -391,6 +556,7 @@ module jv_stream_src #(
 
   // Leave the observation nets to the bound checker
   wire unused = &{1'b0, ring_count, pair_count, half_state0, half_state1, fifo_count, load_waiting, rs_half,
+                  queue_count, input_count, fill_busy,
                   read_half, read_pair, accept_width[6], accept_height[6]};
 
   assign ctu_ready = state_reg == STATE_IDLE && prod_ready && !aborting;

@@ -34,16 +34,60 @@ module jv_stream_src_intake #(
     output wire                  rs_two,
     output wire                  rs_half,
 
-    // Above-line ring: writes as lines land, replay reads in write-phase cycles
+    // Above-line ring writes as lines land
     output wire                   ring_we,
     output wire [RING_ADDR_W-1:0] ring_waddr,
     output wire [          319:0] ring_wdata,
-    output wire                   ring_re,
-    output wire [RING_ADDR_W-1:0] ring_raddr,
-    input  wire [          319:0] ring_rdata,
     input  wire                   pair_ready,
     input  wire [            1:0] pair_slot,
     output wire                   pair_commit,
+    output wire                   pair_release,
+
+    // Padding of a short line's tail, handed to the fill engine
+    output wire                    job_valid,
+    input  wire                    job_ready,
+    output wire                    job_chroma,
+    output wire                    job_half,
+    output wire [             5:0] job_line,
+    output wire [             1:0] job_pair,
+    output wire [             6:0] job_first,
+    output wire [             3:0] job_lanes,
+    output wire                    job_ring_skip,
+    output wire [             6:0] job_last,
+    output wire [`JV_SAMPLE_W-1:0] job_value_a,
+    output wire [`JV_SAMPLE_W-1:0] job_value_b,
+
+    // Rest of a cut picture, handed to the fill engine
+    output wire       cut,
+    output wire [1:0] cut_member,
+    output wire [4:0] cut_pair,
+    output wire [5:0] cut_row,
+    output wire       cut_row_open,
+    output wire       cut_half,
+    output wire [1:0] cut_ring_pair,
+    output wire [5:0] cut_row_last,
+    output wire [4:0] cut_pair_last,
+    output wire [6:0] cut_entry_last,
+    output wire       cut_ten_bit,
+    output wire       cut_chroma_seen,
+    output wire [1:0] cut_luma_source,
+    output wire [1:0] cut_chroma_source,
+    output wire [2:0] cut_words,
+    output wire       word_pop,
+
+    // Row halves claimed and written by the fill engine
+    input  wire fill_claim,
+    output wire fill_grant,
+    output wire claim_half,
+    input  wire fill_blocks,
+    input  wire fill_walking,
+    input  wire fill_row_done,
+    input  wire fill_row_half,
+    input  wire fill_row_last,
+    input  wire fill_issue,
+    input  wire fill_issue_half,
+    input  wire fill_finish,
+    input  wire fill_finish_half,
 
     // Row halves, consumed by LOAD
     output wire                 row_ready,
@@ -54,6 +98,7 @@ module jv_stream_src_intake #(
     output wire [1:0] half_state0,
     output wire [1:0] half_state1,
     output wire [2:0] fifo_count,
+    output wire [1:0] input_count,
     output wire       picture_start,
     output wire       err_line,
     output wire       err_sof
@@ -61,17 +106,16 @@ module jv_stream_src_intake #(
 
   localparam integer SW = `JV_SAMPLE_W;
 
-  localparam [2:0] STATE_WAIT = 3'd0;
-  localparam [2:0] STATE_RUN = 3'd1;
-  localparam [2:0] STATE_DROP = 3'd2;
-  localparam [2:0] STATE_PAD = 3'd3;
-  localparam [2:0] STATE_REPEAT = 3'd4;
+  localparam [1:0] STATE_WAIT = 2'd0;
+  localparam [1:0] STATE_RUN = 2'd1;
+  localparam [1:0] STATE_DROP = 2'd2;
 
   localparam [1:0] HALF_FREE = 2'd0;
   localparam [1:0] HALF_FILLING = 2'd1;
   localparam [1:0] HALF_FULL = 2'd2;
 
   localparam integer FIFO_DEPTH = 4;
+  localparam integer INPUT_W = `JV_AXIS_DATA_W + 2;
   localparam integer COLUMN_COUNT = COLUMNS;
   localparam integer ENTRY_COUNT = ENTRIES;
   localparam [19:0] COLUMNS_WIDE = COLUMN_COUNT[19:0];
@@ -95,7 +139,7 @@ module jv_stream_src_intake #(
   endfunction
   localparam integer ENTRY_W = 1 + 1 + 1 + 3 + ROW_ADDR_W + 160;
 
-  reg [2:0] state_reg;
+  reg [1:0] state_reg;
   reg [`JV_DIM_W-1:0] width_reg;
   reg [`JV_DIM_W-1:0] height_reg;
   reg ten_bit_reg;
@@ -104,12 +148,16 @@ module jv_stream_src_intake #(
   reg [4:0] pair_reg;
   reg [5:0] row_reg;
   reg row_open_reg;
-  reg fill_half_reg;
+  reg row_half_reg;
+  reg [1:0] row_pair_reg;
+  reg open_half_reg;
   reg load_half_reg;
   reg [1:0] half_state_reg[0:1];
   reg [`JV_DIM_W-1:0] half_width_reg[0:1];
-  reg sof_cut_reg;
-  reg picture_end_seen_reg;
+  reg half_done_reg[0:1];
+  reg half_last_reg[0:1];
+  reg [1:0] half_jobs_reg[0:1];
+  reg own_release_reg;
   reg [SW-1:0] last_luma_reg;
   reg [SW-1:0] last_cb_reg;
   reg [SW-1:0] last_cr_reg;
@@ -120,9 +168,18 @@ module jv_stream_src_intake #(
   reg [1:0] luma_source_reg;
   reg [1:0] chroma_source_reg;
   reg chroma_seen_reg;
-  reg replay_read_reg;
-  reg replay_have_reg;
-  reg [32*SW-1:0] replay_entry_reg;
+
+  // Input FIFO: it takes the cycles of an early start of frame without lowering s_axis_tready
+  reg [INPUT_W-1:0] input_reg[0:2];
+  reg [1:0] input_head_reg;
+  reg [1:0] input_tail_reg;
+  reg [1:0] input_count_reg;
+
+  wire head_valid = input_count_reg != 2'd0;
+  wire [INPUT_W-1:0] head = input_reg[input_head_reg];
+  wire [`JV_AXIS_DATA_W-1:0] head_data = head[`JV_AXIS_DATA_W-1:0];
+  wire head_sof = head_valid && head[`JV_AXIS_DATA_W];
+  wire head_last = head[`JV_AXIS_DATA_W+1];
 
   // Geometry of the beat in hand, the first beat of a picture taking it from the ports
   wire starting = state_reg == STATE_WAIT;
@@ -137,42 +194,14 @@ module jv_stream_src_intake #(
   wire unused_height = height_last[0];
   wire line_end = beat_reg == beat_last;
   wire chroma = member_reg == 2'd2;
-  wire row_end = line_end && chroma && pair_reg == pair_last;
-  wire picture_end = row_end && last_row;
   wire row_start = beat_reg == 10'd0 && member_reg == 2'd0 && pair_reg == 5'd0;
 
-  // Unpack the stream beat
+  // Unpack the beat in hand
   reg [4*SW-1:0] axis_samples;
   integer i;
   always @(*) begin
     for (i = 0; i < 4; i = i + 1) begin
-      axis_samples[SW*i+:SW] = ten_bit ? s_axis_tdata[16*i+:SW] : {2'b00, s_axis_tdata[16*i+:8]};
-    end
-  end
-
-  // Synthetic beats pad a short line or repeat the last line of a cut picture
-  wire [2:0] replay_index = beat_reg[2:0];
-  wire [SW-1:0] replay_y0 = replay_entry_reg[SW*(4*replay_index)+:SW];
-  wire [SW-1:0] replay_y1 = replay_entry_reg[SW*(4*replay_index+1)+:SW];
-  wire [SW-1:0] replay_y2 = replay_entry_reg[SW*(4*replay_index+2)+:SW];
-  wire [SW-1:0] replay_y3 = replay_entry_reg[SW*(4*replay_index+3)+:SW];
-  wire [SW-1:0] replay_cb0 = replay_entry_reg[SW*(2*replay_index)+:SW];
-  wire [SW-1:0] replay_cb1 = replay_entry_reg[SW*(2*replay_index+1)+:SW];
-  wire [SW-1:0] replay_cr0 = replay_entry_reg[SW*(16+2*replay_index)+:SW];
-  wire [SW-1:0] replay_cr1 = replay_entry_reg[SW*(16+2*replay_index+1)+:SW];
-
-  // A picture cut before its first CbCr line has no chroma to repeat, so its Cb and Cr lines take mid-level
-  wire [SW-1:0] chroma_middle = ten_bit ? 10'd512 : 10'd128;
-
-  reg [4*SW-1:0] synthetic_samples;
-  always @(*) begin
-    if (state_reg == STATE_REPEAT && chroma && !chroma_seen_reg) begin
-      synthetic_samples = {4{chroma_middle}};
-    end else if (state_reg == STATE_REPEAT) begin
-      synthetic_samples = chroma ? {replay_cr1, replay_cb1, replay_cr0, replay_cb0} :
-          {replay_y3, replay_y2, replay_y1, replay_y0};
-    end else begin
-      synthetic_samples = chroma ? {last_cr_reg, last_cb_reg, last_cr_reg, last_cb_reg} : {4{last_luma_reg}};
+      axis_samples[SW*i+:SW] = ten_bit ? head_data[16*i+:SW] : {2'b00, head_data[16*i+:8]};
     end
   end
 
@@ -184,39 +213,47 @@ module jv_stream_src_intake #(
   wire fifo_room = fifo_count_reg < 3'd3;
   wire fifo_pop = write_phase && fifo_count_reg != 3'd0;
 
-  // Decide whether a beat is taken this cycle
-  wire half_free = half_state_reg[fill_half_reg] == HALF_FREE;
-  wire open_ok = row_open_reg || !row_start || (half_free && pair_ready);
-  wire axis_sof = s_axis_tvalid && s_axis_tuser[0];
+  // Decide what happens to the beat in hand
+  wire half_free = half_state_reg[open_half_reg] == HALF_FREE;
+  wire open_ok = row_open_reg || !row_start || (half_free && pair_ready && !fill_blocks);
   wire run_state = state_reg == STATE_RUN;
-  wire early_sof = run_state && axis_sof;
-  wire synthetic_state = state_reg == STATE_PAD || state_reg == STATE_REPEAT;
+  wire drop_state = state_reg == STATE_DROP;
 
-  wire axis_take = s_axis_tvalid && s_axis_tready && !aborting;
-  wire axis_use = axis_take && ((starting && axis_sof) || (run_state && !axis_sof));
-  wire synthetic_use = !aborting && synthetic_state && fifo_room && open_ok
-                       && (state_reg == STATE_PAD || replay_have_reg);
-  wire beat_use = axis_use || synthetic_use;
-  wire [4*SW-1:0] samples = synthetic_state ? synthetic_samples : axis_samples;
+  // A start of frame in mid-line ends the line with a beat of its last samples, padded as a short line
+  wire early_sof = head_sof && (run_state || drop_state);
+  wire cut_mid_line = early_sof && beat_reg != 10'd0;
 
-  wire drop_end = state_reg == STATE_DROP && s_axis_tvalid && (s_axis_tlast || axis_sof);
+  // A short tail needs a padding job, so the beat waits for room in the job queue
+  wire beat_tlast = cut_mid_line || head_last;
+  wire short_tail = beat_tlast && !line_end;
+  wire [8:0] luma_next_word = beat_reg[9:1] + 9'd1;
+  wire [7:0] chroma_next_word = beat_reg[9:2] + 8'd1;
+  wire [6:0] tail_first = chroma ? chroma_next_word[7:1] : luma_next_word[8:2];
+  wire tail_partial = chroma ? chroma_next_word[0] : luma_next_word[1:0] != 2'd0;
+  wire [6:0] entry_last = beat_last[9:3];
+  wire tail_job = short_tail && tail_first <= entry_last;
+  wire job_ok = !tail_job || job_ready;
 
-  reg ready_next;
-  always @(*) begin
-    case (state_reg)
-      STATE_WAIT: ready_next = !axis_sof || (fifo_room && half_free && pair_ready);
-      STATE_RUN:  ready_next = !axis_sof && fifo_room && open_ok;
-      STATE_DROP: ready_next = !axis_sof;
-      default:    ready_next = 1'b0;
-    endcase
-  end
-  assign s_axis_tready = rst_n && (aborting || ready_next);
+  wire head_use = !aborting && head_valid && fifo_room && job_ok && open_ok
+                  && ((starting && head_sof && !fill_blocks) || (run_state && !head_sof));
+  // A new cut waits until the fill engine has taken every line of the previous one
+  wire synthetic_use = !aborting && cut_mid_line && fifo_room && job_ok && !fill_walking;
+  wire beat_use = head_use || synthetic_use;
+  wire cut_go = !aborting && early_sof && !fill_walking && (!cut_mid_line || synthetic_use);
+  wire head_drop = !aborting && head_valid && !head_sof && (starting || drop_state);
+  wire take = head_use || head_drop;
+
+  wire [4*SW-1:0] synthetic_samples = chroma ? {last_cr_reg, last_cb_reg, last_cr_reg, last_cb_reg} :
+      {4{last_luma_reg}};
+  wire [4*SW-1:0] samples = synthetic_use ? synthetic_samples : axis_samples;
 
   // Classify the beat
-  wire short_line = axis_use && s_axis_tlast && !line_end;
-  wire long_line = axis_use && line_end && !s_axis_tlast;
-  wire cut_mid_line = early_sof && s_axis_tvalid && !aborting && beat_reg != 10'd0;
-  wire cut_at_line = early_sof && s_axis_tvalid && !aborting && beat_reg == 10'd0;
+  wire line_close = beat_use && (line_end || beat_tlast);
+  wire row_end = line_close && chroma && pair_reg == pair_last;
+  wire picture_end = row_end && last_row;
+  wire short_line = head_use && head_last && !line_end;
+  wire long_line = head_use && line_end && !head_last;
+  wire row_open = beat_use && row_start && !row_open_reg;
 
   // Form row store words: two beats a luma word, four beats a Cb and a Cr word
   wire [5:0] luma_line = {pair_reg, member_reg[0]};
@@ -230,6 +267,7 @@ module jv_stream_src_intake #(
 
   reg [8*SW-1:0] cb_merged;
   reg [8*SW-1:0] cr_merged;
+  integer c;
   always @(*) begin
     cb_merged = cb_word_reg;
     cr_merged = cr_word_reg;
@@ -241,18 +279,26 @@ module jv_stream_src_intake #(
       cb_merged[4*SW+:4*SW] = {4{s2}};
       cr_merged[4*SW+:4*SW] = {4{s3}};
     end
+
+    // Repeat the last Cb and Cr samples of a short line to the end of the word
+    for (c = 1; c < 4; c = c + 1) begin
+      if (short_tail && c > chroma_step) begin
+        cb_merged[SW*(2*c)+:2*SW] = {2{s2}};
+        cr_merged[SW*(2*c)+:2*SW] = {2{s3}};
+      end
+    end
   end
 
-  wire luma_push = beat_use && !chroma && beat_reg[0];
-  wire chroma_push = beat_use && chroma && (chroma_step == 2'd3 || line_end);
+  wire [79:0] luma_word = beat_reg[0] ? {s3, s2, s1, s0, luma_low_reg} : {{4{s3}}, s3, s2, s1, s0};
+  wire luma_push = beat_use && !chroma && (beat_reg[0] || short_tail);
+  wire chroma_push = beat_use && chroma && (chroma_step == 2'd3 || line_end || short_tail);
   wire [6:0] store_line = chroma ? {2'b10, pair_reg} : {1'b0, luma_line};
-  wire [7:0] half_line = {1'b0, store_line} + (fill_half_reg ? 8'd96 : 8'd0);
-  wire [ROW_ADDR_W-1:0] push_addr = row_address(
-      half_line, chroma ? chroma_word[7:2] : word_index[8:3]
-  );
+  wire write_half = row_open ? open_half_reg : row_half_reg;
+  wire [7:0] half_line = {1'b0, store_line} + (write_half ? 8'd96 : 8'd0);
+  wire [ROW_ADDR_W-1:0] push_addr = row_address(half_line, chroma ? chroma_word[7:2] : word_index[8:3]);
   wire [2:0] push_bank = chroma ? {1'b0, chroma_word[1:0]} + pair_reg[2:0] : word_index[2:0] + luma_line[2:0];
-  wire [159:0] push_data = chroma ? {cr_merged, cb_merged} : {80'd0, s3, s2, s1, s0, luma_low_reg};
-  wire [ENTRY_W-1:0] push_entry = {row_end, fill_half_reg, chroma, push_bank, push_addr, push_data};
+  wire [159:0] push_data = chroma ? {cr_merged, cb_merged} : {80'd0, luma_word};
+  wire [ENTRY_W-1:0] push_entry = {row_end, write_half, chroma, push_bank, push_addr, push_data};
   wire fifo_push = luma_push || chroma_push;
 
   always @(posedge clk) begin
@@ -264,6 +310,8 @@ module jv_stream_src_intake #(
       cr_word_reg <= cr_merged;
     end
   end
+
+  wire [2:0] fifo_count_next = fifo_count_reg + {2'b00, fifo_push} - {2'b00, fifo_pop};
 
   always @(posedge clk) begin
     if (!rst_n || aborting) begin
@@ -277,7 +325,7 @@ module jv_stream_src_intake #(
       if (fifo_pop) begin
         fifo_head_reg <= fifo_head_reg + 2'd1;
       end
-      fifo_count_reg <= fifo_count_reg + {2'b00, fifo_push} - {2'b00, fifo_pop};
+      fifo_count_reg <= fifo_count_next;
     end
   end
 
@@ -287,22 +335,24 @@ module jv_stream_src_intake #(
     end
   end
 
-  wire [ENTRY_W-1:0] head = fifo_reg[fifo_head_reg];
-  wire head_row_end = head[ENTRY_W-1];
-  wire head_half = head[ENTRY_W-2];
+  wire [ENTRY_W-1:0] fifo_head = fifo_reg[fifo_head_reg];
+  wire head_row_end = fifo_head[ENTRY_W-1];
+  wire head_half = fifo_head[ENTRY_W-2];
 
   assign rs_we     = fifo_pop;
-  assign rs_two    = head[ENTRY_W-3];
-  assign rs_bank   = head[ENTRY_W-4-:3];
-  assign rs_addr   = head[160+:ROW_ADDR_W];
-  assign rs_data_a = head[0+:80];
-  assign rs_data_b = head[80+:80];
+  assign rs_two    = fifo_head[ENTRY_W-3];
+  assign rs_bank   = fifo_head[ENTRY_W-4-:3];
+  assign rs_addr   = fifo_head[160+:ROW_ADDR_W];
+  assign rs_data_a = fifo_head[0+:80];
+  assign rs_data_b = fifo_head[80+:80];
   assign rs_half   = head_half;
+  assign word_pop  = fifo_pop;
 
   // Copy every line into the row's ring pair, so the pair ends with the row's last luma and CbCr lines
   wire [2:0] entry_step = beat_reg[2:0];
   wire [6:0] entry_index = beat_reg[9:3];
   reg [32*SW-1:0] entry_merged;
+  integer e;
   always @(*) begin
     entry_merged = entry_reg;
     if (chroma) begin
@@ -310,6 +360,18 @@ module jv_stream_src_intake #(
       entry_merged[SW*(16+2*entry_step)+:2*SW] = {s3, s1};
     end else begin
       entry_merged[SW*(4*entry_step)+:4*SW] = samples;
+    end
+
+    // Repeat the last samples of a short line to the end of the entry
+    for (e = 1; e < 8; e = e + 1) begin
+      if (short_tail && e > entry_step) begin
+        if (chroma) begin
+          entry_merged[SW*(2*e)+:2*SW]    = {2{s2}};
+          entry_merged[SW*(16+2*e)+:2*SW] = {2{s3}};
+        end else begin
+          entry_merged[SW*(4*e)+:4*SW] = {4{s3}};
+        end
+      end
     end
   end
 
@@ -319,73 +381,82 @@ module jv_stream_src_intake #(
     end
   end
 
-  wire [3:0] ring_line = {1'b0, pair_slot, chroma};
-  assign ring_we     = beat_use && (entry_step == 3'd7 || line_end);
-  assign ring_waddr  = ring_address(ring_line, entry_index);
-  assign ring_wdata  = entry_merged;
-  assign pair_commit = beat_use && row_end && !last_row;
+  wire [1:0] ring_pair = row_open ? pair_slot : row_pair_reg;
+  assign ring_we       = beat_use && (entry_step == 3'd7 || line_close);
+  assign ring_waddr    = ring_address({1'b0, ring_pair, chroma}, entry_index);
+  assign ring_wdata    = entry_merged;
+  assign pair_commit   = row_open;
 
-  // Read back the pair that holds the last line of the kind to repeat
-  wire [1:0] replay_pair = chroma ? chroma_source_reg : luma_source_reg;
-  wire replay_read = write_phase && state_reg == STATE_REPEAT && !replay_have_reg && !replay_read_reg && !aborting;
-  assign ring_re    = replay_read;
-  assign ring_raddr = ring_address({1'b0, replay_pair, chroma}, entry_index);
-
-  always @(posedge clk) begin
-    if (!rst_n || aborting || state_reg != STATE_REPEAT) begin
-      replay_read_reg <= 1'b0;
-      replay_have_reg <= 1'b0;
-    end else begin
-      replay_read_reg <= replay_read;
-      if (replay_read_reg) begin
-        replay_have_reg <= 1'b1;
-      end else if (synthetic_use && (entry_step == 3'd7 || line_end)) begin
-        replay_have_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (replay_read_reg) begin
-      replay_entry_reg <= ring_rdata;
-    end
-  end
+  // Hand the padding of a short tail to the fill engine
+  assign job_valid     = beat_use && tail_job;
+  assign job_chroma    = chroma;
+  assign job_half      = write_half;
+  assign job_line      = chroma ? {1'b0, pair_reg} : luma_line;
+  assign job_pair      = ring_pair;
+  assign job_first     = tail_first;
+  assign job_lanes     = chroma ? (tail_partial ? 4'b1010 : 4'b1111) : (4'b1111 << luma_next_word[1:0]);
+  assign job_ring_skip = tail_partial;
+  assign job_last      = entry_last;
+  assign job_value_a   = chroma ? s2 : s3;
+  assign job_value_b   = s3;
 
   // Track the line position
+  reg [9:0] beat_next;
+  reg [1:0] member_next;
+  reg [4:0] pair_next;
+  reg [5:0] row_next;
+  reg row_open_next;
+  always @(*) begin
+    beat_next     = beat_reg;
+    member_next   = member_reg;
+    pair_next     = pair_reg;
+    row_next      = row_reg;
+    row_open_next = row_open_reg || row_open;
+    if (line_close) begin
+      beat_next = 10'd0;
+      if (chroma) begin
+        member_next = 2'd0;
+        if (row_end) begin
+          pair_next     = 5'd0;
+          row_next      = last_row ? 6'd0 : row_reg + 6'd1;
+          row_open_next = 1'b0;
+        end else begin
+          pair_next = pair_reg + 5'd1;
+        end
+      end else begin
+        member_next = member_reg + 2'd1;
+      end
+    end else if (beat_use) begin
+      beat_next = beat_reg + 10'd1;
+    end
+  end
+
   always @(posedge clk) begin
-    if (!rst_n || aborting) begin
+    if (!rst_n || aborting || cut_go) begin
       beat_reg     <= 10'd0;
       member_reg   <= 2'd0;
       pair_reg     <= 5'd0;
       row_reg      <= 6'd0;
       row_open_reg <= 1'b0;
-    end else if (beat_use) begin
-      if (row_start && !row_open_reg) begin
-        row_open_reg <= 1'b1;
-      end
-      if (line_end) begin
-        beat_reg <= 10'd0;
-        if (chroma) begin
-          member_reg <= 2'd0;
-          if (row_end) begin
-            pair_reg     <= 5'd0;
-            row_reg      <= last_row ? 6'd0 : row_reg + 6'd1;
-            row_open_reg <= 1'b0;
-          end else begin
-            pair_reg <= pair_reg + 5'd1;
-          end
-        end else begin
-          member_reg <= member_reg + 2'd1;
-        end
-      end else begin
-        beat_reg <= beat_reg + 10'd1;
-      end
+    end else begin
+      beat_reg     <= beat_next;
+      member_reg   <= member_next;
+      pair_reg     <= pair_next;
+      row_reg      <= row_next;
+      row_open_reg <= row_open_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (row_open) begin
+      row_half_reg <= open_half_reg;
+      row_pair_reg <= pair_slot;
     end
   end
 
   // Keep the geometry, the last samples and the pairs holding the last complete lines
   always @(posedge clk) begin
-    if (axis_use && starting) begin
+    if (head_use && starting) begin
       width_reg   <= stream_width;
       height_reg  <= stream_height;
       ten_bit_reg <= stream_ten_bit;
@@ -397,123 +468,170 @@ module jv_stream_src_intake #(
     end
   end
 
+  wire [1:0] luma_source_next = line_close && !chroma ? ring_pair : luma_source_reg;
+  wire [1:0] chroma_source_next = line_close && chroma ? ring_pair : chroma_source_reg;
+  wire chroma_seen_next = chroma_seen_reg || (line_close && chroma);
+
   always @(posedge clk) begin
     if (!rst_n || aborting) begin
       luma_source_reg   <= 2'd0;
       chroma_source_reg <= 2'd0;
     end else begin
-      if (beat_use && line_end && !chroma) begin
-        luma_source_reg <= pair_slot;
-      end
-      if (beat_use && line_end && chroma) begin
-        chroma_source_reg <= pair_slot;
-      end
+      luma_source_reg   <= luma_source_next;
+      chroma_source_reg <= chroma_source_next;
     end
   end
 
   // Note whether the picture has a CbCr line yet
   always @(posedge clk) begin
-    if (!rst_n || aborting || (axis_use && starting)) begin
+    if (!rst_n || aborting || (head_use && starting)) begin
       chroma_seen_reg <= 1'b0;
-    end else if (beat_use && line_end && chroma) begin
-      chroma_seen_reg <= 1'b1;
+    end else begin
+      chroma_seen_reg <= chroma_seen_next;
     end
   end
 
-  // Sequence pictures, faults and padding
+  // Hand the rest of a cut picture to the fill engine, unless the padded line was the picture's last
+  assign cut               = cut_go && !picture_end;
+  assign cut_member        = member_next;
+  assign cut_pair          = pair_next;
+  assign cut_row           = row_next;
+  assign cut_row_open      = row_open_next;
+  assign cut_half          = row_half_reg;
+  assign cut_ring_pair     = row_pair_reg;
+  assign cut_row_last      = row_last;
+  assign cut_pair_last     = height_last[5:1];
+  assign cut_entry_last    = entry_last;
+  assign cut_ten_bit       = ten_bit;
+  assign cut_chroma_seen   = chroma_seen_next;
+  assign cut_luma_source   = luma_source_next;
+  assign cut_chroma_source = chroma_source_next;
+  assign cut_words         = fifo_count_next;
+
+  // Sequence pictures and faults
   always @(posedge clk) begin
     if (!rst_n || aborting) begin
-      state_reg   <= STATE_WAIT;
-      sof_cut_reg <= 1'b0;
+      state_reg <= STATE_WAIT;
+    end else if (cut_go) begin
+      state_reg <= STATE_WAIT;
     end else begin
       case (state_reg)
         STATE_WAIT: begin
-          if (axis_use) begin
-            state_reg   <= short_line ? STATE_PAD : STATE_RUN;
-            sof_cut_reg <= 1'b0;
+          if (head_use) begin
+            state_reg <= picture_end ? STATE_WAIT : STATE_RUN;
           end
         end
         STATE_RUN: begin
-          if (cut_mid_line) begin
-            state_reg   <= STATE_PAD;
-            sof_cut_reg <= 1'b1;
-          end else if (cut_at_line) begin
-            state_reg <= STATE_REPEAT;
-          end else if (axis_use) begin
-            if (short_line) begin
-              state_reg <= STATE_PAD;
-            end else if (long_line) begin
-              state_reg <= STATE_DROP;
-            end else if (picture_end) begin
-              state_reg <= STATE_WAIT;
-            end
-          end
-        end
-        STATE_DROP: begin
-          if (drop_end) begin
-            state_reg <= picture_end_seen_reg ? STATE_WAIT : STATE_RUN;
-          end
-        end
-        STATE_PAD: begin
-          if (synthetic_use && line_end) begin
-            if (picture_end) begin
-              state_reg <= STATE_WAIT;
-            end else begin
-              state_reg <= sof_cut_reg ? STATE_REPEAT : STATE_RUN;
-            end
+          if (head_use && picture_end) begin
+            state_reg <= STATE_WAIT;
+          end else if (long_line) begin
+            state_reg <= STATE_DROP;
           end
         end
         default: begin
-          if (synthetic_use && picture_end) begin
-            state_reg <= STATE_WAIT;
+          if (head_drop && head_last) begin
+            state_reg <= STATE_RUN;
           end
         end
       endcase
     end
   end
 
-  // Remember that a long line ended the picture, so the beats after it wait for a new start
+  // Take beats into the input FIFO while it has room or its head moves on
+  wire input_push = s_axis_tvalid && s_axis_tready && !aborting;
+
   always @(posedge clk) begin
     if (!rst_n || aborting) begin
-      picture_end_seen_reg <= 1'b0;
-    end else if (beat_use) begin
-      picture_end_seen_reg <= picture_end;
+      input_head_reg  <= 2'd0;
+      input_tail_reg  <= 2'd0;
+      input_count_reg <= 2'd0;
+    end else begin
+      if (input_push) begin
+        input_tail_reg <= input_tail_reg == 2'd2 ? 2'd0 : input_tail_reg + 2'd1;
+      end
+      if (take) begin
+        input_head_reg <= input_head_reg == 2'd2 ? 2'd0 : input_head_reg + 2'd1;
+      end
+      input_count_reg <= input_count_reg + {1'b0, input_push} - {1'b0, take};
     end
   end
 
-  // Own the row halves: the intake fills one while LOAD drains the other
+  always @(posedge clk) begin
+    if (input_push) begin
+      input_reg[input_tail_reg] <= {s_axis_tlast, s_axis_tuser[0], s_axis_tdata};
+    end
+  end
+
+  assign s_axis_tready = rst_n && (aborting || input_count_reg != 2'd3 || take);
+
+  // Own the row halves: rows take them in stream order, from the intake or the fill engine
+  assign fill_grant = fill_claim && !row_open && (half_free || (row_release && load_half_reg == open_half_reg));
+  wire half_open = row_open || fill_grant;
+  wire [1:0] jobs_add0 = {1'b0, fill_issue && !fill_issue_half} + {1'b0, job_valid && !write_half};
+  wire [1:0] jobs_add1 = {1'b0, fill_issue && fill_issue_half} + {1'b0, job_valid && write_half};
+  wire [1:0] jobs_next0 = half_jobs_reg[0] + jobs_add0 - {1'b0, fill_finish && !fill_finish_half};
+  wire [1:0] jobs_next1 = half_jobs_reg[1] + jobs_add1 - {1'b0, fill_finish && fill_finish_half};
+
+  integer h;
   always @(posedge clk) begin
     if (!rst_n || aborting) begin
       half_state_reg[0] <= HALF_FREE;
       half_state_reg[1] <= HALF_FREE;
-      fill_half_reg     <= 1'b0;
+      half_done_reg[0]  <= 1'b0;
+      half_done_reg[1]  <= 1'b0;
+      half_jobs_reg[0]  <= 2'd0;
+      half_jobs_reg[1]  <= 2'd0;
+      open_half_reg     <= 1'b0;
       load_half_reg     <= 1'b0;
+      own_release_reg   <= 1'b0;
     end else begin
-      if (beat_use && row_start && !row_open_reg) begin
-        half_state_reg[fill_half_reg] <= HALF_FILLING;
-        half_width_reg[fill_half_reg] <= width;
-      end
-      if (beat_use && row_end) begin
-        fill_half_reg <= !fill_half_reg;
-      end
+      half_jobs_reg[0] <= jobs_next0;
+      half_jobs_reg[1] <= jobs_next1;
+      own_release_reg  <= 1'b0;
+
+      // Complete a row once its last word is written and its padding jobs are done
       if (fifo_pop && head_row_end) begin
-        half_state_reg[head_half] <= HALF_FULL;
+        half_done_reg[head_half] <= 1'b1;
       end
+      if (fill_row_done) begin
+        half_done_reg[fill_row_half] <= 1'b1;
+      end
+      for (h = 0; h < 2; h = h + 1) begin
+        if (half_state_reg[h] == HALF_FILLING && half_done_reg[h] && half_jobs_reg[h] == 2'd0) begin
+          half_state_reg[h] <= HALF_FULL;
+          half_done_reg[h]  <= 1'b0;
+        end
+      end
+
+      // Free a loaded row. The last row of a picture also gives back its own pair, a cycle later
       if (row_release && half_state_reg[load_half_reg] == HALF_FULL) begin
         half_state_reg[load_half_reg] <= HALF_FREE;
         load_half_reg                 <= !load_half_reg;
+        own_release_reg               <= half_last_reg[load_half_reg];
+      end
+
+      // Open the next half, taking it straight from a release if the fill engine is waiting for it
+      if (half_open) begin
+        half_state_reg[open_half_reg] <= HALF_FILLING;
+        half_done_reg[open_half_reg]  <= 1'b0;
+        half_width_reg[open_half_reg] <= row_open ? width : width_reg;
+        half_last_reg[open_half_reg]  <= row_open ? last_row : fill_row_last;
+        open_half_reg                 <= !open_half_reg;
       end
     end
   end
 
+  assign pair_release  = own_release_reg;
+  assign claim_half    = open_half_reg;
   assign row_ready     = half_state_reg[load_half_reg] == HALF_FULL;
   assign row_half      = load_half_reg;
   assign row_width     = half_width_reg[load_half_reg];
   assign half_state0   = half_state_reg[0];
   assign half_state1   = half_state_reg[1];
   assign fifo_count    = fifo_count_reg;
-  assign picture_start = axis_use && starting;
+  assign input_count   = input_count_reg;
+  assign picture_start = head_use && starting;
   assign err_line      = short_line || long_line;
-  assign err_sof       = cut_mid_line || cut_at_line;
+  assign err_sof       = cut_go;
 
 endmodule

@@ -18,6 +18,11 @@ module jv_stream_src_rows #(
     input wire [          79:0] wr_data_b,
     input wire                  wr_two,
 
+    // Fill engine writes, to banks the intake leaves free in the same cycle
+    input wire [           7:0] fill_we,
+    input wire [ROW_ADDR_W-1:0] fill_addr,
+    input wire [         639:0] fill_data,
+
     // LOAD reads, one address per bank
     input  wire [             7:0] rd_en,
     input  wire [8*ROW_ADDR_W-1:0] rd_addr,
@@ -33,7 +38,10 @@ module jv_stream_src_rows #(
     for (bank = 0; bank < 8; bank = bank + 1) begin : g_bank
       wire write_a = wr_en && wr_bank == bank;
       wire write_b = wr_en && wr_two && pair_bank == bank;
-      wire write = write_a || write_b;
+      wire write_fill = fill_we[bank];
+      wire write = write_a || write_b || write_fill;
+      wire [ROW_ADDR_W-1:0] write_addr = write_fill ? fill_addr : wr_addr;
+      wire [GW-1:0] write_data = write_fill ? fill_data[GW*bank+:GW] : write_b ? wr_data_b : wr_data_a;
 
       jv_ram_sp #(
           .WIDTH(GW),
@@ -42,8 +50,8 @@ module jv_stream_src_rows #(
           .clk  (clk),
           .en   (write || rd_en[bank]),
           .we   (write),
-          .addr (write ? wr_addr : rd_addr[ROW_ADDR_W*bank+:ROW_ADDR_W]),
-          .wdata(write_b ? wr_data_b : wr_data_a),
+          .addr (write ? write_addr : rd_addr[ROW_ADDR_W*bank+:ROW_ADDR_W]),
+          .wdata(write_data),
           .rdata(rd_data[GW*bank+:GW])
       );
     end

@@ -38,13 +38,21 @@ def stream_lines(height):
     return order
 
 
+def short_lines(options):
+    """Stream lines cut short: fault_count lines from fault_line, fault_step apart."""
+    first = int(options.get("fault_line", "-1"))
+    count = int(options.get("fault_count", "1"))
+    step = int(options.get("fault_step", "1"))
+    return [first + k * step for k in range(count)]
+
+
 def apply_fault(planes, kind, line, beats, bits):
     """The picture as the unit must hold it after a short line or an early start of frame."""
     y, cb, cr = (plane.copy() for plane in planes)
     height, width = y.shape
     order = stream_lines(height)
     if kind == "short":
-        count = max(width // 4 - beats, 1)
+        count = max(-(-width // 4) - beats, 1)
         plane, row = order[line]
         if plane == "y":
             y[row, 4 * count:] = y[row, 4 * count - 1]
@@ -128,8 +136,12 @@ def main():
                       np.concatenate([y.reshape(-1), cb.reshape(-1), cr.reshape(-1)]))
 
             planes = (y, cb, cr)
-            if index == fault_picture and fault in ("short", "sof"):
-                planes = apply_fault(planes, fault, fault_line, fault_beats, bits)
+            if index == fault_picture and fault in ("short", "short_sof"):
+                for line in short_lines(options):
+                    planes = apply_fault(planes, "short", line, fault_beats, bits)
+            if index == fault_picture and fault in ("sof", "short_sof"):
+                sof_line = int(options.get("sof_line", fault_line)) if fault == "short_sof" else fault_line
+                planes = apply_fault(planes, "sof", sof_line, fault_beats, bits)
             columns = -(-width // CTU)
             rows = -(-height // CTU)
             expected = []

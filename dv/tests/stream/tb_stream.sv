@@ -556,6 +556,24 @@ module tb_stream;
     end
   end
 
+  // Move the source's short line on after each one sent, for a run of short lines
+  int short_left;
+  int short_step;
+  int short_line_now;
+
+  always @(posedge clk) begin
+    if (rst_n && s_axis_tvalid && s_axis_tready) begin
+      if (source_tuser[0]) short_line_now = 0;
+      if (source_tlast) begin
+        if (short_left > 1 && short_line_now == source.short_line) begin
+          source.short_line += short_step;
+          short_left--;
+        end
+        short_line_now++;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------------------------
   // Error pulses and the ready rule
   // ---------------------------------------------------------------------------------------------
@@ -570,8 +588,10 @@ module tb_stream;
   bit reset_before;
 
   // The store is full when the beat in hand opens a CTU row, a start of frame included, and both halves are held
-  // by rows that are not yet loaded. A held start of frame opens a row even while the cut picture is padded.
-  wire opens_row = (dut.u_intake.row_start && !dut.u_intake.row_open_reg) || (s_axis_tvalid && source_tuser[0]);
+  // by rows that are not yet loaded. The beat in hand is the oldest beat taken and not yet used, or the beat on
+  // the port when there is none.
+  wire hand_sof = dut.u_intake.head_valid ? dut.u_intake.head_sof : s_axis_tvalid && source_tuser[0];
+  wire opens_row = (dut.u_intake.row_start && !dut.u_intake.row_open_reg) || hand_sof;
   wire store_full = opens_row && dut.u_intake.half_state_reg[0] != 2'd0 && dut.u_intake.half_state_reg[1] != 2'd0;
 
   longint unsigned reset_end;
@@ -672,6 +692,8 @@ module tb_stream;
     int fault_picture;
     int fault_line;
     int fault_beats;
+    int fault_count;
+    int sof_line;
     string fault;
     int cut_picture;
     int cut_after;
@@ -698,6 +720,9 @@ module tb_stream;
     fault_picture = jv_plusarg_int("fault_picture", -1);
     fault_line = jv_plusarg_int("fault_line", -1);
     fault_beats = jv_plusarg_int("fault_beats", 1);
+    fault_count = jv_plusarg_int("fault_count", 1);
+    short_step = jv_plusarg_int("fault_step", 1);
+    sof_line = jv_plusarg_int("sof_line", fault_line);
     cut_picture = jv_plusarg_int("cut_picture", -1);
     cut_after = jv_plusarg_int("cut_after", 1);
     load_pictures();
@@ -710,7 +735,15 @@ module tb_stream;
     for (int picture = 0; picture < picture_count; picture++) begin
       if (picture == fault_picture) begin
         case (fault)
-          "short": source.inject_short_line(fault_line, fault_beats);
+          "short": begin
+            source.inject_short_line(fault_line, fault_beats);
+            short_left = fault_count;
+          end
+          "short_sof": begin
+            source.inject_short_line(fault_line, fault_beats);
+            source.inject_early_sof(sof_line);
+            short_left = fault_count;
+          end
           "long": source.inject_long_line(fault_line, fault_beats);
           "sof": source.inject_early_sof(fault_line);
           default: ;
@@ -736,8 +769,9 @@ module tb_stream;
 
     // Final checks
     repeat (20) @(posedge clk);
-    expected_line_errors = (fault == "short" || fault == "long") ? 1 : 0;
-    expected_sof_errors = fault == "sof" ? 1 : 0;
+    expected_line_errors = fault == "long" ? 1 : 0;
+    if (fault == "short" || fault == "short_sof") expected_line_errors = fault_count;
+    expected_sof_errors = (fault == "sof" || fault == "short_sof") ? 1 : 0;
     if (line_errors != expected_line_errors) fail($sformatf("%0d line length errors, expected %0d", line_errors,
                                                             expected_line_errors));
     if (sof_errors != expected_sof_errors) fail($sformatf("%0d early start errors, expected %0d", sof_errors,
