@@ -7,7 +7,7 @@ slot of the same ``jv_src_store`` that the frame build uses. Where the unit sits
 the microarchitecture document (Stream build source). The line order, the faults and the row rules are those of
 the interface specification (Stream input) and the encoding specification (Stream build).
 
-The unit has four parts:
+The unit has five parts:
 
 .. list-table::
    :header-rows: 1
@@ -15,10 +15,12 @@ The unit has four parts:
    * - Module
      - Work
    * - ``jv_stream_src_intake``
-     - Splits beats into row store words and ring entries, owns the two row halves, pads short lines and cut
-       pictures, and reports stream faults
+     - Splits beats into row store words and ring entries, owns the two row halves, hands padding to the fill
+       engine, and reports stream faults
+   * - ``jv_stream_src_fill``
+     - The fill engine: writes the padding of short lines and the rest of cut pictures beside the intake
    * - ``jv_stream_src_rows``
-     - The row store, eight ``jv_ram_sp`` banks
+     - The row store, eight ``jv_ram_sp`` banks, each written by the intake or the fill engine
    * - ``jv_stream_src_load``
      - Copies a CTU from the row store and the ring into its slot, with the decimated luma and the neighbor lines
    * - ``jv_stream_src``
@@ -71,24 +73,39 @@ CTU's four Cb words and then its four Cr words, as in a slot. The word address i
 ``(96 * half + line) * (MAX_WIDTH / 64) + k / 8``, with ``line`` the luma line, or 64 plus the CbCr line.
 
 Because the mapping is the slot's, word ``k`` of four consecutive lines lies in four different banks, and the
-words that LOAD reads go to the same bank numbers in the slot. The banks are single-port. The intake writes in
-odd cycles and LOAD reads in even cycles, counted by a phase bit that toggles from reset, so a write never meets
-a read. LOAD reads eight words in an even cycle, which keeps its rate at 32 samples a cycle. The intake writes
-one word, or a Cb word and its Cr word, in an odd cycle. That is the peak rate of the stream, because a luma
-word takes two beats and a Cb and Cr pair four.
+words that LOAD reads go to the same bank numbers in the slot. The eight words of a line that share one address
+(words ``8c`` to ``8c + 7``) lie in eight different banks. The banks are single-port. The intake and the fill
+engine write in odd cycles and LOAD reads in even cycles, counted by a phase bit that toggles from reset, so a
+write never meets a read. LOAD reads eight words in an even cycle, which keeps its rate at 32 samples a cycle.
+The intake writes one word, or a Cb word and its Cr word, in an odd cycle. That is the peak rate of the stream,
+because a luma word takes two beats and a Cb and Cr pair four. The fill engine writes up to four words in the
+same odd cycle, to the banks that the intake leaves free.
 
 Intake
 ------
 
+Beats enter a three-entry input FIFO, and the intake takes at most one beat a cycle from its head.
+``s_axis_tready`` is high while the FIFO has room or its head is taken in the same cycle. The FIFO absorbs the
+cycles in which the head waits for a reason other than a full store, which are the one or two cycles of an early
+start of frame. With a source that never pauses, the FIFO stays as full as the last wait left it.
+
 Each beat is unpacked into four samples, the upper bits ignored and 8-bit samples zero-extended. Two luma beats
 form a word, and four CbCr beats form a Cb word and a Cr word. A CbCr line whose Cb width is an odd multiple of 4
 ends with half a word, and the intake fills its upper half with the last Cb and Cr samples. Words go through a
-four-entry FIFO to the row store. The FIFO never holds more than two words, because at most one word is formed
-every two beats and one is written every two cycles. The checker asserts this.
+four-entry FIFO to the row store. The FIFO holds at most two words while lines have four beats or more, because
+then at most one word is formed every two beats and one is written every two cycles. Lines of one to three beats
+form words faster, and the intake waits while the FIFO holds three. The checker asserts the level of three.
 
 Every line is also copied into the row's pair of the above-line ring, so the pair ends the row holding its
 last luma line and its last CbCr line. A ring entry holds 32 luma samples, or 16 Cb and 16 Cr samples. The
-ring is a ``jv_ram_1r1w`` of three pairs, each with a luma and a CbCr line of ``MAX_WIDTH / 32`` entries.
+ring is a ``jv_ram_1r1w`` of three pairs, each with a luma and a CbCr line of ``MAX_WIDTH / 32`` entries. The
+intake has priority on its write port, and the fill engine writes in the cycles that the intake leaves.
+
+A short line (``tlast`` before the width) ends at once in the intake. The beat with ``tlast`` completes its word
+and its ring entry with its last sample (the last Cb and Cr samples on a CbCr line), which also pulses
+``err_line``. The rest of the line is handed to the fill engine as a tail job, and the next line's beats are taken
+in the following cycle. A tail job names the half, the line, the ring pair, the first and last ring entry, the
+words of the first entry still to write, and the sample or the Cb and Cr samples to repeat.
 
 The halves and pairs are owned as follows:
 
@@ -98,55 +115,130 @@ The halves and pairs are owned as follows:
    * - Event
      - Row half
      - Above-line pair
-   * - First beat of a row
-     - The intake takes the next half, which must be free (FREE to FILLING)
-     - The pair ring must have a free pair
-   * - Last beat of a row
-     - The intake moves on to the other half
-     - The pair is committed, except for the picture's last row, whose pair is reused
-   * - Last word of the row written by the FIFO
+   * - A row opens (its first beat, or the fill engine's claim for a row of a cut picture)
+     - The row takes the next half in stream order, which must be free (FREE to FILLING)
+     - The row takes the next pair, which must be free, and commits it at once
+   * - Last word of the row written by the FIFO, or last line of the row issued by the fill engine
+     - The half is marked done
+     -
+   * - Done, and no padding job of the half outstanding
      - The half is complete (FILLING to FULL) and LOAD may start the row
      -
    * - Last CTU of the row loaded
      - LOAD frees the half (FULL to FREE)
-     - LOAD frees the pair of the row above, for every row but row 0
+     - LOAD frees the pair of the row above, for every row but row 0. For the picture's last row, the intake
+       frees the row's own pair in the next cycle
 
 A row therefore starts loading only after its last CbCr line, which for the picture's last row is the
-picture's last line, has been written. The last row of a picture has no pair, because no row of that picture
-reads it. Row 0 takes its above line from line 0 of its own half.
+picture's last line, and every padding of the row have been written. The intake counts the padding jobs of each
+half, from the cycle a job is handed over to the cycle its last entry is written. Row 0 takes its above line from
+line 0 of its own half. The last row of a picture holds a pair too, although no row reads it, so that the rest of
+a cut picture can be replayed from it while the next picture fills another pair.
 
-``s_axis_tready`` is low while reset is asserted and while the first beat of a row finds no free half or no free
-pair, which lasts until LOAD frees a half. It is high during an abort. The intake also holds it low in the cases
-below, which the interface specification does not allow (see Known limitations).
+A row holds at most two pairs at a time (its own and the one above), and a half is free only once the row two
+rows back has been loaded, which has freed that row's pair above. A row that finds a free half therefore finds a
+free pair.
+
+``s_axis_tready`` is low while reset is asserted and while the beat in hand opens a row and both halves are held,
+which lasts until LOAD frees a half. It is high during an abort. Two further cases lower it:
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Duration
-   * - A short line is padded
-     - One cycle a missing beat, so a short line never takes longer than the full line would
-   * - A start of frame arrives before the picture's last line
-     - Until the rest of the picture has been padded
-   * - A start of frame arrives while the beats of a long line are dropped
-     - One cycle, then as above if the picture is not complete
+   * - Lines of one to three beats follow each other
+     - While the word FIFO holds three words
+   * - Short lines follow each other faster than their tails are padded
+     - While the tail job queue holds two jobs, and the engine a third
 
 Faults and abort
 ----------------
 
-A short line (``tlast`` before the width) is completed with synthetic beats that repeat its last sample, Cb and
-Cr separately on a CbCr line, and ``err_line`` pulses. The beats of a long line past the width are dropped up to
-its ``tlast``, and ``err_line`` pulses with the line's last beat. A ``tuser[0]`` beat before the picture's last
-line pulses ``err_sof`` and is held. The line in progress is padded as a short line, and every later line of the
-picture is replayed from the ring: a luma line repeats the last luma line received and a CbCr line the last CbCr
-line. The replay reads the ring in odd cycles, where LOAD never reads it. Every row of the cut picture is then
-complete, the descriptors of ``jv_ctl`` find their rows, and the held beat starts the next picture. If the cut
-comes before the picture's first CbCr line, there is no CbCr line to repeat, so the replayed CbCr lines take the
-mid-level value (128 at 8 bits, 512 at 10 bits) in place of the ring entry.
+A short line is padded by a tail job, as described under Intake. The beats of a long line past the width are
+dropped up to its ``tlast``, and ``err_line`` pulses with the beat at the width. A ``tuser[0]`` beat before the
+picture's last line pulses ``err_sof`` and stays at the head of the input FIFO. If a line is in progress, the
+intake ends it in the same cycle with a beat of its last samples, which makes it a short line with a tail job.
+The rest of the picture is handed to the fill engine, which replays every later line from the ring: a luma line
+repeats the last luma line received and a CbCr line the last CbCr line. If the cut comes before the picture's
+first CbCr line, there is no CbCr line to repeat, so the replayed CbCr lines take the mid-level value (128 at 8
+bits, 512 at 10 bits). Every row of the cut picture is then complete, the descriptors of ``jv_ctl`` find their
+rows, and the held beat starts the next picture.
 
-While ``aborting`` is high every beat is taken and dropped, the FIFO is cleared, both halves are freed, and
-the pair ring and the source slot ring are flushed. After the abort, beats are dropped until a ``tuser[0]``
-beat. After reset the unit waits for a ``tuser[0]`` beat in the same way.
+The rows of the cut picture take their halves and pairs ahead of the next picture, so the held beat waits until
+the fill engine has claimed the cut picture's last row. The fill engine claims a half as soon as it is free, in
+the cycle LOAD frees it, so the held beat waits only while both halves are held. A further ``tuser[0]`` that
+would cut the next picture waits until the fill engine has issued every line of the earlier cut.
+
+While ``aborting`` is high every beat is taken and dropped, the FIFOs, the job queue and the fill engine are
+cleared, both halves are freed, and the pair ring and the source slot ring are flushed. After the abort, beats
+are dropped until a ``tuser[0]`` beat. After reset the unit waits for a ``tuser[0]`` beat in the same way.
+
+Fill engine
+-----------
+
+The fill engine writes padding one ring entry at a time: 32 luma samples, or 16 Cb and 16 Cr samples. An entry
+covers four row store words of one line, luma words ``4e`` to ``4e + 3`` or Cb and Cr words ``2e`` and ``2e + 1``,
+which share one address and lie in four different banks. The engine takes its work from two sources:
+
+* tail jobs of short lines, from a queue of two, which go first;
+* the lines of a cut picture, which a walker issues one at a time in stream order when the queue is empty and the
+  engine is free.
+
+A tail job writes the constant sample it carries into every word from the first missing word to the end of the
+line, and into every ring entry after the one that the intake completed. A replayed line reads each entry of the
+source line from the ring and writes it to the row store and to the ring pair of its own row. After a replayed
+line, the pair it was written to becomes the source of the next line of its kind, because the older pair may be
+freed once the row below it is loaded.
+
+.. list-table:: Schedule of one entry
+   :header-rows: 1
+
+   * - Step
+     - Cycle
+   * - Ring read of the source entry (replay only)
+     - Odd cycle, where LOAD never reads the ring
+   * - Row store write of the four words
+     - Next odd cycle. A word whose bank the intake writes in that cycle waits for the following odd cycle
+   * - Ring write of the entry
+     - Any cycle in which the intake does not write the ring
+   * - Next entry
+     - After both writes, so a tail job takes two cycles an entry and a replayed line four, plus two when a word
+       waits
+
+A tail job pads at 16 samples a cycle, or 8 when every entry meets the intake on a bank, against the 4 samples a
+cycle of the stream. A tail of ``p`` samples therefore takes at most about ``p / 8`` cycles, and the queue does
+not fill while each line after a short one takes as long as that padding, which is the case when it carries at
+least half as many samples as the tail. Runs of lines of one beat fill it (run ``short_tiny_s31``).
+
+The walker keeps the position, geometry and sources of the cut picture, and the halves and pairs of its current
+row and of the row after it. It claims the next half whenever the current row holds one and the next does not,
+and takes the pairs in row order when the pair ring has room. While it has rows without a half or a pair, the
+intake opens no row. Before its first line, it waits until the word FIFO has written every word that the intake
+queued for the cut picture. It marks a half done when it issues the row's last line, and the row completes when
+that line's job finishes.
+
+Storage
+~~~~~~~
+
+The engine and the intake's FIFOs are flip-flops, because each is far below the 4,096 bits above which an array
+becomes a macro, and their heads are read in the cycle they are written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Bits
+   * - Input FIFO, 3 beats of 64 data bits, ``tuser[0]`` and ``tlast``
+     - 198
+   * - Tail job queue, 2 jobs of 49 bits
+     - 98
+   * - Entry being written, with its job
+     - 356
+   * - Walker position, geometry, sources, halves and pairs
+     - 51
+   * - Per half: done flag, job count, last-row flag
+     - 8
 
 LOAD
 ----
@@ -207,20 +299,30 @@ column is the last column of the previous CTU, kept in registers while that CTU 
 Proofs and assertions
 ---------------------
 
-``dv/formal/stream/stream.sby`` proves, by k-induction at depth 12 with the intake, the pair ring and LOAD at
-``MAX_WIDTH = 64`` and every stream, descriptor and abort input free, that:
+``dv/formal/stream/stream.sby`` proves, by k-induction at depth 12 with the intake, the fill engine, the pair
+ring and LOAD at ``MAX_WIDTH = 64``, that:
 
-* a row store write goes only to the half that the intake is filling;
+* a row store write, by the intake or the fill engine, goes only to a half that is being filled, and the two never
+  write one bank in the same cycle;
 * LOAD reads only a complete half, which stays complete until LOAD frees it;
 * a complete half is freed only by LOAD, after the last CTU of its row;
-* an above-line write goes only to a free pair, never to a held one;
-* LOAD reads only the oldest held pair.
+* an above-line write, by the intake or the fill engine, goes only to a held pair whose row is not yet complete;
+* LOAD reads only the oldest held pair, and only once the row that wrote it is complete.
 
-The harness adds helper assertions on the FIFO contents, the line counters and the ring pointers, which the
-induction also proves. A cover task reaches the first row store and ring writes. ``make formal`` runs both tasks.
+Every stream and abort input is free. The descriptors are free too, except that a descriptor names row 0 exactly
+when the previous row that LOAD freed was the last row of its picture (or none was), as the descriptors of
+``jv_ctl`` do, because LOAD frees the pair above every other row. The harness follows each pair with the half of
+the row that took it and whether that row is complete, and adds helper assertions on the FIFOs, the tail job
+queue and the job counts, the walker's halves and pairs, the line counters and the ring pointers, which the
+induction also proves. A cover task reaches the first row store writes of both writers and the first ring
+write. ``make formal`` runs both tasks.
 
-The same ownership properties, the FIFO level, the reasons for a low ``s_axis_tready``, the handshakes and the
-busy bound are concurrent assertions in ``dv/checkers/jv_stream_src_chk.sv``, bound to every ``jv_stream_src``.
+The ownership properties, the FIFO level, the reason for a low ``s_axis_tready``, the handshakes and the busy
+bound are concurrent assertions in ``dv/checkers/jv_stream_src_chk.sv``, bound to every ``jv_stream_src``. For
+the fill engine it also asserts that its writes fall in write-phase cycles, on banks and ring ports that the
+intake and LOAD leave free, that no job is pushed into a full queue, that the job count of a half never wraps
+and no half completes with padding outstanding, that rows open in stream order, and that a row's own pair is
+freed only right after its half.
 
 Test
 ----
@@ -238,8 +340,36 @@ cut a picture after two luma lines and after one. The testbench checks that ``s_
 first cycle after every reset, and in run ``reset_quick_s18`` the next picture's first beat is taken in the second
 cycle after the reset. With ``+ready_check=1`` it also counts the cycles in which ``s_axis_tready`` is low although
 the store is not full by the rule of the interface specification, that is, unless the beat in hand opens a CTU
-row (a held start of frame included) while both halves are held. Runs ``ready_short_s22`` and ``ready_sof_s23`` set it with
-a back-to-back source and a short line or an early start of frame, and are listed as known failing.
+row (a held start of frame included) while both halves are held, and fails the run if there is one. The beat in
+hand is the head of the input FIFO, or the beat on the port when the FIFO is empty. These runs set it with a
+source that never pauses:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Case
+   * - ``ready_short_s22``
+     - One short luma line
+   * - ``short_burst_s24``
+     - 60 short lines back to back, luma and CbCr, each 24 of 64 beats
+   * - ``short_burst_cbcr_s25``
+     - 50 short CbCr lines, each 14 of 50 beats, between full luma lines
+   * - ``short_last_s26``
+     - The picture's last line short, 6 of 50 beats, with the next picture right behind it
+   * - ``ready_sof_s23``, ``sof_mid_row_s27``
+     - An early start of frame in the middle of the second of three rows
+   * - ``sof_first_row_s29``
+     - An early start of frame in the middle of the first of three rows
+   * - ``sof_last_row_s28``
+     - An early start of frame in the middle of the last row
+   * - ``sof_padding_s30``
+     - Three short lines of 8 beats, then an early start of frame while their tails are padded
+   * - ``short_tiny_s31``
+     - 12 lines of one beat back to back, a known failure (see Known limitations)
+
+``fault_count`` and ``fault_step`` make a run of short lines, and ``+fault=short_sof`` adds an early start of
+frame at ``sof_line``.
 ``dv/tests/stream/long_runs`` lists two 3840-wide pictures, of three rows at 10 bits and two rows at 8 bits, that
 ``make test`` does not read because of their length. You run them with ``make test-long T=stream``.
 
@@ -258,6 +388,10 @@ a back-to-back source and a short line or an early start of frame, and are liste
    * - Cycles with ``s_axis_tready`` low, back-to-back source and a ready consumer (run ``back_to_back_s4``)
      - 0
      - 0
+   * - Cycles with ``s_axis_tready`` low while the store is not full, runs ``ready_short_s22`` to
+       ``sof_padding_s30``
+     - 0
+     - 0 (store full for 3,325 cycles in ``ready_sof_s23``, 0 in ``sof_last_row_s28``)
    * - Row half and pair ownership (``make formal``, ``stream``)
      - proof
      - pass, k-induction at depth 12
@@ -311,9 +445,13 @@ source and on the 4K60 timing.
 Known limitations
 -----------------
 
-* ``s_axis_tready`` is low while a short line or a cut picture is padded, as listed under Intake, and not only
-  while the store is full as the interface specification requires. Runs ``ready_short_s22`` (30 cycles) and
-  ``ready_sof_s23`` (9,967 cycles) fail on it.
+* ``s_axis_tready`` also falls under runs of very short lines, as listed under Intake, which the interface
+  specification does not allow. Run ``short_tiny_s31`` (12 lines of one beat, 126 cycles low) fails on it, and
+  every slot it loads matches the model.
+* An early start of frame holds the head of the input FIFO for one or two cycles, and the FIFO absorbs them only
+  if the source has paused (in line blanking, for example) since the FIFO last filled. After a full store or an
+  earlier cut with no pause since, ``s_axis_tready`` can fall for those cycles with room in the store. No run
+  covers it.
 * Synthesis has not been run.
 
 RAMs

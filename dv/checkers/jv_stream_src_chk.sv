@@ -33,6 +33,7 @@ module jv_stream_src_chk (
     input wire [                  1:0] ring_write_pair,
     input wire                         pair_ready,
     input wire [                  1:0] pair_slot,
+    input wire                         pair_commit,
     input wire                         pair_valid,
     input wire [                  1:0] pair_cons_slot,
     input wire [                  1:0] pair_count,
@@ -101,8 +102,9 @@ module jv_stream_src_chk (
 
   // Above-line pairs: written only by the row that holds them, never while LOAD reads them
   a_pair_write :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_we && !aborting |-> pair_held
-      && !(load_from_ring && ring_write_pair == read_pair))
+  assert property (@(posedge clk) disable iff (!rst_n) ring_we && !aborting
+      |-> (pair_held || (pair_commit && pair_ready && ring_write_pair == pair_slot))
+          && !(load_from_ring && ring_write_pair == read_pair))
   else $error("jv_stream_src: above-line write into pair %0d, which no open row holds", ring_write_pair);
   a_pair_read :
   assert property (@(posedge clk) disable iff (!rst_n) load_ring_re |-> pair_valid && read_pair == pair_cons_slot)
@@ -269,6 +271,7 @@ bind jv_stream_src jv_stream_src_chk u_jv_stream_src_chk (
     .ring_write_pair (intake_ring_we ? u_intake.ring_pair : u_fill.exec_pair_reg),
     .pair_ready      (pair_ready),
     .pair_slot       (pair_slot),
+    .pair_commit     (pair_commit),
     .pair_valid      (pair_valid),
     .pair_cons_slot  (pair_cons_slot),
     .pair_count      (pair_count),

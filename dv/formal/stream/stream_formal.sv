@@ -40,17 +40,24 @@ module stream_formal (
   wire [79:0] rs_data_b;
   wire rs_two;
   wire rs_half;
-  wire ring_we;
-  wire [RING_ADDR_W-1:0] ring_waddr;
-  wire [319:0] ring_wdata;
-  wire intake_ring_re;
-  wire [RING_ADDR_W-1:0] intake_ring_raddr;
+  wire intake_ring_we;
+  wire [RING_ADDR_W-1:0] intake_ring_waddr;
+  wire [319:0] intake_ring_wdata;
+  wire fill_ring_we;
+  wire [RING_ADDR_W-1:0] fill_ring_waddr;
+  wire [319:0] fill_ring_wdata;
+  wire fill_ring_re;
+  wire [RING_ADDR_W-1:0] fill_ring_raddr;
   wire pair_ready;
   wire [1:0] pair_slot;
-  wire pair_commit;
+  wire intake_pair_commit;
+  wire fill_pair_commit;
+  wire pair_commit = intake_pair_commit || fill_pair_commit;
   wire pair_valid;
   wire [1:0] pair_cons_slot;
-  wire pair_release;
+  wire load_pair_release;
+  wire own_pair_release;
+  wire pair_release = load_pair_release || own_pair_release;
   wire [1:0] pair_count;
   wire row_ready;
   wire row_half;
@@ -59,8 +66,56 @@ module stream_formal (
   wire [1:0] half_state0;
   wire [1:0] half_state1;
   wire [2:0] fifo_count;
+  wire [1:0] input_count;
+  wire picture_start;
   wire err_line;
   wire err_sof;
+
+  wire job_valid;
+  wire job_ready;
+  wire job_chroma;
+  wire job_half;
+  wire [5:0] job_line;
+  wire [1:0] job_pair;
+  wire [6:0] job_first;
+  wire [3:0] job_lanes;
+  wire job_ring_skip;
+  wire [6:0] job_last;
+  wire [9:0] job_value_a;
+  wire [9:0] job_value_b;
+  wire cut;
+  wire [1:0] cut_member;
+  wire [4:0] cut_pair;
+  wire [5:0] cut_row;
+  wire cut_row_open;
+  wire cut_half;
+  wire [1:0] cut_ring_pair;
+  wire [5:0] cut_row_last;
+  wire [4:0] cut_pair_last;
+  wire [6:0] cut_entry_last;
+  wire cut_ten_bit;
+  wire cut_chroma_seen;
+  wire [1:0] cut_luma_source;
+  wire [1:0] cut_chroma_source;
+  wire [2:0] cut_words;
+  wire word_pop;
+  wire fill_claim;
+  wire fill_grant;
+  wire claim_half;
+  wire fill_claim_last;
+  wire fill_blocks;
+  wire fill_walking;
+  wire fill_row_done;
+  wire fill_row_half;
+  wire fill_issue;
+  wire fill_issue_half;
+  wire fill_finish;
+  wire fill_finish_half;
+  wire fill_busy;
+  wire [1:0] queue_count;
+  wire [7:0] fill_we;
+  wire [ROW_ADDR_W-1:0] fill_addr;
+  wire [639:0] fill_data;
 
   wire [7:0] rs_rd_en;
   wire [8*ROW_ADDR_W-1:0] rs_rd_addr;
@@ -90,43 +145,150 @@ module stream_formal (
   jv_stream_src_intake #(
       .MAX_WIDTH(MAX_WIDTH)
   ) intake (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .aborting      (aborting),
-      .write_phase   (phase_reg),
-      .stream_width  (stream_width),
-      .stream_height (stream_height),
-      .stream_ten_bit(stream_ten_bit),
-      .s_axis_tvalid (s_axis_tvalid),
-      .s_axis_tready (s_axis_tready),
-      .s_axis_tdata  (s_axis_tdata),
-      .s_axis_tuser  (s_axis_tuser),
-      .s_axis_tlast  (s_axis_tlast),
-      .rs_we         (rs_we),
-      .rs_bank       (rs_bank),
-      .rs_addr       (rs_addr),
-      .rs_data_a     (rs_data_a),
-      .rs_data_b     (rs_data_b),
-      .rs_two        (rs_two),
-      .rs_half       (rs_half),
-      .ring_we       (ring_we),
-      .ring_waddr    (ring_waddr),
-      .ring_wdata    (ring_wdata),
-      .ring_re       (intake_ring_re),
-      .ring_raddr    (intake_ring_raddr),
-      .ring_rdata    (ring_rdata),
-      .pair_ready    (pair_ready),
-      .pair_slot     (pair_slot),
-      .pair_commit   (pair_commit),
-      .row_ready     (row_ready),
-      .row_half      (row_half),
-      .row_width     (row_width),
-      .row_release   (row_release),
-      .half_state0   (half_state0),
-      .half_state1   (half_state1),
-      .fifo_count    (fifo_count),
-      .err_line      (err_line),
-      .err_sof       (err_sof)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .aborting         (aborting),
+      .write_phase      (phase_reg),
+      .stream_width     (stream_width),
+      .stream_height    (stream_height),
+      .stream_ten_bit   (stream_ten_bit),
+      .s_axis_tvalid    (s_axis_tvalid),
+      .s_axis_tready    (s_axis_tready),
+      .s_axis_tdata     (s_axis_tdata),
+      .s_axis_tuser     (s_axis_tuser),
+      .s_axis_tlast     (s_axis_tlast),
+      .rs_we            (rs_we),
+      .rs_bank          (rs_bank),
+      .rs_addr          (rs_addr),
+      .rs_data_a        (rs_data_a),
+      .rs_data_b        (rs_data_b),
+      .rs_two           (rs_two),
+      .rs_half          (rs_half),
+      .ring_we          (intake_ring_we),
+      .ring_waddr       (intake_ring_waddr),
+      .ring_wdata       (intake_ring_wdata),
+      .pair_ready       (pair_ready),
+      .pair_slot        (pair_slot),
+      .pair_commit      (intake_pair_commit),
+      .pair_release     (own_pair_release),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job_chroma       (job_chroma),
+      .job_half         (job_half),
+      .job_line         (job_line),
+      .job_pair         (job_pair),
+      .job_first        (job_first),
+      .job_lanes        (job_lanes),
+      .job_ring_skip    (job_ring_skip),
+      .job_last         (job_last),
+      .job_value_a      (job_value_a),
+      .job_value_b      (job_value_b),
+      .cut              (cut),
+      .cut_member       (cut_member),
+      .cut_pair         (cut_pair),
+      .cut_row          (cut_row),
+      .cut_row_open     (cut_row_open),
+      .cut_half         (cut_half),
+      .cut_ring_pair    (cut_ring_pair),
+      .cut_row_last     (cut_row_last),
+      .cut_pair_last    (cut_pair_last),
+      .cut_entry_last   (cut_entry_last),
+      .cut_ten_bit      (cut_ten_bit),
+      .cut_chroma_seen  (cut_chroma_seen),
+      .cut_luma_source  (cut_luma_source),
+      .cut_chroma_source(cut_chroma_source),
+      .cut_words        (cut_words),
+      .word_pop         (word_pop),
+      .fill_claim       (fill_claim),
+      .fill_grant       (fill_grant),
+      .claim_half       (claim_half),
+      .fill_blocks      (fill_blocks),
+      .fill_walking     (fill_walking),
+      .fill_row_done    (fill_row_done),
+      .fill_row_half    (fill_row_half),
+      .fill_row_last    (fill_claim_last),
+      .fill_issue       (fill_issue),
+      .fill_issue_half  (fill_issue_half),
+      .fill_finish      (fill_finish),
+      .fill_finish_half (fill_finish_half),
+      .row_ready        (row_ready),
+      .row_half         (row_half),
+      .row_width        (row_width),
+      .row_release      (row_release),
+      .half_state0      (half_state0),
+      .half_state1      (half_state1),
+      .fifo_count       (fifo_count),
+      .input_count      (input_count),
+      .picture_start    (picture_start),
+      .err_line         (err_line),
+      .err_sof          (err_sof)
+  );
+
+  jv_stream_src_fill #(
+      .MAX_WIDTH(MAX_WIDTH)
+  ) fill (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .aborting         (aborting),
+      .write_phase      (phase_reg),
+      .job_valid        (job_valid),
+      .job_ready        (job_ready),
+      .job_chroma       (job_chroma),
+      .job_half         (job_half),
+      .job_line         (job_line),
+      .job_pair         (job_pair),
+      .job_first        (job_first),
+      .job_lanes        (job_lanes),
+      .job_ring_skip    (job_ring_skip),
+      .job_last         (job_last),
+      .job_value_a      (job_value_a),
+      .job_value_b      (job_value_b),
+      .cut              (cut),
+      .cut_member       (cut_member),
+      .cut_pair         (cut_pair),
+      .cut_row          (cut_row),
+      .cut_row_open     (cut_row_open),
+      .cut_half         (cut_half),
+      .cut_ring_pair    (cut_ring_pair),
+      .cut_row_last     (cut_row_last),
+      .cut_pair_last    (cut_pair_last),
+      .cut_entry_last   (cut_entry_last),
+      .cut_ten_bit      (cut_ten_bit),
+      .cut_chroma_seen  (cut_chroma_seen),
+      .cut_luma_source  (cut_luma_source),
+      .cut_chroma_source(cut_chroma_source),
+      .cut_words        (cut_words),
+      .word_pop         (word_pop),
+      .claim            (fill_claim),
+      .claim_grant      (fill_grant),
+      .claim_half       (claim_half),
+      .claim_last       (fill_claim_last),
+      .pair_ready       (pair_ready),
+      .pair_slot        (pair_slot),
+      .pair_commit      (fill_pair_commit),
+      .blocks           (fill_blocks),
+      .row_done         (fill_row_done),
+      .row_done_half    (fill_row_half),
+      .issue            (fill_issue),
+      .issue_half       (fill_issue_half),
+      .finish           (fill_finish),
+      .finish_half      (fill_finish_half),
+      .rs_we            (rs_we),
+      .rs_bank          (rs_bank),
+      .rs_two           (rs_two),
+      .fill_we          (fill_we),
+      .fill_addr        (fill_addr),
+      .fill_data        (fill_data),
+      .intake_ring_we   (intake_ring_we),
+      .ring_we          (fill_ring_we),
+      .ring_waddr       (fill_ring_waddr),
+      .ring_wdata       (fill_ring_wdata),
+      .ring_re          (fill_ring_re),
+      .ring_raddr       (fill_ring_raddr),
+      .ring_rdata       (ring_rdata),
+      .walking          (fill_walking),
+      .busy             (fill_busy),
+      .queue_count      (queue_count)
   );
 
   jv_ring #(
@@ -164,7 +326,7 @@ module stream_formal (
       .row_release   (row_release),
       .pair_valid    (pair_valid),
       .pair_slot     (pair_cons_slot),
-      .pair_release  (pair_release),
+      .pair_release  (load_pair_release),
       .rs_rd_en      (rs_rd_en),
       .rs_rd_addr    (rs_rd_addr),
       .rs_rd_data    (rs_rd_data),
@@ -191,6 +353,17 @@ module stream_formal (
     started <= 1'b1;
   end
 
+  // Give LOAD row numbers as the descriptors of jv_ctl do: row 0 after the last row of a picture, another row
+  // number otherwise
+  reg env_above_reg;
+  always @(posedge clk) begin
+    if (!rst_n || aborting) begin
+      env_above_reg <= 1'b0;
+    end else if (row_release && intake.half_state_reg[intake.load_half_reg] == HALF_FULL) begin
+      env_above_reg <= !intake.half_last_reg[intake.load_half_reg];
+    end
+  end
+
   always @(*) begin
     if (!started) begin
       assume (!rst_n);
@@ -199,29 +372,72 @@ module stream_formal (
     assume (stream_height[2:0] == 3'd0 && stream_height >= 12'd8);
     assume (start_width[2:0] == 3'd0 && start_width >= 7'd8 && start_width <= 7'd64);
     assume (start_height[2:0] == 3'd0 && start_height >= 7'd8 && start_height <= 7'd64);
+    assume ((start_row != 6'd0) == env_above_reg);
+  end
+
+  // Follow each pair: the half of the row that took it, and whether that row is complete
+  reg pair_half_reg[0:2];
+  reg pair_done_reg[0:2];
+  wire fill_take_current = fill.take_current;
+  wire commit_half = intake_pair_commit ? intake.open_half_reg :
+      fill_take_current ? fill.current_half_next : fill.next_half_next;
+
+  integer p;
+  always @(posedge clk) begin
+    for (p = 0; p < 3; p = p + 1) begin
+      if (pair_half_reg[p] == 1'b0 && half_state0 == HALF_FILLING && intake.half_done_reg[0]
+          && intake.half_jobs_reg[0] == 2'd0 && rst_n && !aborting) begin
+        pair_done_reg[p] <= 1'b1;
+      end
+      if (pair_half_reg[p] == 1'b1 && half_state1 == HALF_FILLING && intake.half_done_reg[1]
+          && intake.half_jobs_reg[1] == 2'd0 && rst_n && !aborting) begin
+        pair_done_reg[p] <= 1'b1;
+      end
+    end
+    if (pair_commit && pair_ready) begin
+      pair_half_reg[pair_slot] <= commit_half;
+      pair_done_reg[pair_slot] <= 1'b0;
+    end
   end
 
   // Observe the previous cycle
   reg past_valid;
   reg past_full0;
   reg past_full1;
+  reg past_row_release;
   always @(posedge clk) begin
     past_valid <= started && rst_n;
     past_full0 <= half_state0 == HALF_FULL && !aborting && !(row_release && !read_half);
     past_full1 <= half_state1 == HALF_FULL && !aborting && !(row_release && read_half);
+    past_row_release <= row_release && !aborting;
   end
+
+  function [1:0] state_of(input half);
+    state_of = half ? half_state1 : half_state0;
+  endfunction
+
+  function held(input [1:0] slot);
+    reg [1:0] distance;
+    begin
+      distance = (slot >= pair_cons_slot) ? slot - pair_cons_slot : slot + 2'd3 - pair_cons_slot;
+      held = slot <= 2'd2 && distance < pair_count;
+    end
+  endfunction
 
   wire [1:0] write_state = rs_half ? half_state1 : half_state0;
   wire [1:0] read_state = read_half ? half_state1 : half_state0;
-  wire [1:0] pair_distance = (pair_slot >= pair_cons_slot) ? pair_slot - pair_cons_slot :
-      pair_slot + 2'd3 - pair_cons_slot;
-  wire pair_held = pair_distance < pair_count;
+  wire [1:0] fill_state = state_of(fill.exec_half_reg);
   wire load_reading = load.state_reg == 3'd2 || load.state_reg == 3'd3 || load.state_reg == 3'd4;
+  wire [7:0] intake_banks = rs_we ? (8'd1 << rs_bank) | (rs_two ? 8'd1 << (rs_bank + 3'd4) : 8'd0) : 8'd0;
+  wire [1:0] intake_pair = intake.ring_pair;
+  wire [1:0] fill_pair = fill.exec_pair_reg;
 
   always @(posedge clk) begin
     if (started && rst_n) begin
-      // A half is written only while the intake fills it
+      // A half is written only while it is being filled, by the intake or the fill engine, never both on a bank
       assert (!rs_we || write_state == HALF_FILLING);
+      assert (fill_we == 8'd0 || fill_state == HALF_FILLING);
+      assert ((fill_we & intake_banks) == 8'd0);
 
       // LOAD reads only a complete half, and the half stays complete until LOAD frees it
       assert (rs_rd_en == 8'd0 || read_state == HALF_FULL);
@@ -232,64 +448,74 @@ module stream_formal (
         assert (!past_full1 || half_state1 == HALF_FULL);
       end
 
-      // An above-line pair is written only while free, and LOAD reads the oldest held pair
-      assert (!ring_we || (pair_ready && !pair_held));
-      assert (!load_ring_re || (pair_valid && read_pair == pair_cons_slot));
+      // An above-line pair is written only by the incomplete row that holds it, and LOAD reads the oldest held
+      // pair once its row is complete
+      assert (!intake_ring_we || (held(intake_pair) && !pair_done_reg[intake_pair])
+              || (intake_pair_commit && pair_ready && intake_pair == pair_slot));
+      assert (!fill_ring_we || (held(fill_pair) && !pair_done_reg[fill_pair]));
+      assert (!load_ring_re || (pair_valid && read_pair == pair_cons_slot && pair_done_reg[read_pair]));
     end
   end
 
-  // Reach the first row store and ring writes; longer sequences are covered in simulation
+  // Reach the first row store and ring writes of both writers; longer sequences are covered in simulation
   always @(posedge clk) begin
     if (started && rst_n) begin
       cover (rs_we);
-      cover (ring_we && !aborting);
+      cover (intake_ring_we && !aborting);
+      cover (fill_we != 8'd0 && !aborting);
     end
   end
 
-  // Inductive helpers: queued words belong to a half being filled, and the owners agree
+  // Inductive helpers
   localparam integer ENTRY_W = 6 + ROW_ADDR_W + 160;
-
-  function [1:0] state_of(input half);
-    state_of = half ? half_state1 : half_state0;
-  endfunction
 
   integer k;
   integer j;
+  integer h;
   reg [1:0] slot_k;
   reg [1:0] slot_j;
   reg [ENTRY_W-1:0] entry_k;
   reg [ENTRY_W-1:0] entry_j;
+  reg queue_half_k;
+  reg [1:0] queue_pair_k;
+  reg [2:0] jobs_count[0:1];
+  reg has_pair[0:1];
+  wire above_pair = env_above_reg || intake.own_release_reg;
+  reg waiting_pair[0:1];
 
   always @(posedge clk) begin
     if (started && rst_n) begin
+      // Write FIFO: queued words belong to halves being filled, a row's last word comes last, and a complete
+      // row has none left
       for (k = 0; k < 4; k = k + 1) begin
         slot_k  = intake.fifo_head_reg + k[1:0];
         entry_k = intake.fifo_reg[slot_k];
         if (k < intake.fifo_count_reg) begin
           assert (state_of(entry_k[ENTRY_W-2]) == HALF_FILLING);
-          assert (intake.row_open_reg || entry_k[ENTRY_W-2] != intake.fill_half_reg);
-          assert (!intake.row_open_reg || entry_k[ENTRY_W-2] != intake.fill_half_reg || !entry_k[ENTRY_W-1]);
-          if (k == intake.fifo_count_reg - 1) begin
-            assert (entry_k[ENTRY_W-1] || (intake.row_open_reg && entry_k[ENTRY_W-2] == intake.fill_half_reg));
-          end
+          assert (!intake.half_done_reg[entry_k[ENTRY_W-2]]);
+          assert (!intake.row_open_reg || entry_k[ENTRY_W-2] != intake.row_half_reg || !entry_k[ENTRY_W-1]);
+          assert (!fill.walk_reg || !fill.current_open_reg || k < fill.drain_reg
+                  || entry_k[ENTRY_W-2] != fill.current_half_reg);
+          assert (!fill.walk_reg || !fill.current_open_reg || !entry_k[ENTRY_W-1]
+                  || entry_k[ENTRY_W-2] != fill.current_half_reg);
           for (j = 0; j < 4; j = j + 1) begin
             slot_j  = intake.fifo_head_reg + j[1:0];
             entry_j = intake.fifo_reg[slot_j];
             if (j > k && j < intake.fifo_count_reg && entry_k[ENTRY_W-1]) begin
               assert (entry_j[ENTRY_W-2] != entry_k[ENTRY_W-2]);
             end
-            if (j == k + 1 && j < intake.fifo_count_reg && entry_j[ENTRY_W-2] != entry_k[ENTRY_W-2]) begin
-              assert (entry_k[ENTRY_W-1]);
-            end
           end
         end
       end
       assert (intake.fifo_count_reg <= 3'd4);
       assert (intake.fifo_tail_reg == intake.fifo_head_reg + intake.fifo_count_reg[1:0]);
+      assert (fill.drain_reg <= intake.fifo_count_reg);
+      assert (intake.input_count_reg <= 2'd3 && intake.input_head_reg <= 2'd2 && intake.input_tail_reg <= 2'd2);
+
+      // Line position of the intake
       assert (intake.row_open_reg == !intake.row_start);
-      assert (intake.state_reg <= 3'd4 && intake.member_reg <= 2'd2);
-      assert (!intake.picture_end_seen_reg || (intake.row_start && intake.row_reg == 6'd0));
-      if (intake.state_reg == 3'd0) begin
+      assert (intake.state_reg <= 2'd2 && intake.member_reg <= 2'd2);
+      if (intake.state_reg == 2'd0) begin
         assert (intake.row_start && intake.row_reg == 6'd0);
       end else begin
         assert (intake.width_reg[2:0] == 3'd0 && intake.width_reg >= 12'd16 && intake.width_reg <= 12'd64);
@@ -297,13 +523,135 @@ module stream_formal (
         assert (intake.beat_reg <= intake.beat_last && intake.pair_reg <= intake.pair_last);
         assert (intake.row_reg <= intake.row_last);
       end
-      assert (!intake.row_open_reg || state_of(intake.fill_half_reg) == HALF_FILLING);
-      assert (!intake.row_open_reg || pair_ready);
+
+      // Halves: their states, the half to open next and LOAD's half agree, and a half with padding outstanding
+      // is being filled
       assert (half_state0 != 2'd3 && half_state1 != 2'd3);
+      if (state_of(intake.load_half_reg) == 2'd0) begin
+        assert (state_of(!intake.load_half_reg) == 2'd0 && intake.open_half_reg == intake.load_half_reg);
+      end else if (state_of(!intake.load_half_reg) == 2'd0) begin
+        assert (intake.open_half_reg != intake.load_half_reg);
+      end else begin
+        assert (intake.open_half_reg == intake.load_half_reg);
+      end
+      for (h = 0; h < 2; h = h + 1) begin
+        assert (intake.half_jobs_reg[h] == 2'd0 || state_of(h[0]) == HALF_FILLING);
+        assert (!intake.half_done_reg[h] || state_of(h[0]) == HALF_FILLING);
+        jobs_count[h] = {2'b00, fill.exec_valid_reg && fill.exec_half_reg == h[0]};
+      end
+      for (k = 0; k < 2; k = k + 1) begin
+        queue_half_k = fill.queue_reg[fill.queue_head_reg+k[0]][2*10+27];
+        queue_pair_k = fill.queue_reg[fill.queue_head_reg+k[0]][2*10+19+:2];
+        if (k < fill.queue_count_reg) begin
+          jobs_count[queue_half_k] = jobs_count[queue_half_k] + 3'd1;
+          assert (held(queue_pair_k) && !pair_done_reg[queue_pair_k] && pair_half_reg[queue_pair_k] == queue_half_k);
+        end
+      end
+      assert (fill.queue_count_reg <= 2'd2);
+      assert (fill.queue_tail_reg == (fill.queue_head_reg ^ fill.queue_count_reg[0]));
+      assert ({1'b0, intake.half_jobs_reg[0]} == jobs_count[0]);
+      assert ({1'b0, intake.half_jobs_reg[1]} == jobs_count[1]);
+      assert (!fill.exec_valid_reg || (held(fill_pair) && !pair_done_reg[fill_pair]
+              && pair_half_reg[fill_pair] == fill.exec_half_reg));
+
+      // The intake's open row holds its half and its pair
+      if (intake.row_open_reg) begin
+        assert (state_of(intake.row_half_reg) == HALF_FILLING && !intake.half_done_reg[intake.row_half_reg]);
+        assert (held(intake.row_pair_reg) && !pair_done_reg[intake.row_pair_reg]
+                && pair_half_reg[intake.row_pair_reg] == intake.row_half_reg);
+        assert (intake.open_half_reg != intake.row_half_reg || intake.half_state_reg[intake.open_half_reg] != 2'd0);
+        assert (!fill.walk_reg || !fill.blocks);
+      end
+
+      // The walker's rows hold their halves and pairs, in row order, ahead of the intake's
+      if (fill.walk_reg) begin
+        assert (fill.member_reg <= 2'd2 && fill.row_reg <= fill.row_last_reg && fill.pair_reg <= fill.walk_pair_last);
+        assert (!fill.next_open_reg || fill.current_open_reg);
+        assert (!fill.current_taken_reg || fill.current_open_reg);
+        assert (!fill.next_taken_reg || (fill.next_open_reg && fill.current_taken_reg));
+        assert (!fill.next_open_reg || fill.next_half_reg != fill.current_half_reg);
+        assert (!fill.next_open_reg || !fill.walk_last_row);
+        if (fill.current_open_reg) begin
+          assert (state_of(fill.current_half_reg) == HALF_FILLING && !intake.half_done_reg[fill.current_half_reg]);
+          assert (!intake.row_open_reg || intake.row_half_reg != fill.current_half_reg);
+        end
+        if (fill.next_open_reg) begin
+          assert (state_of(fill.next_half_reg) == HALF_FILLING && !intake.half_done_reg[fill.next_half_reg]);
+          assert (!intake.row_open_reg);
+        end
+        if (fill.current_taken_reg) begin
+          assert (held(fill.current_pair_reg) && !pair_done_reg[fill.current_pair_reg]
+                  && pair_half_reg[fill.current_pair_reg] == fill.current_half_reg);
+        end
+        if (fill.next_taken_reg) begin
+          assert (held(fill.next_pair_reg) && !pair_done_reg[fill.next_pair_reg]
+                  && pair_half_reg[fill.next_pair_reg] == fill.next_half_reg);
+          assert (fill.next_pair_reg != fill.current_pair_reg);
+        end
+        if (fill.current_open_reg && !fill.current_taken_reg) begin
+          assert (!intake.row_open_reg);
+        end
+      end else begin
+        assert (fill.drain_reg == 3'd0);
+      end
+
+      // Pairs: the ring agrees with itself, and the oldest held pair of an incomplete row is the row LOAD takes
+      // next
       assert (pairs.count_reg <= 2'd3 && pairs.write_slot_reg <= 2'd2 && pairs.read_slot_reg <= 2'd2);
       assert (pairs.write_slot_reg == (pairs.read_slot_reg + pairs.count_reg) % 3);
+      for (k = 0; k < 3; k = k + 1) begin
+        if (held(k[1:0]) && !pair_done_reg[k]) begin
+          assert (state_of(pair_half_reg[k]) == HALF_FILLING);
+          for (j = 0; j < 3; j = j + 1) begin
+            if (j != k && held(j[1:0]) && !pair_done_reg[j]) begin
+              assert (pair_half_reg[j] != pair_half_reg[k]);
+            end
+          end
+        end
+      end
+      if (pair_valid && !pair_done_reg[pair_cons_slot]) begin
+        assert (pair_half_reg[pair_cons_slot] == intake.load_half_reg);
+        assert (state_of(intake.load_half_reg) == HALF_FILLING);
+      end
       assert (!load_reading || read_half == intake.load_half_reg);
       assert (!load_reading || load.row_reg == 6'd0 || (pair_valid && read_pair == pair_cons_slot));
+      assert (!intake.own_release_reg || past_row_release);
+
+      // Every held half's row holds its own pair, unless the walker has yet to take it
+      for (h = 0; h < 2; h = h + 1) begin
+        has_pair[h] = 1'b0;
+        for (k = 0; k < 3; k = k + 1) begin
+          if (held(k[1:0]) && pair_half_reg[k] == h[0] && pair_done_reg[k] == (state_of(h[0]) == HALF_FULL)
+              && !(above_pair && k[1:0] == pair_cons_slot)) begin
+            has_pair[h] = 1'b1;
+          end
+        end
+        waiting_pair[h] = fill.walk_reg && ((fill.current_open_reg && !fill.current_taken_reg
+            && fill.current_half_reg == h[0]) || (fill.next_open_reg && !fill.next_taken_reg
+            && fill.next_half_reg == h[0]));
+        if (state_of(h[0]) != 2'd0) begin
+          assert (has_pair[h] || (waiting_pair[h] && state_of(h[0]) == HALF_FILLING));
+        end
+        assert (!(has_pair[h] && waiting_pair[h]));
+      end
+
+      assert ({1'b0, pairs.count_reg} == {2'b00, above_pair}
+              + {2'b00, has_pair[0]} + {2'b00, has_pair[1]});
+
+      // LOAD's row number follows the environment's, and the oldest held pairs are those of the row above LOAD's
+      // row and of LOAD's row itself
+      assert (load.state_reg == 3'd0 || (load.row_reg != 6'd0) == env_above_reg);
+      if (intake.own_release_reg) begin
+        assert (!env_above_reg && pair_valid && pair_done_reg[pair_cons_slot]
+                && pair_half_reg[pair_cons_slot] != intake.load_half_reg);
+      end else if (env_above_reg) begin
+        assert (pair_valid && pair_done_reg[pair_cons_slot] && pair_half_reg[pair_cons_slot] != intake.load_half_reg);
+        if (pairs.count_reg >= 2'd2) begin
+          assert (pair_half_reg[(pair_cons_slot+2'd1)%3] == intake.load_half_reg);
+        end
+      end else begin
+        assert (!pair_valid || pair_half_reg[pair_cons_slot] == intake.load_half_reg);
+      end
     end
   end
 
