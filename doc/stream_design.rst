@@ -135,9 +135,8 @@ half, from the cycle a job is handed over to the cycle its last entry is written
 line 0 of its own half. The last row of a picture holds a pair too, although no row reads it, so that the rest of
 a cut picture can be replayed from it while the next picture fills another pair.
 
-A row holds at most two pairs at a time (its own and the one above), and a half is free only once the row two
-rows back has been loaded, which has freed that row's pair above. A row that finds a free half therefore finds a
-free pair.
+When a half is free, the row two rows back has been loaded, which freed the pair above it. At most the pairs
+of the two rows since then are held, so a row that finds a free half also finds a free pair.
 
 ``s_axis_tready`` is low while reset is asserted and while the beat in hand opens a row and both halves are held,
 which lasts until LOAD frees a half. It is high during an abort. Two further cases lower it:
@@ -448,6 +447,8 @@ Known limitations
 * ``s_axis_tready`` also falls under runs of very short lines, as listed under Intake, which the interface
   specification does not allow. Run ``short_tiny_s31`` (12 lines of one beat, 126 cycles low) fails on it, and
   every slot it loads matches the model.
+* ``jv_axis_source`` cuts a picture only at a line boundary, so the beat of last samples that ends a line cut in
+  its middle is not simulated. The proof covers its ownership, not its samples.
 * An early start of frame holds the head of the input FIFO for one or two cycles, and the FIFO absorbs them only
   if the source has paused (in line blanking, for example) since the FIFO last filled. After a full store or an
   earlier cut with no pause since, ``s_axis_tready`` can fall for those cycles with room in the store. No run
