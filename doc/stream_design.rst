@@ -364,11 +364,19 @@ source that never pauses:
      - An early start of frame in the middle of the last row
    * - ``sof_padding_s30``
      - Three short lines of 8 beats, then an early start of frame while their tails are padded
+   * - ``mid_cut_luma_s32``, ``mid_cut_word_s34``
+     - An early start of frame in the middle of a luma line, after an odd and an even number of beats
+   * - ``mid_cut_cbcr_s33``
+     - An early start of frame in the middle of a CbCr line, in the middle of a Cb and Cr word
+   * - ``mid_cut_last_row_s35``
+     - An early start of frame in the middle of a luma line of the last row
    * - ``short_tiny_s31``
      - 12 lines of one beat back to back, a known failure (see Known limitations)
 
 ``fault_count`` and ``fault_step`` make a run of short lines, and ``+fault=short_sof`` adds an early start of
-frame at ``sof_line``.
+frame at ``sof_line``. ``jv_axis_source`` cuts a picture only at a line boundary, so with ``+mid_cut=1`` the
+testbench hides from the unit the ``tlast`` of the short line just before ``sof_line``, which the unit then sees
+as a line cut in its middle.
 ``dv/tests/stream/long_runs`` lists two 3840-wide pictures, of three rows at 10 bits and two rows at 8 bits, that
 ``make test`` does not read because of their length. You run them with ``make test-long T=stream``.
 
@@ -388,7 +396,7 @@ frame at ``sof_line``.
      - 0
      - 0
    * - Cycles with ``s_axis_tready`` low while the store is not full, runs ``ready_short_s22`` to
-       ``sof_padding_s30``
+       ``sof_padding_s30`` and ``mid_cut_luma_s32`` to ``mid_cut_last_row_s35``
      - 0
      - 0 (store full for 3,325 cycles in ``ready_sof_s23``, 0 in ``sof_last_row_s28``)
    * - Row half and pair ownership (``make formal``, ``stream``)
@@ -447,8 +455,6 @@ Known limitations
 * ``s_axis_tready`` also falls under runs of very short lines, as listed under Intake, which the interface
   specification does not allow. Run ``short_tiny_s31`` (12 lines of one beat, 126 cycles low) fails on it, and
   every slot it loads matches the model.
-* ``jv_axis_source`` cuts a picture only at a line boundary, so the beat of last samples that ends a line cut in
-  its middle is not simulated. The proof covers its ownership, not its samples.
 * An early start of frame holds the head of the input FIFO for one or two cycles, and the FIFO absorbs them only
   if the source has paused (in line blanking, for example) since the FIFO last filled. After a full store or an
   earlier cut with no pause since, ``s_axis_tready`` can fall for those cycles with room in the store. No run

@@ -66,6 +66,15 @@ module tb_stream;
   assign s_axis_tvalid = source_tvalid && !stall_reg;
   assign source_tready = s_axis_tready && !stall_reg;
 
+  // With +mid_cut=1 the unit does not see the tlast of the line before the early start of frame, so the start of
+  // frame cuts that line in its middle
+  logic dut_tlast;
+  bit mid_cut;
+  bit mid_cut_done;
+  int mid_cut_line;
+  int mid_cut_position;
+  assign dut_tlast = source_tlast && !(mid_cut && !mid_cut_done && mid_cut_position == mid_cut_line);
+
   jv_stream_src dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -76,7 +85,7 @@ module tb_stream;
       .s_axis_tready (s_axis_tready),
       .s_axis_tdata  (source_tdata),
       .s_axis_tuser  (source_tuser),
-      .s_axis_tlast  (source_tlast),
+      .s_axis_tlast  (dut_tlast),
       .ctu_valid     (ctu_valid),
       .ctu_ready     (ctu_ready),
       .ctu_desc      (ctu_desc),
@@ -561,6 +570,21 @@ module tb_stream;
   int short_step;
   int short_line_now;
 
+  // Count with nonblocking updates, because the unit samples the masked tlast at the same edge
+  always @(posedge clk) begin
+    if (rst_n && s_axis_tvalid && s_axis_tready) begin
+      if (source_tlast) begin
+        if (mid_cut && !mid_cut_done && mid_cut_position == mid_cut_line) begin
+          $display("line %0d cut in its middle at cycle %0d", mid_cut_line, cycle);
+          mid_cut_done <= 1'b1;
+        end
+        mid_cut_position <= source_tuser[0] ? 1 : mid_cut_position + 1;
+      end else if (source_tuser[0]) begin
+        mid_cut_position <= 0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && s_axis_tvalid && s_axis_tready) begin
       if (source_tuser[0]) short_line_now = 0;
@@ -743,6 +767,8 @@ module tb_stream;
             source.inject_short_line(fault_line, fault_beats);
             source.inject_early_sof(sof_line);
             short_left = fault_count;
+            mid_cut = jv_plusarg_int("mid_cut", 0) != 0;
+            mid_cut_line = sof_line - 1;
           end
           "long": source.inject_long_line(fault_line, fault_beats);
           "sof": source.inject_early_sof(fault_line);
@@ -770,7 +796,8 @@ module tb_stream;
     // Final checks
     repeat (20) @(posedge clk);
     expected_line_errors = fault == "long" ? 1 : 0;
-    if (fault == "short" || fault == "short_sof") expected_line_errors = fault_count;
+    if (fault == "short" || fault == "short_sof") expected_line_errors = mid_cut ? fault_count - 1 : fault_count;
+    if (mid_cut && !mid_cut_done) fail("the line before the early start of frame was not cut in its middle");
     expected_sof_errors = (fault == "sof" || fault == "short_sof") ? 1 : 0;
     if (line_errors != expected_line_errors) fail($sformatf("%0d line length errors, expected %0d", line_errors,
                                                             expected_line_errors));
