@@ -43,6 +43,9 @@ module jv_stream_src_chk (
     input wire                         intake_open_ok,
     input wire                         intake_half_free,
     input wire                         intake_row_open,
+    input wire                         intake_row_start,
+    input wire                         intake_row_open_reg,
+    input wire                         head_sof,
     input wire                         intake_take,
     input wire [                  1:0] input_count,
     input wire                         ring_count_zero,
@@ -122,10 +125,15 @@ module jv_stream_src_chk (
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
   else $error("jv_stream_src: s_axis_tready high in reset");
+  // The head waits only for a full store, the job queue, the word FIFO or an early start of frame
+  wire head_opens = head_sof || (intake_row_start && !intake_row_open_reg);
+  wire store_full = head_opens && (!intake_half_free || !pair_ready || fill_blocks);
+  wire head_cut = head_sof && intake_state != 2'd0;
   a_ready_cause :
   assert property (@(posedge clk) disable iff (!rst_n) !s_axis_tready && !aborting
-      |-> input_count == 2'd3 && !intake_take)
-  else $error("jv_stream_src: s_axis_tready low with room in the input FIFO");
+      |-> input_count == 2'd3 && !intake_take
+          && (store_full || !job_ready || fifo_count == 3'd3 || head_cut || fill_walking))
+  else $error("jv_stream_src: s_axis_tready low with room in the store");
 
   // Fill engine: writes in write-phase cycles, beside the intake, into a half being filled
   wire [7:0] intake_banks = rs_we ? (8'd1 << rs_bank) | (rs_two ? 8'd1 << (rs_bank + 3'd4) : 8'd0) : 8'd0;
@@ -281,6 +289,9 @@ bind jv_stream_src jv_stream_src_chk u_jv_stream_src_chk (
     .intake_open_ok  (u_intake.open_ok),
     .intake_half_free(u_intake.half_free),
     .intake_row_open (u_intake.row_open),
+    .intake_row_start(u_intake.row_start),
+    .intake_row_open_reg(u_intake.row_open_reg),
+    .head_sof        (u_intake.head_sof),
     .intake_take     (u_intake.take),
     .input_count     (input_count),
     .ring_count_zero (ring_count == 3'd0),
