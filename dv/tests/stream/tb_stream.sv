@@ -565,11 +565,6 @@ module tb_stream;
     end
   end
 
-  // Move the source's short line on after each one sent, for a run of short lines
-  int short_left;
-  int short_step;
-  int short_line_now;
-
   // Count with nonblocking updates, because the unit samples the masked tlast at the same edge
   always @(posedge clk) begin
     if (rst_n && s_axis_tvalid && s_axis_tready) begin
@@ -584,6 +579,11 @@ module tb_stream;
       end
     end
   end
+
+  // Move the source's short line on after each one sent, for a run of short lines
+  int short_left;
+  int short_step;
+  int short_line_now;
 
   always @(posedge clk) begin
     if (rst_n && s_axis_tvalid && s_axis_tready) begin
