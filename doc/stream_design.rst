@@ -211,8 +211,8 @@ not fill while each line after a short one takes as long as that padding, which 
 least half as many samples as the tail. Runs of lines of one beat fill it (run ``short_tiny_s31``).
 
 The walker keeps the position, geometry and sources of the cut picture, and the halves and pairs of its current
-row and of the row after it. It claims the next half whenever the current row holds one and the next does not,
-and takes the pairs in row order when the pair ring has room. While it has rows without a half or a pair, the
+row and of the row after it. It claims a half for its current row if that row has none, and then one for the
+row after it, each as soon as the half is free, and takes the pairs in row order when the pair ring has room. While it has rows without a half or a pair, the
 intake opens no row. Before its first line, it waits until the word FIFO has written every word that the intake
 queued for the cut picture. It marks a half done when it issues the row's last line, and the row completes when
 that line's job finishes.
@@ -221,7 +221,8 @@ Storage
 ~~~~~~~
 
 The engine and the intake's FIFOs are flip-flops, because each is far below the 4,096 bits above which an array
-becomes a macro, and their heads are read in the cycle they are written.
+becomes a macro, and the intake and the engine use their heads in the same cycle, without the cycle of a RAM
+read.
 
 .. list-table::
    :header-rows: 1
