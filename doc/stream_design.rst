@@ -436,7 +436,7 @@ source and on the 4K60 timing.
    * - ``uhd_timing_48_8b_q30``
      - 4K60 line timing, 256x112 (48-line last row), two I pictures
      - 24,000
-     - 15,314 (picture 0, row 0); 14,481 on a 48-line row
+     - 14,768 (picture 0, row 0); 13,433 on a 48-line row
    * - ``uhd_timing_p_10b_q30``
      - 4K60 line timing, 256x112, an I and a P picture at 10 bits
      - 24,000
