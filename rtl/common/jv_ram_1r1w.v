@@ -3,10 +3,11 @@
 module jv_ram_1r1w #(
     parameter WIDTH  = 8,
     parameter DEPTH  = 16,
+    parameter LANES  = 1,
     parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire              clk,
-    input  wire              we,
+    input  wire [ LANES-1:0] we,
     input  wire [ADDR_W-1:0] waddr,
     input  wire [ WIDTH-1:0] wdata,
     input  wire              re,
@@ -15,6 +16,9 @@ module jv_ram_1r1w #(
 );
 
   localparam BITS = WIDTH * DEPTH;
+
+  // Each bit of we writes one lane of WIDTH / LANES bits, which must divide exactly
+  localparam LANE_W = WIDTH / LANES;
 
   // Register-file shapes: 0 is 128x64, 1 is 64x64, 2 is 32x46
   function integer shape_depth(input integer shape);
@@ -79,6 +83,8 @@ module jv_ram_1r1w #(
       localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
       wire [COLUMNS*MACRO_WIDTH-1:0] wide_wdata;
+      wire [COLUMNS*MACRO_WIDTH-1:0] wide_wmask;
+      wire any_we = |we;
       wire [ROWS*COLUMNS*MACRO_WIDTH-1:0] wide_rdata;
       wire [ROW_W-1:0] write_row;
       wire [ROW_W-1:0] read_row;
@@ -91,6 +97,16 @@ module jv_ram_1r1w #(
         assign wide_wdata = {{(COLUMNS * MACRO_WIDTH - WIDTH) {1'b0}}, wdata};
       end else begin : g_full_data
         assign wide_wdata = wdata;
+      end
+
+      // Spread the lane enables over the macro bit mask, padding bits always written
+      genvar mask_bit;
+      for (mask_bit = 0; mask_bit < COLUMNS * MACRO_WIDTH; mask_bit = mask_bit + 1) begin : g_mask
+        if (mask_bit < WIDTH) begin : g_lane_bit
+          assign wide_wmask[mask_bit] = we[mask_bit/LANE_W];
+        end else begin : g_pad_bit
+          assign wide_wmask[mask_bit] = 1'b1;
+        end
       end
 
       // Split the addresses into macro row and word
@@ -120,11 +136,12 @@ module jv_ram_1r1w #(
 
       genvar row, column;
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
-        wire row_we = we && (write_row == row);
+        wire row_we = any_we && (write_row == row);
         wire row_re = re && (read_row == row);
 
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
           wire [MACRO_WIDTH-1:0] macro_wdata = wide_wdata[column*MACRO_WIDTH+:MACRO_WIDTH];
+          wire [MACRO_WIDTH-1:0] macro_wmask = wide_wmask[column*MACRO_WIDTH+:MACRO_WIDTH];
           wire [MACRO_WIDTH-1:0] macro_rdata;
 
           if (SHAPE == 0) begin : g_128x64
@@ -133,7 +150,7 @@ module jv_ram_1r1w #(
                 .wen_in   (row_we),
                 .waddr_in (macro_waddr),
                 .wdata_in (macro_wdata),
-                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .wmask_in (macro_wmask),
                 .rclk     (clk),
                 .ren_in   (row_re),
                 .raddr_in (macro_raddr),
@@ -145,7 +162,7 @@ module jv_ram_1r1w #(
                 .wen_in   (row_we),
                 .waddr_in (macro_waddr),
                 .wdata_in (macro_wdata),
-                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .wmask_in (macro_wmask),
                 .rclk     (clk),
                 .ren_in   (row_re),
                 .raddr_in (macro_raddr),
@@ -157,7 +174,7 @@ module jv_ram_1r1w #(
                 .wen_in   (row_we),
                 .waddr_in (macro_waddr),
                 .wdata_in (macro_wdata),
-                .wmask_in ({MACRO_WIDTH{1'b1}}),
+                .wmask_in (macro_wmask),
                 .rclk     (clk),
                 .ren_in   (row_re),
                 .raddr_in (macro_raddr),
@@ -174,11 +191,14 @@ module jv_ram_1r1w #(
     end else begin : g_model
       reg [WIDTH-1:0] memory[0:DEPTH-1];
       reg [WIDTH-1:0] rdata_reg;
+      integer lane;
 
-      // Write port
+      // Write the enabled lanes
       always @(posedge clk) begin
-        if (we) begin
-          memory[waddr] <= wdata;
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          if (we[lane]) begin
+            memory[waddr][lane*LANE_W+:LANE_W] <= wdata[lane*LANE_W+:LANE_W];
+          end
         end
       end
 

@@ -59,37 +59,36 @@ module jv_recw_store (
 
   assign read_addr = rd_chroma ? {2'b10, rd_slot, rd_y[4:0], rd_pair} : {1'b0, rd_slot, rd_y, rd_pair};
 
-  // One RAM per sample lane and bank, because the write port has sample enables
-  genvar lane;
-  generate
-    for (lane = 0; lane < 16; lane = lane + 1) begin : g_lane
-      jv_ram_1r1w #(
-          .WIDTH(`JV_SAMPLE_W),
-          .DEPTH(DEPTH)
-      ) u_bank_a (
-          .clk  (clk),
-          .we   (wr_en && wr_mask[lane] && !write_bank_b),
-          .waddr(write_addr),
-          .wdata(wr_data[`JV_SAMPLE_W*lane+:`JV_SAMPLE_W]),
-          .re   (rd_en),
-          .raddr(read_addr),
-          .rdata(rd_bank_a[`JV_SAMPLE_W*lane+:`JV_SAMPLE_W])
-      );
+  // Write the enabled samples into one bank, a lane per sample
+  wire [15:0] write_lanes = wr_en ? wr_mask : 16'd0;
 
-      jv_ram_1r1w #(
-          .WIDTH(`JV_SAMPLE_W),
-          .DEPTH(DEPTH)
-      ) u_bank_b (
-          .clk  (clk),
-          .we   (wr_en && wr_mask[lane] && write_bank_b),
-          .waddr(write_addr),
-          .wdata(wr_data[`JV_SAMPLE_W*lane+:`JV_SAMPLE_W]),
-          .re   (rd_en),
-          .raddr(read_addr),
-          .rdata(rd_bank_b[`JV_SAMPLE_W*lane+:`JV_SAMPLE_W])
-      );
-    end
-  endgenerate
+  jv_ram_1r1w #(
+      .WIDTH(16 * `JV_SAMPLE_W),
+      .DEPTH(DEPTH),
+      .LANES(16)
+  ) u_bank_a (
+      .clk  (clk),
+      .we   (write_bank_b ? 16'd0 : write_lanes),
+      .waddr(write_addr),
+      .wdata(wr_data),
+      .re   (rd_en),
+      .raddr(read_addr),
+      .rdata(rd_bank_a)
+  );
+
+  jv_ram_1r1w #(
+      .WIDTH(16 * `JV_SAMPLE_W),
+      .DEPTH(DEPTH),
+      .LANES(16)
+  ) u_bank_b (
+      .clk  (clk),
+      .we   (write_bank_b ? write_lanes : 16'd0),
+      .waddr(write_addr),
+      .wdata(wr_data),
+      .re   (rd_en),
+      .raddr(read_addr),
+      .rdata(rd_bank_b)
+  );
 
   // Side data, four beats per slot
   jv_ram_1r1w #(

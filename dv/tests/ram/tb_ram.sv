@@ -1,9 +1,10 @@
 // RAM wrapper testbench on the macro models
 module tb_ram;
 
-  localparam int CASES = 7;
-  localparam int DEPTHS[CASES] = '{132, 8, 768, 64, 85, 16, 16};
-  localparam int WIDTHS[CASES] = '{80, 2063, 256, 133, 60, 320, 8};
+  localparam int CASES = 10;
+  localparam int DEPTHS[CASES] = '{132, 8, 768, 64, 85, 16, 16, 384, 40, 20};
+  localparam int WIDTHS[CASES] = '{80, 2063, 256, 133, 60, 320, 8, 160, 230, 12};
+  localparam int LANES[CASES] = '{1, 1, 1, 1, 1, 1, 1, 16, 5, 4};
 
   logic clk = 1'b0;
   always #5 clk = !clk;
@@ -24,9 +25,11 @@ module tb_ram;
   for (genvar index = 0; index < CASES; index++) begin : g_case
     localparam int DEPTH = DEPTHS[index];
     localparam int WIDTH = WIDTHS[index];
+    localparam int LANE_COUNT = LANES[index];
+    localparam int LANE_W = WIDTH / LANE_COUNT;
     localparam int ADDR_W = $clog2(DEPTH);
 
-    logic we;
+    logic [LANE_COUNT-1:0] we;
     logic [ADDR_W-1:0] waddr;
     logic [WIDTH-1:0] wdata;
     logic re;
@@ -35,7 +38,8 @@ module tb_ram;
 
     jv_ram_1r1w #(
         .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .DEPTH(DEPTH),
+        .LANES(LANE_COUNT)
     ) dut (
         .clk  (clk),
         .we   (we),
@@ -46,11 +50,11 @@ module tb_ram;
         .rdata(rdata)
     );
 
-    // Reference array and the value the read port must show
+    // Reference array, its written bits and the value the read port must show
     logic [WIDTH-1:0] memory[DEPTH];
+    logic [WIDTH-1:0] written[DEPTH];
     logic [WIDTH-1:0] expected;
-    logic written[DEPTH];
-    logic expected_known = 1'b0;
+    logic [WIDTH-1:0] expected_known = '0;
 
     function automatic logic [WIDTH-1:0] random_word();
       logic [WIDTH-1:0] word = '0;
@@ -61,8 +65,8 @@ module tb_ram;
     endfunction
 
     initial begin
-      for (int row = 0; row < DEPTH; row++) written[row] = 1'b0;
-      we = 1'b0;
+      for (int row = 0; row < DEPTH; row++) written[row] = '0;
+      we = '0;
       re = 1'b0;
       waddr = '0;
       raddr = '0;
@@ -71,12 +75,12 @@ module tb_ram;
 
     // Check the read port, including the held output between reads
     always @(posedge clk) begin
-      if (expected_known) begin
-        if (rdata !== expected) begin
+      if (expected_known != '0) begin
+        if (((rdata ^ expected) & expected_known) != '0) begin
           errors[index]++;
           if (errors[index] <= 5) begin
-            $display("tb_ram: %0dx%0d mismatch at cycle %0d: got %h expected %h", DEPTH, WIDTH, cycle, rdata,
-                     expected);
+            $display("tb_ram: %0dx%0d mismatch at cycle %0d: got %h expected %h, known bits %h", DEPTH, WIDTH,
+                     cycle, rdata, expected, expected_known);
           end
         end else begin
           checked[index]++;
@@ -90,17 +94,23 @@ module tb_ram;
         expected <= memory[raddr];
         expected_known <= written[raddr];
       end
-      if (we) begin
-        memory[waddr]  <= wdata;
-        written[waddr] <= 1'b1;
+      for (int lane = 0; lane < LANE_COUNT; lane++) begin
+        if (we[lane]) begin
+          memory[waddr][lane*LANE_W+:LANE_W]  <= wdata[lane*LANE_W+:LANE_W];
+          written[waddr][lane*LANE_W+:LANE_W] <= '1;
+        end
       end
     end
 
-    // Drive random accesses, a quarter of the reads on the address being written
+    // Drive random accesses, a quarter of the reads on the address being written. Half the writes
+    // enable every lane and the rest a random set of lanes.
     always @(posedge clk) begin
       logic [ADDR_W-1:0] next_waddr;
+      logic [LANE_COUNT-1:0] lanes;
       next_waddr = ADDR_W'($urandom % DEPTH);
-      we    <= ($urandom % 2) == 0;
+      for (int lane = 0; lane < LANE_COUNT; lane++) lanes[lane] = ($urandom % 2) == 0;
+      if (($urandom % 2) == 0) lanes = '1;
+      we    <= (($urandom % 2) == 0) ? lanes : '0;
       waddr <= next_waddr;
       wdata <= random_word();
       re    <= ($urandom % 3) == 0;
@@ -115,8 +125,8 @@ module tb_ram;
       int total_errors = 0;
       int total_checked = 0;
       for (int index = 0; index < CASES; index++) begin
-        $display("tb_ram: %0dx%0d, %0d cycles checked, %0d mismatches", DEPTHS[index], WIDTHS[index],
-                 checked[index], errors[index]);
+        $display("tb_ram: %0dx%0d in %0d lanes, %0d cycles checked, %0d mismatches", DEPTHS[index],
+                 WIDTHS[index], LANES[index], checked[index], errors[index]);
         total_errors += errors[index];
         total_checked += checked[index];
         if (checked[index] == 0) total_errors++;
