@@ -338,24 +338,57 @@ Storage
 .. list-table::
    :header-rows: 1
 
-   * - Instance
+   * - Array
      - Words x bits
      - Count
+     - Bits
+     - Built from
    * - Source store bank
      - 16 x 640
      - 4
+     - 40,960
+     - 14 ``fakeregfile_32x46`` macros a bank
    * - Edge store bank
      - 16 x 320
      - 4
+     - 20,480
+     - 7 ``fakeregfile_32x46`` macros a bank
    * - Candidate best-three bank
      - 66 x 102
      - 4
-   * - Candidate NxN bank
-     - 48 x 52
-     - 4
+     - 26,928
+     - 2 ``fakeregfile_128x64`` macros a bank
+   * - Candidate NxN parts, four lanes of 52 bits
+     - 48 x 208
+     - 1
+     - 9,984
+     - 4 ``fakeregfile_64x64`` macros, written through the bit mask
+   * - Outer lines (``jv_ipre_lines``)
+     - 577 samples
+     - 1
+     - 5,770
+     - Flops
+   * - 8x8 ranks for the NxN phase (``jv_ipre_rank``)
+     - 64 x 18
+     - 1
+     - 1,152
+     - Flops
+   * - 64x64 accumulators (``jv_ipre_rank``)
+     - 35 x 27
+     - 1
+     - 945
+     - Flops
 
-The outer lines (577 samples), the 8x8 ranks for the NxN phase (64 x 18 bits) and the 64x64 accumulators
-(35 x 27 bits) are registers.
+The four best-three banks are written at four different addresses in one cycle, because the four 8x8 PUs of a
+group fall into two rows of the bank order, so they stay four RAMs. The NxN parts of a group share one address
+and sit in one RAM with a write lane per quadrant. The outer lines stay in flops because every job reads up to
+179 of their samples in one cycle at positions that depend on the group, and the ranks and accumulators are
+below the macro threshold.
+
+Each reference sample of a job is picked among the 16 groups (20 positions for the 16x16 and 32x32 PUs) from
+constant positions of the outer lines, the side line of a negative angle among the eight angles, and a tile
+window in two steps (16 samples at a multiple of 8, then 8 of them). Synthesis then builds small multiplexers
+for these selections, where a part-select at a computed sample position builds a shifter over the whole line.
 
 Verification
 ------------

@@ -121,21 +121,23 @@ module jv_ipre_cand (
           .raddr(read_best),
           .rdata(best_words[BEST_W*b+:BEST_W])
       );
-
-      jv_ram_1r1w #(
-          .WIDTH(NXN_W),
-          .DEPTH(48)
-      ) u_nxn (
-          .clk  (clk),
-          .we   (nxn_we[b]),
-          .waddr({fill_slot, nxn_group}),
-          .wdata(nxn_data[NXN_W*b+:NXN_W]),
-          .re   (cand_rd_en),
-          .raddr(read_nxn),
-          .rdata(nxn_words[NXN_W*b+:NXN_W])
-      );
     end
   endgenerate
+
+  // NxN parts of the four quadrants share the address, so they sit in one RAM with a lane each
+  jv_ram_1r1w #(
+      .WIDTH(4 * NXN_W),
+      .DEPTH(48),
+      .LANES(4)
+  ) u_nxn (
+      .clk  (clk),
+      .we   (nxn_we),
+      .waddr({fill_slot, nxn_group}),
+      .wdata(nxn_data),
+      .re   (cand_rd_en),
+      .raddr(read_nxn),
+      .rdata(nxn_words)
+  );
 
   // Assemble the candidate word from the bank's list and the quadrant's NxN part
   wire [ BEST_W-1:0] read_list = best_words[BEST_W*read_bank_reg+:BEST_W];

@@ -144,6 +144,17 @@ module jv_ipre_form (
     end
   endfunction
 
+  // Merge eight terms of which at most one is not zero
+  function automatic [SW-1:0] merge_terms(input [8*SW-1:0] terms);
+    integer term;
+    begin
+      merge_terms = {SW{1'b0}};
+      for (term = 0; term < 8; term = term + 1) begin
+        merge_terms = merge_terms | terms[SW*term+:SW];
+      end
+    end
+  endfunction
+
   // Four times the [1 2 1] filtered sample, rounded up by 2
   function automatic [SW+1:0] smooth_sum(input [SW-1:0] prior, input [SW-1:0] middle,
                                          input [SW-1:0] later);
@@ -330,7 +341,6 @@ module jv_ipre_form (
   reg quadrant_horizontal;
   reg [6:0] quadrant_angle;
   reg [`JV_IPRE_INFO_W-1:0] quadrant_info;
-  reg [`JV_IPRE_INFO_W-1:0] quadrant_info_5r;
   reg [13:0] p8_total[0:3];
   reg [12:0] p4_total[0:15];
   integer q;
@@ -468,27 +478,47 @@ module jv_ipre_form (
   reg [16*14*SW-1:0] p4_main_6;
   reg [SW-1:0] big_dc_6;
   reg [15:0] big_total;
-  reg [2:0] quadrant_code;
 
-  // Projected positions for each negative angle, as constants
-  wire [5:0] big_projection[0:7][1:32];
-  wire [3:0] p8_projection[0:7][1:8];
-  wire [2:0] p4_projection[0:7][1:4];
+  // Project the side line for each negative angle from constant positions, because a computed
+  // part-select of the side lines builds a barrel shifter for every sample
+  wire [7:0] common_hot = 8'd1 << common_code;
+  wire [32*SW-1:0] big_projected;
+  wire [4*8*SW-1:0] p8_projected;
+  wire [16*4*SW-1:0] p4_projected;
+
   genvar ga;
   genvar gx;
   generate
-    for (ga = 0; ga < 8; ga = ga + 1) begin : g_angle
-      for (gx = 1; gx <= 32; gx = gx + 1) begin : g_big
+    for (gx = 1; gx <= 32; gx = gx + 1) begin : g_big
+      wire [8*SW-1:0] terms;
+      for (ga = 0; ga < 8; ga = ga + 1) begin : g_angle
         localparam integer INDEX = projection_index(gx, ga, 32);
-        assign big_projection[ga][gx] = INDEX[5:0];
+        assign terms[SW*ga+:SW] = common_hot[ga] ? big_side_5r[SW*INDEX+:SW] : {SW{1'b0}};
       end
-      for (gx = 1; gx <= 8; gx = gx + 1) begin : g_p8
-        localparam integer INDEX = projection_index(gx, ga, 8);
-        assign p8_projection[ga][gx] = INDEX[3:0];
+      assign big_projected[SW*(gx-1)+:SW] = merge_terms(terms);
+    end
+
+    for (gp = 0; gp < 4; gp = gp + 1) begin : g_p8
+      for (gx = 1; gx <= 8; gx = gx + 1) begin : g_sample
+        wire [8*SW-1:0] terms;
+        for (ga = 0; ga < 8; ga = ga + 1) begin : g_angle
+          localparam integer INDEX = 9 * gp + projection_index(gx, ga, 8);
+          assign terms[SW*ga+:SW] = common_hot[ga] ? p8_side_5r[SW*INDEX+:SW] : {SW{1'b0}};
+        end
+        assign p8_projected[SW*(8*gp+gx-1)+:SW] = merge_terms(terms);
       end
-      for (gx = 1; gx <= 4; gx = gx + 1) begin : g_p4
-        localparam integer INDEX = projection_index(gx, ga, 4);
-        assign p4_projection[ga][gx] = INDEX[2:0];
+    end
+
+    for (gp = 0; gp < 16; gp = gp + 1) begin : g_p4
+      localparam integer ANGLE_LSB = `JV_IPRE_INFO_W * (gp / 4) + 2;
+      wire [7:0] quadrant_hot = 8'd1 << negative_code(p4_info_5r[ANGLE_LSB+:7]);
+      for (gx = 1; gx <= 4; gx = gx + 1) begin : g_sample
+        wire [8*SW-1:0] terms;
+        for (ga = 0; ga < 8; ga = ga + 1) begin : g_angle
+          localparam integer INDEX = 5 * gp + projection_index(gx, ga, 4);
+          assign terms[SW*ga+:SW] = quadrant_hot[ga] ? p4_side_5r[SW*INDEX+:SW] : {SW{1'b0}};
+        end
+        assign p4_projected[SW*(4*gp+gx-1)+:SW] = merge_terms(terms);
       end
     end
   endgenerate
@@ -498,24 +528,22 @@ module jv_ipre_form (
     big_main_6 = {98 * SW{1'b0}};
     big_main_6[SW*32+:66*SW] = big_main_pos_5;
     for (x = 1; x <= 32; x = x + 1) begin
-      big_main_6[SW*(32-x)+:SW] = big_side_5r[SW*big_projection[common_code][x]+:SW];
+      big_main_6[SW*(32-x)+:SW] = big_projected[SW*(x-1)+:SW];
     end
 
     p8_main_6 = {4 * 26 * SW{1'b0}};
     for (pu = 0; pu < 4; pu = pu + 1) begin
       p8_main_6[SW*(26*pu+8)+:18*SW] = p8_main_pos_5[SW*18*pu+:18*SW];
       for (x = 1; x <= 8; x = x + 1) begin
-        p8_main_6[SW*(26*pu+8-x)+:SW] = p8_side_5r[SW*(9*pu+{28'd0, p8_projection[common_code][x]})+:SW];
+        p8_main_6[SW*(26*pu+8-x)+:SW] = p8_projected[SW*(8*pu+x-1)+:SW];
       end
     end
 
     p4_main_6 = {16 * 14 * SW{1'b0}};
     for (pu = 0; pu < 16; pu = pu + 1) begin
-      quadrant_info_5r = p4_info_5r[`JV_IPRE_INFO_W*(pu>>2)+:`JV_IPRE_INFO_W];
-      quadrant_code = negative_code(quadrant_info_5r[`JV_IPRE_INFO_ANGLE]);
       p4_main_6[SW*(14*pu+4)+:10*SW] = p4_main_pos_5[SW*10*pu+:10*SW];
       for (x = 1; x <= 4; x = x + 1) begin
-        p4_main_6[SW*(14*pu+4-x)+:SW] = p4_side_5r[SW*(5*pu+{29'd0, p4_projection[quadrant_code][x]})+:SW];
+        p4_main_6[SW*(14*pu+4-x)+:SW] = p4_projected[SW*(4*pu+x-1)+:SW];
       end
     end
 
@@ -536,7 +564,7 @@ module jv_ipre_form (
     end
   end
   wire unused_ok = &{1'b0, dropped, big_total[4:0], big_corner_sum[1:0], quadrant_info[`JV_IPRE_INFO_CLASS],
-                     quadrant_info_5r[`JV_IPRE_INFO_CLASS], quadrant_info_5r[`JV_IPRE_INFO_HORIZONTAL]};
+                     p4_info_5r[`JV_IPRE_INFO_CLASS], p4_info_5r[`JV_IPRE_INFO_HORIZONTAL]};
 
   always @(posedge clk) begin
     out_kind       <= kind_5;

@@ -88,27 +88,29 @@ module jv_ipre_refs (
     end
   endfunction
 
-  // Outer lines: column k sample y, and row k sample x + 1 (row 0 is the above line)
-  function automatic [SW-1:0] column_sample(input [1:0] line, input [6:0] y);
-    reg [7:0] position;
+  // Outer lines as one vector of samples: the columns (256), the above line (129) and the rows (192)
+  localparam integer ABOVE_BASE = 256;
+  localparam integer ROWS_BASE = 385;
+  localparam integer LINE_SAMPLES = 577;
+
+  wire [LINE_SAMPLES*SW-1:0] lines = {rows, above, columns};
+
+  // Sample y of column k, clamped to the CTU
+  function integer column_index(input integer line, input integer y);
     begin
-      position = {line, 6'd0} + (y[6] ? 8'd63 : {1'b0, y});
-      column_sample = columns[SW*position+:SW];
+      column_index = 64 * line + ((y > 63) ? 63 : y);
     end
   endfunction
 
-  function automatic [SW-1:0] row_sample(input [1:0] line, input [7:0] x1);
-    reg [7:0] position;
+  // Sample x + 1 of row k, where row 0 is the above line and x = -1 is on the left column
+  function integer row_index(input integer line, input integer x1);
     begin
-      if (line == 2'd0) begin
-        position   = (x1 > 8'd128) ? 8'd128 : x1;
-        row_sample = above[SW*position+:SW];
-      end else if (x1 == 8'd0) begin
-        position   = {2'b00, line, 4'd0} - 8'd1;
-        row_sample = columns[SW*position+:SW];
+      if (line == 0) begin
+        row_index = ABOVE_BASE + ((x1 > 128) ? 128 : x1);
+      end else if (x1 == 0) begin
+        row_index = 16 * line - 1;
       end else begin
-        position   = {line - 2'd1, 6'd0} + ((x1 > 8'd64) ? 8'd63 : x1 - 8'd1);
-        row_sample = rows[SW*position+:SW];
+        row_index = ROWS_BASE + 64 * (line - 1) + ((x1 > 64) ? 63 : x1 - 1);
       end
     end
   endfunction
@@ -127,20 +129,56 @@ module jv_ipre_refs (
     end
   endfunction
 
-  // Columns x = gx + 4u - 1 and rows y = gy + 4v - 1 of the group, position r along them
+  // Columns x = gx + 4u - 1 and rows y = gy + 4v - 1 of the group, position r along them. Each sample is
+  // picked among the 16 groups from constant positions, because a computed part-select of the outer lines
+  // builds a barrel shifter for every sample.
+  wire [15:0] group_hot = 16'd1 << group;
   reg [SW-1:0] outer_column[0:24];
   reg [SW-1:0] outer_row[0:24];
   reg [SW-1:0] group_column[0:3][0:15];
   reg [SW-1:0] group_row[0:3][0:15];
+  wire [25*SW-1:0] outer_column_flat;
+  wire [25*SW-1:0] outer_row_flat;
+
+  genvar gr;
+  genvar gs;
+  generate
+    for (gr = 0; gr < 25; gr = gr + 1) begin : g_outer
+      reg [SW-1:0] column_pick;
+      reg [SW-1:0] row_pick;
+      wire [16*SW-1:0] column_terms;
+      wire [16*SW-1:0] row_terms;
+
+      for (gs = 0; gs < 16; gs = gs + 1) begin : g_group
+        localparam integer GX = 2 * ((gs >> 2) & 1) + (gs & 1);
+        localparam integer GY = 2 * ((gs >> 3) & 1) + ((gs >> 1) & 1);
+        localparam integer COLUMN = (gr == 0) ? row_index(GY, 16 * GX) : column_index(GX, 16 * GY + gr - 1);
+        localparam integer ROW = row_index(GY, 16 * GX + gr);
+        assign column_terms[SW*gs+:SW] = group_hot[gs] ? lines[SW*COLUMN+:SW] : {SW{1'b0}};
+        assign row_terms[SW*gs+:SW] = group_hot[gs] ? lines[SW*ROW+:SW] : {SW{1'b0}};
+      end
+
+      // Merge the one selected term
+      integer term;
+      always @(*) begin
+        column_pick = {SW{1'b0}};
+        row_pick = {SW{1'b0}};
+        for (term = 0; term < 16; term = term + 1) begin
+          column_pick = column_pick | column_terms[SW*term+:SW];
+          row_pick = row_pick | row_terms[SW*term+:SW];
+        end
+      end
+
+      assign outer_column_flat[SW*gr+:SW] = column_pick;
+      assign outer_row_flat[SW*gr+:SW] = row_pick;
+    end
+  endgenerate
+
   integer r;
   always @(*) begin
     for (r = 0; r < 25; r = r + 1) begin
-      if (r == 0) begin
-        outer_column[r] = row_sample(group_y, {2'b00, group_px});
-      end else begin
-        outer_column[r] = column_sample(group_x, {1'b0, group_py} + r[6:0] - 7'd1);
-      end
-      outer_row[r] = row_sample(group_y, {2'b00, group_px} + r[7:0]);
+      outer_column[r] = outer_column_flat[SW*r+:SW];
+      outer_row[r] = outer_row_flat[SW*r+:SW];
     end
     for (r = 0; r < 16; r = r + 1) begin
       group_column[0][r] = outer_column[r+1];
@@ -154,17 +192,59 @@ module jv_ipre_refs (
     end
   end
 
-  // Gather the raw samples and the availability of every PU of the job
-  wire                big32 = kind == KIND_P32;
-  wire    [      5:0] big_px = big32 ? {group[2], 5'd0} : group_px;
-  wire    [      5:0] big_py = big32 ? {group[3], 5'd0} : group_py;
-  wire    [      5:0] big_size = big32 ? 6'd32 : 6'd16;
-  wire    [      1:0] big_line_x = big32 ? {group[2], 1'b0} : group_x;
-  wire    [      1:0] big_line_y = big32 ? {group[3], 1'b0} : group_y;
+  // Gather the lines of the 16x16 or 32x32 PU the same way. Position p below 16 is the 16x16 PU of
+  // group p, and 16 + q is the 32x32 PU of quadrant q.
+  wire big32 = kind == KIND_P32;
+  wire [5:0] big_px = big32 ? {group[2], 5'd0} : group_px;
+  wire [5:0] big_py = big32 ? {group[3], 5'd0} : group_py;
+  wire [5:0] big_size = big32 ? 6'd32 : 6'd16;
+  wire [3:0] quadrant_hot = 4'd1 << {group[3], group[2]};
+  wire [19:0] big_hot = big32 ? {quadrant_hot, 16'd0} : {4'd0, group_hot};
+  wire [64*SW-1:0] raw_big_left;
+  wire [64*SW-1:0] raw_big_top;
+  wire [SW-1:0] raw_big_corner;
 
-  reg     [64*SW-1:0] raw_big_left;
-  reg     [64*SW-1:0] raw_big_top;
-  reg     [   SW-1:0] raw_big_corner;
+  // The above line past x = 111 is never a reference of these PUs
+  wire unused_refs = &{1'b0, lines[SW*(ABOVE_BASE+113)+:16*SW], big_px[1:0], big_py[1:0]};
+
+  generate
+    for (gr = 0; gr < 65; gr = gr + 1) begin : g_big
+      reg [SW-1:0] left_pick;
+      reg [SW-1:0] top_pick;
+      wire [20*SW-1:0] left_terms;
+      wire [20*SW-1:0] top_terms;
+
+      // Sample 64 of the top line stands for the corner
+      for (gs = 0; gs < 20; gs = gs + 1) begin : g_position
+        localparam integer LX = (gs < 16) ? 2 * ((gs >> 2) & 1) + (gs & 1) : 2 * ((gs - 16) & 1);
+        localparam integer LY = (gs < 16) ? 2 * ((gs >> 3) & 1) + ((gs >> 1) & 1) : 2 * (((gs - 16) >> 1) & 1);
+        localparam integer LEFT = column_index(LX, 16 * LY + gr);
+        localparam integer TOP = (gr < 64) ? row_index(LY, 16 * LX + 1 + gr) : row_index(LY, 16 * LX);
+        assign left_terms[SW*gs+:SW] = big_hot[gs] ? lines[SW*LEFT+:SW] : {SW{1'b0}};
+        assign top_terms[SW*gs+:SW]  = big_hot[gs] ? lines[SW*TOP+:SW] : {SW{1'b0}};
+      end
+
+      // Merge the one selected term
+      integer term;
+      always @(*) begin
+        left_pick = {SW{1'b0}};
+        top_pick  = {SW{1'b0}};
+        for (term = 0; term < 20; term = term + 1) begin
+          left_pick = left_pick | left_terms[SW*term+:SW];
+          top_pick  = top_pick | top_terms[SW*term+:SW];
+        end
+      end
+
+      if (gr < 64) begin : g_line
+        assign raw_big_left[SW*gr+:SW] = left_pick;
+        assign raw_big_top[SW*gr+:SW]  = top_pick;
+      end else begin : g_corner
+        assign raw_big_corner = top_pick;
+        wire unused_left = &{1'b0, left_pick};
+      end
+    end
+  endgenerate
+
   reg     [16*SW-1:0] raw_p8_left                                     [ 0:3];
   reg     [16*SW-1:0] raw_p8_top                                      [ 0:3];
   reg     [   SW-1:0] raw_p8_corner                                   [ 0:3];
@@ -181,11 +261,6 @@ module jv_ipre_refs (
   reg     [      1:0] v;
   reg     [      4:0] along;
   always @(*) begin
-    for (i = 0; i < 64; i = i + 1) begin
-      raw_big_left[SW*i+:SW] = column_sample(big_line_x, {1'b0, big_py} + i[6:0]);
-      raw_big_top[SW*i+:SW]  = row_sample(big_line_y, {2'b00, big_px} + 8'd1 + i[7:0]);
-    end
-    raw_big_corner = row_sample(big_line_y, {2'b00, big_px});
     big_avail = availability(big_px[5:2], big_py[5:2], big_size[5:2]);
 
     for (pu = 0; pu < 4; pu = pu + 1) begin

@@ -103,12 +103,23 @@ module jv_ipre_seq (
   wire unused_ok = &{1'b0, first_group[4]};
   wire p4_last = rank_reg == 2'd2 && following_group[4];
 
-  // Modes of rank rank_reg for the four 8x8 PUs of the group
+  // Modes of rank rank_reg for the four 8x8 PUs of the group, picked from a word array so that the
+  // select is a mux tree of the group rather than a shifter over all 64 words
+  wire [17:0] rank_word[0:63];
   reg [23:0] rank_mode_set;
+  reg [17:0] group_word;
+  genvar word;
+  generate
+    for (word = 0; word < 64; word = word + 1) begin : g_rank_word
+      assign rank_word[word] = rank_modes[18*word+:18];
+    end
+  endgenerate
+
   integer quadrant;
   always @(*) begin
     for (quadrant = 0; quadrant < 4; quadrant = quadrant + 1) begin
-      rank_mode_set[6*quadrant+:6] = rank_modes[18*(4*index_reg+quadrant)+6*rank_reg+:6];
+      group_word = rank_word[{index_reg, quadrant[1:0]}];
+      rank_mode_set[6*quadrant+:6] = group_word[6*rank_reg+:6];
     end
   end
 

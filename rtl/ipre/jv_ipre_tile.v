@@ -105,18 +105,35 @@ module jv_ipre_tile #(
     end
   end
 
-  wire [8*SW-1:0] window = big ? big_main[SW*big_index+:8*SW] :
-                           p8 ? p8_main[SW*p8_index+:8*SW] : p4_main[SW*p4_index+:8*SW];
+  // Select the window in two steps, 16 samples at a multiple of 8 and then 8 of them, because a
+  // part-select at any sample builds a shifter over the whole line
+  localparam integer LINE_SAMPLES = 136;
+  wire [7:0] window_index = big ? big_index : p8 ? p8_index : p4_index;
+  wire [LINE_SAMPLES*SW-1:0] main_line = big ? {{(LINE_SAMPLES - 98) * SW{1'b0}}, big_main} :
+                                         p8 ? {{(LINE_SAMPLES - 26) * SW{1'b0}}, p8_main} :
+                                         {{(LINE_SAMPLES - 14) * SW{1'b0}}, p4_main};
+  reg [16*SW-1:0] window_chunk;
+  integer chunk;
+  always @(*) begin
+    window_chunk = {16 * SW{1'b0}};
+    for (chunk = 0; chunk < 16; chunk = chunk + 1) begin
+      if (window_index[6:3] == chunk[3:0]) begin
+        window_chunk = main_line[SW*8*chunk+:16*SW];
+      end
+    end
+  end
+  wire [8*SW-1:0] window = window_chunk[SW*window_index[2:0]+:8*SW];
+  wire unused_index = &{1'b0, window_index[7]};
 
   // Side samples of the rows and the per-PU values
   wire [4:0] side_row = {engine_y, 2'b00};
-  wire [5:0] size = 6'd1 << log2_size;
   wire [4*SW-1:0] side_rows = big ? big_side[SW*side_row+:4*SW] :
                               p8 ? p8_side[SW*side_row+:4*SW] : p4_side[4*SW-1:0];
   wire [SW-1:0] main_first = big ? big_main[SW*33+:SW] : p8 ? p8_main[SW*9+:SW] : p4_main[SW*5+:SW];
-  wire [6:0] far_index = 7'd33 + {1'b0, size};
-  wire [SW-1:0] main_far = big ? big_main[SW*far_index+:SW] : p8 ? p8_main[SW*17+:SW] : p4_main[SW*9+:SW];
-  wire [SW-1:0] side_far = big ? big_side[SW*size+:SW] : p8 ? p8_side[SW*8+:SW] : p4_side[SW*4+:SW];
+  wire [SW-1:0] big_main_far = (kind == KIND_P32) ? big_main[SW*65+:SW] : big_main[SW*49+:SW];
+  wire [SW-1:0] big_side_far = (kind == KIND_P32) ? big_side[SW*32+:SW] : big_side[SW*16+:SW];
+  wire [SW-1:0] main_far = big ? big_main_far : p8 ? p8_main[SW*17+:SW] : p4_main[SW*9+:SW];
+  wire [SW-1:0] side_far = big ? big_side_far : p8 ? p8_side[SW*8+:SW] : p4_side[SW*4+:SW];
   wire [SW-1:0] side_first = big ? big_side[SW-1:0] : p8 ? p8_side[SW-1:0] : p4_side[SW-1:0];
   wire [SW-1:0] corner = big ? big_corner : p8 ? p8_corner : p4_corner;
   wire [SW-1:0] dc = big ? big_dc : p8 ? p8_dc : p4_dc;

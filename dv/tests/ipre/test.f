@@ -1,3 +1,7 @@
++define+JV_ASAP7_MACROS
+dv/macros/fakeregfile_128x64.v
+dv/macros/fakeregfile_64x64.v
+dv/macros/fakeregfile_32x46.v
 -f rtl/jv_ipre.f
 dv/bfm/jv_tb_pkg.sv
 dv/bfm/jv_watchdog.sv
