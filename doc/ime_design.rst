@@ -207,6 +207,35 @@ picture and commits zero words.
 The ring has two slots of 86 words held in registers (3,354 bits each). A read registers the slot and PU and
 selects the word in the next cycle.
 
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Read in one cycle
+   * - Coarse source (``jv_ime_coarse``)
+     - 2,560
+     - All of it
+   * - Coarse strip, next row and work copy (``jv_ime_coarse``)
+     - 26,400
+     - 16 rows of 16 samples, after a shift by one sample
+   * - Refinement source (``jv_ime_sad``)
+     - 40,960
+     - One quarter, 16 rows of 64 samples (10,240 bits)
+   * - Refinement strips, two centers (``jv_ime_strip``)
+     - 102,400
+     - 16 rows of 80 samples of one center (12,800 bits)
+   * - Spare rows and landed words (``jv_ime_rows``)
+     - 6,720
+     - Whole rows as they move into a strip
+
+The unit has no RAM. Every store is read over a whole quarter or a whole strip in one cycle, which would take a
+macro row 10,240 or 12,800 bits wide and four or a few words deep, and the strips move by one or two rows at
+a time, so they are registers. The difference array of 1,024 lanes that they feed sets the size of the unit.
+
 Busy cycles
 -----------
 

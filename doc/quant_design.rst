@@ -243,6 +243,12 @@ default ``USER_W`` is 8, so pass the unit's ``USER_W`` if you change it. They ch
    * - ``jv_x4_chk``
      - 8-bit reconstructed samples stay below 256
 
+Storage
+-------
+
+Neither unit holds a RAM. Every register of ``jv_quant`` and ``jv_x4`` is a pipeline register that is
+written and read whole, so none of them is a candidate for a macro.
+
 Latency and timing
 ------------------
 

@@ -12,10 +12,11 @@ Slot store
 ----------
 
 A slot holds the 64x64 luma block, the two 32x32 chroma blocks at 10 bits and four 32-byte beats of side data.
-The write port carries 16 sample enables, and the RAM macros have no write mask, so the samples are kept in one
-``jv_ram_1r1w`` per sample lane. Bank A holds the even luma column groups and Cb, bank B the odd luma groups and
-Cr. One read address then serves every beat: a 10-bit luma beat takes one bank, an 8-bit luma beat takes both,
-and a chroma beat takes Cb from A and Cr from B.
+The write port carries 16 sample enables, which become the 16 write lanes of one ``jv_ram_1r1w`` per bank, so a
+bank is one RAM of 160-bit words and its macros write only the enabled samples through their bit mask. Bank A
+holds the even luma column groups and Cb, bank B the odd luma groups and Cr. One read address then serves every
+beat: a 10-bit luma beat takes one bank, an 8-bit luma beat takes both, and a chroma beat takes Cb from A and Cr
+from B.
 
 .. list-table::
    :header-rows: 1
@@ -24,9 +25,9 @@ and a chroma beat takes Cb from A and Cr from B.
      - Instances
      - Words x bits
      - Address
-   * - Luma and chroma lanes
-     - 32 (16 lanes, banks A and B)
-     - 384 x 10
+   * - Luma and chroma banks
+     - 2 (banks A and B, 16 lanes of 10 bits)
+     - 384 x 160
      - luma ``{0, slot, y, group[1]}``, chroma ``{10, slot, y[4:0], group[0]}``
    * - Side data
      - 1
@@ -215,6 +216,37 @@ On ``abort`` the unit returns to idle and keeps the gate shut until the next pic
    * - ``count_valid``, ``count_bits``, ``count_addr``, ``count_pic``
      - in
      - Matched bit counts from ``jv_ctl``
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Bits
+     - Built from
+   * - ``jv_recw``
+     - Luma and chroma banks, 2 x 384 x 160
+     - 122,880
+     - 18 ``fakeregfile_128x64`` macros, 9 a bank, written through the bit mask
+   * - ``jv_recw``
+     - Side data, 8 x 256
+     - 2,048
+     - Flops, one array under the macro threshold
+   * - ``jv_recw``
+     - Burst queue (8 x 12) and beat buffer (4 beats)
+     - 1,252
+     - Flops, under the macro threshold
+   * - ``jv_rc``
+     - Syntax record FIFO, 64 x 133
+     - 8,512
+     - 3 ``fakeregfile_64x64`` macros
+   * - ``jv_rc``
+     - Bit count and rate history, 8 x (32 + 24)
+     - 448
+     - Flops, under the macro threshold
 
 Checkers
 --------

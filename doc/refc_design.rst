@@ -162,9 +162,32 @@ Slot store
      - 40 x 180 bits
      - Row ``k`` of 16 samples, then the left and the right edge sample
 
-All are single-port ``jv_ram_sp`` RAMs. The synthesis flow maps each bank RAM to five ``fakeram7_64x256`` macros
-(120 in all) and each decimated RAM to one (12), and the two halves of a chroma-word-40 store stay under the
-macro size, so they are built from registers (15,360 bits in all). A bank RAM is accessed by at most one reader
+All are single-port ``jv_ram_sp`` RAMs.
+
+.. list-table:: Storage of the unit
+   :header-rows: 1
+
+   * - Array
+     - Bits
+     - Built from
+   * - Bank RAMs, 24 x 64 x 1,280
+     - 1,966,080
+     - 5 ``fakeram7_64x256`` macros a bank, 120 in all
+   * - Decimated RAMs, 12 x 40 x 180
+     - 86,400
+     - 1 ``fakeram7_64x256`` macro a slot
+   * - Fill queue, 32 x 1,280
+     - 40,960
+     - 28 ``fakeregfile_32x46`` macros (``jv_ram_1r1w``)
+   * - Chroma word 40, 3 x 4 x 1,280
+     - 15,360
+     - Flops, as two halves of 4 x 640 bits a group
+   * - Fill queue entries, 32 x 13
+     - 416
+     - Flops
+
+The chroma-word-40 stores hold four words a group. A macro of their own would be 4 rows deep in the smallest
+shape (64 rows), and a seventeenth word in each bank RAM would double its macros, so they are registers. A bank RAM is accessed by at most one reader
 in a cycle by the phase rule, and a read returns the three columns of a word from three different groups.
 
 Read ports

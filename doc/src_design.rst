@@ -400,27 +400,47 @@ RAM wrapper
 
 ``jv_ram_1r1w`` has a write port (``we``, ``waddr``, ``wdata``) and a read port (``re``, ``raddr``, ``rdata``) on
 one clock. Read data appears in the cycle after ``re`` and holds until the next read. A read of the address
-written in the same cycle returns the old word. The behavioral array maps to the ASAP7 fakeregfile and fakeram
-macros in synthesis. The RAMs of this unit are:
+written in the same cycle returns the old word. ``we`` has one bit per write lane (parameter ``LANES``, 1 by
+default), and each bit writes ``WIDTH / LANES`` bits of the word. The behavioral array maps to the ASAP7
+fakeregfile macros in synthesis when it holds more than 4,096 bits, or at any size with ``ALWAYS_MACRO`` set. The
+RAMs and register arrays of these units are:
 
 .. list-table::
    :header-rows: 1
 
-   * - Instance
+   * - Array
      - Words x bits
      - Count
+     - Bits
+     - Built from
    * - Source slot main bank
      - 132 x 80
      - 48
+     - 506,880
+     - 4 ``fakeregfile_128x64`` macros a bank
    * - Source slot neighbor bank
      - 16 x 80
      - 24
+     - 30,720
+     - 2 ``fakeregfile_32x46`` macros a bank (``ALWAYS_MACRO``)
    * - Decimated row staging
      - 16 x 160
      - 1
+     - 2,560
+     - Flops
    * - Burst address FIFO, read IDs
      - 64 x 40
      - 2
+     - 5,120
+     - Flops
    * - Burst address FIFO, write IDs
      - 32 x 40
      - 2
+     - 2,560
+     - Flops
+
+Up to four neighbor groups land in one cycle, and a Cb and a Cr group of the same cycle go to different
+addresses, so the four neighbor banks of a slot keep a write address each and are four RAMs. Each holds only
+1,280 bits, and they are placed as macros because the 24 banks of the store hold 30,720 bits. The staging RAM
+of ``jv_src_assemble`` and each burst address FIFO of ``jv_axi`` stay below the macro threshold and are single
+arrays.

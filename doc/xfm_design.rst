@@ -149,6 +149,11 @@ that the first pass writes takes the next row in all 32 banks, whatever the bloc
 blocks of any size back to back. A block of ``n`` beats (32, 8, 2 or 1) occupies rows ``base`` to
 ``base + n - 1``, modulo 64.
 
+The 32 banks hold 32,768 bits in each engine and are built from flops. A transposed read fetches one element
+from every bank at a row of its own, so the memory needs 32 read addresses in one cycle, and a macro per bank
+would be a ``fakeram7_64x256`` used at one sixteenth of its width, far larger than the registers. The command queue
+of ``jv_xfm`` (32 entries) is a register array under the macro threshold.
+
 Mapping
 ~~~~~~~
 

@@ -4,6 +4,7 @@ module jv_ram_1r1w #(
     parameter WIDTH  = 8,
     parameter DEPTH  = 16,
     parameter LANES  = 1,
+    parameter ALWAYS_MACRO = 0,
     parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire              clk,
@@ -63,13 +64,14 @@ module jv_ram_1r1w #(
     end
   endfunction
 
-  // Map arrays over 4,096 bits to macros only when the synthesis flow asks for it
+  // Map arrays over 4,096 bits, and smaller ones with ALWAYS_MACRO set, to macros only when the synthesis
+  // flow asks for it
 `ifdef JV_ASAP7_MACROS
   localparam MACROS = 1;
 `else
   localparam MACROS = 0;
 `endif
-  localparam USE_MACRO = MACROS && (BITS > 4096);
+  localparam USE_MACRO = MACROS && (BITS > 4096 || ALWAYS_MACRO != 0);
 
   generate
     if (USE_MACRO) begin : g_macro

@@ -38,11 +38,14 @@ module jv_src_slot (
       );
     end
 
-    // Four banks of neighbor groups
+    // Four banks of neighbor groups. Each takes its own write address in a cycle, so they stay four RAMs,
+    // and each is placed as a macro although it is under the threshold, because the 24 banks of the store
+    // hold 30,720 bits.
     for (bank = 0; bank < 4; bank = bank + 1) begin : g_neighbor
       jv_ram_1r1w #(
           .WIDTH(GW),
-          .DEPTH(16)
+          .DEPTH(16),
+          .ALWAYS_MACRO(1)
       ) u_ram (
           .clk  (clk),
           .we   (nb_we[bank]),

@@ -1,10 +1,11 @@
 // RAM wrapper testbench on the macro models
 module tb_ram;
 
-  localparam int CASES = 10;
-  localparam int DEPTHS[CASES] = '{132, 8, 768, 64, 85, 16, 16, 384, 40, 20};
-  localparam int WIDTHS[CASES] = '{80, 2063, 256, 133, 60, 320, 8, 160, 230, 12};
-  localparam int LANES[CASES] = '{1, 1, 1, 1, 1, 1, 1, 16, 5, 4};
+  localparam int CASES = 11;
+  localparam int DEPTHS[CASES] = '{132, 8, 768, 64, 85, 16, 16, 384, 40, 20, 16};
+  localparam int WIDTHS[CASES] = '{80, 2063, 256, 133, 60, 320, 8, 160, 230, 12, 80};
+  localparam int LANES[CASES] = '{1, 1, 1, 1, 1, 1, 1, 16, 5, 4, 1};
+  localparam int ALWAYS_MACRO[CASES] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 1};
 
   logic clk = 1'b0;
   always #5 clk = !clk;
@@ -39,7 +40,8 @@ module tb_ram;
     jv_ram_1r1w #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH),
-        .LANES(LANE_COUNT)
+        .LANES(LANE_COUNT),
+        .ALWAYS_MACRO(ALWAYS_MACRO[index])
     ) dut (
         .clk  (clk),
         .we   (we),
@@ -125,8 +127,10 @@ module tb_ram;
       int total_errors = 0;
       int total_checked = 0;
       for (int index = 0; index < CASES; index++) begin
-        $display("tb_ram: %0dx%0d in %0d lanes, %0d cycles checked, %0d mismatches", DEPTHS[index],
-                 WIDTHS[index], LANES[index], checked[index], errors[index]);
+        string placement = "";
+        if (ALWAYS_MACRO[index] != 0) placement = " as a macro";
+        $display("tb_ram: %0dx%0d in %0d lanes%s, %0d cycles checked, %0d mismatches", DEPTHS[index],
+                 WIDTHS[index], LANES[index], placement, checked[index], errors[index]);
         total_errors += errors[index];
         total_checked += checked[index];
         if (checked[index] == 0) total_errors++;
