@@ -12,9 +12,11 @@ Running it
 ----------
 
 Run ``make synth TOP=jv_quant`` for one unit. Without ``TOP`` every unit that has a file list is run in
-turn, and a table of cells, area, macros, WC setup slack and BC hold slack is printed at the end. The target
-needs Yosys, OpenSTA (``sta``) and the flow scripts in ``$FLOW_HOME``. It uses three cores and runs one unit
-at a time.
+turn, and a table of cells, flops, area, macros, WC setup slack, BC hold slack, run time and peak memory is
+printed at the end. The target needs Yosys, OpenSTA (``sta``), GNU ``time`` and the flow scripts in
+``$FLOW_HOME``. It uses three cores and runs one unit at a time. On a shared machine, run it under the memory
+limit of the project (16 GB of address space, ``ulimit -v 16777216``) so that a unit that outgrows it fails
+in Yosys instead of taking the machine's memory.
 
 ``syn/synth.sh <top>`` does the work for one unit. It runs the flow's ``synth`` step in ``build/synth/<top>``,
 times the netlist at both corners, writes ``summary.txt`` there and prints it. ``syn/synth.sh <top>
@@ -29,8 +31,12 @@ times the netlist at both corners, writes ``summary.txt`` there and prints it. `
      - Runs one unit (``make synth`` only)
    * - ``HIER=1``
      - Maps each distinct module once and keeps the netlist hierarchical (section "Hierarchical mapping")
+   * - ``TOP_PARAMS="NAME=VALUE ..."``
+     - Sets parameters of the top module and runs in ``build/synth/<top>_<parameters>``, for a unit that an
+       assembled top instantiates with other values than its defaults
    * - ``SYNTH_LIMIT=<seconds>``
-     - Stops a run that takes longer, writes ``stopped.txt`` with the seconds it ran and ends with status 1
+     - Stops a run that takes longer, writes ``stopped.txt`` with the seconds it ran and its peak memory, and
+       ends with status 1
    * - ``SYNTH_JOBS=<n>``
      - Cores given to the flow (3 by default)
 
@@ -81,7 +87,9 @@ Flow settings
    * - ``MACRO_PLACE_HALO``, ``GDS_ALLOW_EMPTY``, ``ADDER_MAP_FILE``
      - ``2 2``, ``fake.*``, empty
 
-``SYNTH_MEMORY_MAX_BITS`` keeps the flow's default of 4,096 bits.
+``SYNTH_MEMORY_MAX_BITS`` keeps the flow's default of 4,096 bits. ``DESIGN_NICKNAME``, ``VERILOG_TOP_PARAMS``
+and ``SYNTH_BLACKBOXES`` are empty for a unit run, and are set only by ``TOP_PARAMS`` and by the assembled
+timing of a top (section "Whole design").
 
 .. list-table:: Settings used only with ``HIER=1``
    :header-rows: 1
@@ -114,6 +122,17 @@ It repeats this until no more modules merge, so that parents merge once their ch
 is then pointed at the kept module, and the copies are dropped. As a check, the merged and the original
 design are both flattened and compared the same way, and the run fails if they differ. ``jv_fme``, for
 example, is read as 1,026 modules, of which 18 remain.
+
+The flow has no setting that does this. The flow's slang frontend always reads with ``--keep-hierarchy``, and
+``read_slang`` has no option that shares one module body between instances of equal parameters
+(``--disable-instance-caching`` changes only how elaboration is done). ``SYNTH_HIERARCHICAL``,
+``SYNTH_MINIMUM_KEEP_SIZE`` and ``SYNTH_OPT_HIER`` choose which modules are kept, not which are equal. Only the
+Yosys Verilog frontend (an empty ``SYNTH_HDL_FRONTEND``) keeps one module per parameter set, and the project
+reads its sources with slang in every check. ``syn/dedup.py`` therefore stays, for ``HIER=1`` only. Its check
+is stricter than an equivalence proof: the two flattened designs must be equal line by line once internal
+names are numbered, so a merge that changed any cell or connection fails the run, even one that would be
+logically equivalent. A failed comparison ends ``dedup.py`` with status 1, the ``exec`` in ``syn/dedup.tcl``
+raises an error, Yosys stops and ``syn/synth.sh`` reports the unit as failed.
 
 OpenSTA reads the hierarchical netlist and times the whole unit with the same SDC, corners, libraries and
 macros as before. The cell count covers the leaf cells of every instance, and the area is the flow's figure
@@ -180,6 +199,40 @@ which occurs once. ``jv_fme`` did not finish (section "Known misses"). The hiera
 coarse synthesis twice, once to estimate module sizes and once to map, and for ``jv_fme`` the first pass alone
 took about 24 minutes.
 
+Whole design
+------------
+
+``jv_frame`` and ``jv_stream`` are too large to synthesize flat on a machine of 24 GB. ``jv_fme`` alone
+outgrew 17 GB, and each top holds it with ``jv_ime``, ``jv_md``, ``jv_rec``, two transform engines and more.
+The tops are therefore timed as an assembly of unit netlists:
+
+#. Every unit of the top is synthesized on its own with ``make synth TOP=<unit>``. A unit that the top
+   instantiates with other parameter values is run with them (``jv_md`` with ``TOP_PARAMS="PRED_SERVICE=0"``).
+#. ``make synth-top TOP=jv_frame`` (or ``TOP=jv_stream``) runs ``syn/top.sh``. It synthesizes the top with
+   every unit kept as a black box (``SYNTH_BLACKBOXES``), which leaves ``jv_ctl`` and the glue of ``jv_core``,
+   and checks that the glue netlist does not define a unit module.
+#. OpenSTA reads the unit netlists and the glue netlist, links the top, applies ``syn/jv.sdc`` to the top's
+   ports and reports the same figures as ``syn/synth.sh`` at WC and BC, across the unit boundaries. A module
+   that no netlist defines, an unconstrained endpoint or a loop fails the run.
+
+.. list-table:: Units of the assembled tops (``syn/synth.mk``)
+   :header-rows: 1
+
+   * - Top
+     - Units synthesized on their own
+   * - ``jv_frame``
+     - ``jv_src``, ``jv_axi``, ``jv_refc``, ``jv_ipre``, ``jv_ime``, ``jv_fme``, ``jv_md`` (``PRED_SERVICE=0``),
+       ``jv_rec``, ``jv_recw``, ``jv_rc``
+   * - ``jv_stream``
+     - ``jv_stream_src`` and the same units after LOAD
+
+The unit SDC budgets 30 % of the period at every unit port, which the assembly replaces by the real paths, so
+the assembled figures are the ones that count for a top. Paths inside a unit keep the mapping of the unit run,
+and the optimization across unit boundaries that a flat run would do is given up.
+
+The assembled timing has not been run. It needs a netlist of every unit in the table, and ``jv_fme``,
+``jv_md``, ``jv_rec`` and ``jv_ime`` have none from the sources of this revision (section "Results").
+
 Memories
 --------
 
@@ -192,7 +245,27 @@ inside the wrapper.
 ``fakeregfile_64x64`` and ``fakeregfile_32x46``). It picks the shape whose tiling takes the least area,
 counting the 2 um halo that the flow keeps around every macro. A word is split across macro columns, and
 the upper address bits select a macro row, whose number is registered with the read so that the output
-multiplexer switches one cycle later. Padding bits are written as zero, and the write mask is tied high.
+multiplexer switches one cycle later.
+
+.. list-table:: Parameters of ``jv_ram_1r1w`` beside ``WIDTH`` and ``DEPTH``
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Effect
+   * - ``LANES``
+     - 1
+     - Width of ``we``. Bit ``i`` writes bits ``i * WIDTH / LANES`` upward of the word, and ``WIDTH`` must be a
+       multiple of ``LANES``. The macros take the lane enables as their bit mask (``wmask_in``), and padding
+       bits are written as zero with every write
+   * - ``ALWAYS_MACRO``
+     - 0
+     - 1 places macros under the threshold too, for banks that are small each but large together
+
+A structure whose banks or lanes together hold more than 4,096 bits is built from macros, unless one access
+needs more words or addresses in a cycle than macros give. Banks that share the write address are one RAM
+with a write lane each, and banks that each need an address of their own in a cycle stay separate RAMs. The
+design note of each unit lists its storage, with the reason for every store that is kept in flops.
 
 .. list-table:: 1R1W arrays placed as macros
    :header-rows: 1
@@ -209,6 +282,12 @@ multiplexer switches one cycle later. Padding bits are written as zero, and the 
      - 48
      - 128x64
      - 4
+   * - ``jv_src``
+     - Source slot neighbor banks (``jv_src_slot``, ``ALWAYS_MACRO``)
+     - 16 x 80
+     - 24
+     - 32x46
+     - 2
    * - ``jv_ipre``
      - Source store (``jv_ipre_store``)
      - 16 x 640
@@ -227,6 +306,12 @@ multiplexer switches one cycle later. Padding bits are written as zero, and the 
      - 4
      - 128x64
      - 2
+   * - ``jv_ipre``
+     - NxN parts, four lanes (``jv_ipre_cand``)
+     - 48 x 208
+     - 1
+     - 64x64
+     - 4
    * - ``jv_md``
      - Source copy (``jv_md_store``)
      - 96 x 160
@@ -257,6 +342,18 @@ multiplexer switches one cycle later. Padding bits are written as zero, and the 
      - 1
      - 64x64
      - 3
+   * - ``jv_recw``
+     - Luma and chroma banks, 16 lanes (``jv_recw_store``)
+     - 384 x 160
+     - 2
+     - 128x64
+     - 9
+   * - ``jv_refc``
+     - Fill queue (``jv_refc_fill``)
+     - 32 x 1,280
+     - 1
+     - 32x46
+     - 28
    * - ``jv_rec_core``
      - Line buffers (``jv_rec_line``)
      - 120 x 320
@@ -289,14 +386,19 @@ multiplexer switches one cycle later. Padding bits are written as zero, and the 
      - 24
 
 ``jv_frame`` contains the arrays of ``jv_src``, and ``jv_rec`` those of ``jv_rec_core`` and ``jv_rec_syntax``.
-No ``jv_ram_sp`` array is large enough for a macro at present.
+``jv_ram_sp`` places the fakeram7 shapes in the same way. Its macros are the bank RAMs (64 x 1,280, five
+``fakeram7_64x256`` each, 24 of them) and the decimated RAMs (40 x 180, one ``fakeram7_64x256`` each, 12 of
+them) of ``jv_refc``.
 
 The PDK ships no simulation models for its fake macros, so ``dv/macros`` holds behavioral models of the three
 register-file shapes. They define the behavior that the wrapper relies on, which is that of the behavioral
 array: read data appears in the cycle after ``ren_in`` and holds until the next read, and a read of the word
 written in the same cycle returns the old word. The testbench ``ram`` (``make test T=ram``) builds the wrapper
-with ``JV_ASAP7_MACROS`` on these models, for every shape and for multi-row, padded and unpadded tilings, and
-compares each read, and the held output in every cycle, with a reference array.
+with ``JV_ASAP7_MACROS`` on these models, for every shape, for multi-row, padded and unpadded tilings, for
+write lanes that cross macro columns and for a small array placed with ``ALWAYS_MACRO``, and compares each
+read, and the held output in every cycle, with a reference array. Half of its writes enable a random set of
+lanes. The ``recw`` and ``ipre`` testbenches are also built on the macro models, so their masked RAMs run
+through the macro path.
 
 Register arrays
 ---------------
@@ -353,175 +455,275 @@ used for both.
 Results
 -------
 
-The figures below were measured with ``make synth``, one unit at a time (``TOP=<top>``), on a machine shared
-with other work (load average about 14 to 28 on 8 cores), so the times are long and vary. The time is that of
-the whole run, synthesis and timing. Cells and area include the macros. The mapping column gives the flow
-that produced the figure. A flat figure is the latest one taken before hierarchical mapping was added, and
-it has not been taken again with hierarchical mapping. The figures of ``jv_quant`` and ``jv_x4`` were
-measured on the same sources before the macro mapping was added, which does not touch them. A run marked
-stopped was ended by hand after the time given, with no netlist, and a run marked killed was ended by the
-machine's out-of-memory handler. The ``jv_frame`` figures are those of the unit before the stages after LOAD
-were connected. Synthesis removed the logic whose results reach no output, among it the source slots and their
-macros, so those figures cover mainly ``jv_ctl``, ``jv_axi`` and the fetch path of ``jv_src``.
+The figures below were measured with ``make synth TOP=<unit>``, one unit at a time under a 16 GB address-space
+limit, on a machine shared with other work (load average about 14 to 28 on 8 cores), so the times are long and
+vary. The time is that of the whole run, synthesis and timing, and the peak memory is the largest resident set
+of the synthesis step. Cells and area include the macros, and flops exclude them. Rows marked "This revision"
+were run on the sources of this revision. Rows marked "Earlier" were run on earlier sources and are kept until
+their unit is run again. Flops and peak memory were not recorded then. Since those runs, ``jv_ram_1r1w`` gained
+its lane and macro parameters, whose defaults build the same logic as before, and the units named in the notes
+below changed. A flat figure of an earlier run is the latest one taken before hierarchical mapping was added.
+A run marked stopped was ended after the time given, with no netlist, and a run marked killed was ended by the
+machine's out-of-memory handler. The earlier ``jv_frame`` figures are those of the unit before the stages after
+LOAD were connected, when synthesis removed the logic whose results reach no output.
 
 .. list-table:: Unit results at 384 MHz
    :header-rows: 1
 
    * - Unit
+     - Sources
      - Mapping
      - Cells
+     - Flops
      - Area (um2)
      - Macros
      - WC setup slack (ps)
      - BC hold slack (ps)
      - Time (s)
-   * - ``jv_ring``
-     - Flat
-     - 29
-     - 4
-     - 0
-     - +1645.7
-     - +20.1
-     - 24
-   * - ``jv_axi``
-     - Flat
-     - 47,494
-     - 6,696
-     - 0
-     - +675.1
-     - +19.2
-     - 201
-   * - ``jv_rc``
-     - Flat
-     - 11,301
-     - 2,202
-     - 3
-     - +744.8
-     - +4.5
-     - 70
+     - Peak memory (MB)
    * - ``jv_recw``
+     - This revision
      - Flat
-     - 698,849
-     - 96,219
-     - 0
-     - +677.3
-     - +19.6
-     - 2,484
-   * - ``jv_src``
-     - Hierarchical
-     - 331,805
-     - 95,228
-     - 192
-     - +171.7
-     - +19.2
-     - 1,280
-   * - ``jv_frame``
-     - Flat
-     - 27,772
-     - 3,825
-     - 0
-     - +870.0
-     - +19.6
-     - 122
-   * - ``jv_ipre``
-     - -
-     - stopped
-     - stopped
-     - stopped
-     - stopped
-     - stopped
-     - 5,678, out of memory
-   * - ``jv_stream_src``
-     - Hierarchical
-     - 355,607
-     - 588,759
-     - 366
-     - +172.0
-     - +19.2
-     - 1,229
-   * - ``jv_quant``
-     - Flat
-     - 138,553
-     - 16,954
-     - 0
-     - +734.6
-     - +19.2
-     - 742
-   * - ``jv_x4``
-     - Flat
-     - 187,273
-     - 22,440
-     - 0
-     - +107.9
-     - +19.2
-     - 1,165
-   * - ``jv_xfm``
-     - Hierarchical
-     - 437,330
-     - 58,635
-     - 0
-     - +923.3
-     - +19.6
-     - 1,789
-   * - ``jv_md``
-     - -
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-   * - ``jv_rec_syntax``
-     - Flat
-     - 40,068
-     - 11,916
-     - 24
-     - +807.7
-     - +13.4
-     - 203
-   * - ``jv_rec_core``
-     - -
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-   * - ``jv_rec``
-     - -
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-   * - ``jv_refc``
-     - Flat
-     - 568,916
-     - 253,552
-     - 130
-     - +386.6
-     - +19.5
-     -
+     - 25,526
+     - 4,177
+     - 8,380
+     - 18
+     - +102.6
+     - +12.7
+     - 236
+     - 351
    * - ``jv_ime``
+     - This revision
+     - Flat
+     - stopped
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 899
+     - 668
+   * - ``jv_ime``
+     - Earlier
      - Flat
      - 1,207,448
+     - -
      - 174,936
      - 0
      - +812.7
      - +19.2
      - 4,451
+     - -
+   * - ``jv_ipre``
+     - Earlier
+     - Flat
+     - killed
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 5,678
+     - 10,700
+   * - ``jv_ring``
+     - Earlier
+     - Flat
+     - 29
+     - -
+     - 4
+     - 0
+     - +1645.7
+     - +20.1
+     - 24
+     - -
+   * - ``jv_axi``
+     - Earlier
+     - Flat
+     - 47,494
+     - -
+     - 6,696
+     - 0
+     - +675.1
+     - +19.2
+     - 201
+     - -
+   * - ``jv_rc``
+     - Earlier
+     - Flat
+     - 11,301
+     - -
+     - 2,202
+     - 3
+     - +744.8
+     - +4.5
+     - 70
+     - -
+   * - ``jv_src``
+     - Earlier
+     - Hierarchical
+     - 331,805
+     - -
+     - 95,228
+     - 192
+     - +171.7
+     - +19.2
+     - 1,280
+     - -
+   * - ``jv_stream_src``
+     - Earlier
+     - Hierarchical
+     - 355,607
+     - -
+     - 588,759
+     - 366
+     - +172.0
+     - +19.2
+     - 1,229
+     - -
+   * - ``jv_quant``
+     - Earlier
+     - Flat
+     - 138,553
+     - -
+     - 16,954
+     - 0
+     - +734.6
+     - +19.2
+     - 742
+     - -
+   * - ``jv_x4``
+     - Earlier
+     - Flat
+     - 187,273
+     - -
+     - 22,440
+     - 0
+     - +107.9
+     - +19.2
+     - 1,165
+     - -
+   * - ``jv_xfm``
+     - Earlier
+     - Hierarchical
+     - 437,330
+     - -
+     - 58,635
+     - 0
+     - +923.3
+     - +19.6
+     - 1,789
+     - -
+   * - ``jv_rec_syntax``
+     - Earlier
+     - Flat
+     - 40,068
+     - -
+     - 11,916
+     - 24
+     - +807.7
+     - +13.4
+     - 203
+     - -
+   * - ``jv_refc``
+     - Earlier
+     - Flat
+     - 568,916
+     - -
+     - 253,552
+     - 130
+     - +386.6
+     - +19.5
+     - -
+     - -
+   * - ``jv_frame``
+     - Earlier, LOAD only
+     - Flat
+     - 27,772
+     - -
+     - 3,825
+     - 0
+     - +870.0
+     - +19.6
+     - 122
+     - -
    * - ``jv_fme``
+     - Earlier
      - Hierarchical
      - killed
-     - killed
-     - killed
-     - killed
-     - killed
-     - 3,211, out of memory at 17.2 GB
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 3,211
+     - 17,200
+   * - ``jv_md``
+     - -
+     - -
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+   * - ``jv_pred``
+     - -
+     - -
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+   * - ``jv_rec_core``
+     - -
+     - -
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+   * - ``jv_rec``
+     - -
+     - -
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+   * - ``jv_stream``
+     - -
+     - -
+     - not run
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
 
-The ``jv_ime`` run ended during the timing of its reset paths, so its summary holds no reset figure, and its
-netlist predates the last change of the unit, which holds two output valids low during abort.
+``jv_recw`` keeps its two sample banks in 18 ``fakeregfile_128x64`` macros, written through the bit mask, where
+the earlier run built 32 lane RAMs of 384 x 10 bits from flops. Its cells fell from 698,849 to 25,526 and its
+synthesis from 2,484 s to 172 s. Its worst setup path now runs from the input ``ro_wr_plane`` through the bank
+and lane decode to the write enable of a bank macro (7 levels, with the 780 ps input budget).
+
+The ``jv_ime`` run of this revision was stopped by hand after 899 s, in the flow's ``check`` pass after
+``proc``, at a peak of 668 MB, to give the machine to the units above, because the earlier run of the unit took
+4,451 s, beyond the 60 minutes that a unit may take. The unit keeps 179,000 bits of reference and source rows
+in registers, each read in full or by the quarter every cycle (see its design note), and its 1,024-lane
+difference array is what makes it large. Its earlier netlist predates the last change of the unit, which holds
+two output valids low during abort, and that run ended during the timing of its reset paths.
 
 .. list-table:: Worst paths
    :header-rows: 1
@@ -542,6 +744,10 @@ netlist predates the last change of the unit, which holds two output valids low 
      - input ``m_se_tready`` to ``se_abort_ready``
      - 1
      - ``u_fifo.write_data_reg[0]`` to ``u_fifo.u_ram`` macro pin ``wdata_in[0]``
+   * - ``jv_recw``
+     - input ``ro_wr_plane[0]`` to the ``wen_in`` pin of a bank B macro (``u_store.u_bank_b``)
+     - 7
+     - input ``ro_wr_data[0]`` to the ``wdata_in[0]`` pin of a bank A macro
    * - ``jv_src``
      - input ``rd_plane[7]`` to ``u_store.g_slot[0].u_slot.g_main[0].u_ram`` macro pin ``raddr_in[3]``
      - 15

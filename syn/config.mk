@@ -3,7 +3,7 @@
 # Select the unit
 export PLATFORM    = asap7
 export DESIGN_NAME = $(TOP)
-export DESIGN_NICKNAME = $(TOP)
+export DESIGN_NICKNAME = $(if $(JV_NICKNAME),$(JV_NICKNAME),$(TOP))
 
 JV_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
@@ -27,6 +27,12 @@ export VERILOG_INCLUDE_DIRS = $(JV_ROOT)/rtl/include
 export VERILOG_DEFINES = -DJV_ASAP7_MACROS
 
 export SDC_FILE = $(JV_ROOT)/syn/jv.sdc
+
+# Set top-level parameters, given as name value pairs
+export VERILOG_TOP_PARAMS = $(JV_TOP_PARAMS)
+
+# Keep the named units as black boxes, for a top level assembled from unit netlists
+export SYNTH_BLACKBOXES = $(JV_BLACKBOXES)
 
 # Synthesis options
 export SYNTH_HDL_FRONTEND = slang

@@ -6,6 +6,15 @@ set macros [get_cells -hierarchical -quiet -filter "ref_name =~ fake*" *]
 puts "jv_cells [llength $all_cells]"
 puts "jv_macros [llength $macros]"
 
+# Count flops, leaving out the macros
+set flops 0
+foreach register [all_registers -edge_triggered -cells] {
+  if { ![string match "fake*" [get_property $register ref_name]] } {
+    incr flops
+  }
+}
+puts "jv_flops $flops"
+
 # Separate the data inputs from the reset, which has no buffer tree yet
 set reset_ports [get_ports -quiet rst_n]
 set data_ports {}

@@ -4,8 +4,9 @@
 # Usage: syn/synth.sh <top> [--time-only]
 # With --time-only the netlist of the last run is timed again. HIER=1 in the
 # environment maps the unit module by module instead of as one flat module,
-# SYNTH_LIMIT=<seconds> stops a run that takes longer, and SYNTH_NICE sets
-# the niceness of the flow (10 by default).
+# TOP_PARAMS="NAME=VALUE ..." sets parameters of the top module and runs in a
+# build folder of its own, SYNTH_LIMIT=<seconds> stops a run that takes
+# longer, and SYNTH_NICE sets the niceness of the flow (10 by default).
 # Exit status 0 when timing is met, 2 when a slack is negative, 1 when the
 # run could not produce its figures.
 
@@ -15,7 +16,12 @@ top=${1:?usage: syn/synth.sh <top> [--time-only]}
 time_only=${2:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
-build=$root/build/synth/$top
+params=${TOP_PARAMS:-}
+name=$top
+if [ -n "$params" ]; then
+  name=${top}_$(echo "$params" | tr -c 'A-Za-z0-9\n' '_')
+fi
+build=$root/build/synth/$name
 jobs=${SYNTH_JOBS:-3}
 hier=${HIER:-0}
 if [ "$hier" = 1 ]; then mode=hierarchical; else mode=flat; fi
@@ -26,27 +32,36 @@ command -v sta > /dev/null || { echo "synth: $top: sta not found"; exit 1; }
 
 flow_command=(nice -n "${SYNTH_NICE:-10}" make --no-print-directory -f "$flow_home/Makefile"
   DESIGN_CONFIG="$root/syn/config.mk" TOP="$top" FLOW_HOME="$flow_home"
-  NUM_CORES="$jobs" JV_HIER="$hier")
+  NUM_CORES="$jobs" JV_HIER="$hier" JV_NICKNAME="$name" JV_TOP_PARAMS="$(echo "$params" | tr '=' ' ')")
 flow() {
   "${flow_command[@]}" "$@"
 }
 
-# Stop a command at the run's time limit, if one is set
+# Run a command under the run's time limit, if one is set, and write its peak resident memory in KB
 limit=${SYNTH_LIMIT:-0}
-limited() {
+measured() {
   local seconds=$1
-  shift
+  local peak_file=$2
+  shift 2
   if [ "$seconds" -gt 0 ]; then
-    timeout "$seconds" "$@"
+    /usr/bin/time -f %M -o "$peak_file" timeout "$seconds" "$@"
   else
-    "$@"
+    /usr/bin/time -f %M -o "$peak_file" "$@"
   fi
+}
+
+# Read the peak resident memory of a timed command in MB
+peak_mb() {
+  local kilobytes
+  kilobytes=$(grep -E '^[0-9]+$' "$1" | tail -1)
+  if [ -n "$kilobytes" ]; then echo $(((kilobytes + 1023) / 1024)); else echo unknown; fi
 }
 
 start=$SECONDS
 if [ "$time_only" = "--time-only" ]; then
   cd "$build"
   synth_seconds=$(cat synth_seconds.txt 2>/dev/null || echo unknown)
+  synth_peak_mb=$(cat synth_peak_mb.txt 2>/dev/null || echo unknown)
   mode=$(cat flow_mode.txt 2>/dev/null || echo unknown)
 else
   # Start from a clean build folder
@@ -58,13 +73,15 @@ else
   # Run the flow's synthesis
   echo "synth: $top: $mode flow synthesis started $(date +%T), log $build/flow.log"
   rc=0
-  TMPDIR=/tmp limited "$limit" "${flow_command[@]}" synth > flow.log 2>&1 || rc=$?
+  TMPDIR=/tmp measured "$limit" synth_peak_kb.txt "${flow_command[@]}" synth > flow.log 2>&1 || rc=$?
+  synth_peak_mb=$(peak_mb synth_peak_kb.txt)
+  echo "$synth_peak_mb" > synth_peak_mb.txt
   if [ $rc -eq 124 ]; then
-    echo "synth: $top: flow synthesis STOPPED at the limit of $limit s"
-    echo "stopped $((SECONDS - start))" > stopped.txt
+    echo "synth: $top: flow synthesis STOPPED at the limit of $limit s, peak memory $synth_peak_mb MB"
+    echo "stopped $((SECONDS - start)) $synth_peak_mb" > stopped.txt
     exit 1
   elif [ $rc -ne 0 ]; then
-    echo "synth: $top: flow synthesis FAILED after $((SECONDS - start)) s"
+    echo "synth: $top: flow synthesis FAILED after $((SECONDS - start)) s, peak memory $synth_peak_mb MB"
     grep -E "ERROR|Error|error:" flow.log | head -20 || tail -20 flow.log
     exit 1
   fi
@@ -73,7 +90,7 @@ else
   echo "synth: $top: flow synthesis done in $synth_seconds s"
 fi
 
-results=$build/results/asap7/$top/base
+results=$build/results/asap7/$name/base
 netlist=$results/1_2_yosys.v
 sdc=$results/1_synth.sdc
 [ -s "$netlist" ] && [ -s "$sdc" ] || { echo "synth: $top: netlist or SDC missing"; exit 1; }
@@ -100,7 +117,8 @@ if [ "$limit" -gt 0 ]; then
   [ $sta_limit -gt 60 ] || sta_limit=60
 fi
 rc=0
-limited "$sta_limit" sta -no_init -no_splash -exit sta.tcl > sta.log 2>&1 || rc=$?
+measured "$sta_limit" sta_peak_kb.txt sta -no_init -no_splash -exit sta.tcl > sta.log 2>&1 || rc=$?
+sta_peak_mb=$(peak_mb sta_peak_kb.txt)
 if [ $rc -eq 124 ]; then
   echo "synth: $top: static timing STOPPED at the limit of $limit s, log $build/sta.log"
   echo "stopped $((SECONDS - start))" > stopped.txt
@@ -121,22 +139,25 @@ fi
 # Summarize
 figure() { sed -nE "s/^jv_$1 (.*)$/\1/p" sta.log | head -1; }
 cells=$(figure cells)
+flops=$(figure flops)
 setup=$(figure setup_slack)
 hold=$(figure hold_slack)
 
 # Take the whole unit's area, which a hierarchical report gives for the top module
-stat=$build/reports/asap7/$top/base/synth_stat.txt
+stat=$build/reports/asap7/$name/base/synth_stat.txt
 area=$(sed -nE "s/^ *Chip area for top module .*: *([0-9.]+).*$/\1/p" "$stat" | head -1)
 if [ -z "$area" ]; then
   area=$(sed -nE "s/^ *Chip area for module .*: *([0-9.]+).*$/\1/p" "$stat" | head -1)
 fi
-for value in "$cells" "$setup" "$hold" "$area"; do
+for value in "$cells" "$flops" "$setup" "$hold" "$area"; do
   [[ "$value" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || { echo "synth: $top: figure missing in $build/sta.log"; exit 1; }
 done
 {
   echo "top $top"
+  echo "params ${params:-none}"
   echo "flow $mode"
   echo "cells $cells"
+  echo "flops $(figure flops)"
   echo "macros $(figure macros)"
   echo "area_um2 $area"
   echo "wc_setup_slack_ps $setup"
@@ -148,6 +169,8 @@ done
   echo "bc_hold_end $(figure hold_end)"
   echo "wc_reset_setup_slack_ps $(figure reset_setup_slack)"
   echo "synth_seconds $synth_seconds"
+  echo "synth_peak_mb $synth_peak_mb"
+  echo "sta_peak_mb $sta_peak_mb"
   echo "total_seconds $((SECONDS - start))"
 } > summary.txt
 sed "s/^/synth: $top: /" summary.txt
