@@ -510,6 +510,7 @@ module jv_ipre_form (
     end
 
     for (gp = 0; gp < 16; gp = gp + 1) begin : g_p4
+      // Take the angle field (bits 8:2) of the quadrant's info word
       localparam integer ANGLE_LSB = `JV_IPRE_INFO_W * (gp / 4) + 2;
       wire [7:0] quadrant_hot = 8'd1 << negative_code(p4_info_5r[ANGLE_LSB+:7]);
       for (gx = 1; gx <= 4; gx = gx + 1) begin : g_sample
