@@ -230,8 +230,9 @@ The unit SDC budgets 30 % of the period at every unit port, which the assembly r
 the assembled figures are the ones that count for a top. Paths inside a unit keep the mapping of the unit run,
 and the optimization across unit boundaries that a flat run would do is given up.
 
-The assembled timing has not been run. It needs a netlist of every unit in the table, and ``jv_fme``,
-``jv_md``, ``jv_rec`` and ``jv_ime`` have none from the sources of this revision (section "Results").
+The assembled timing has not been run, and neither has the glue synthesis of either top. The timing needs a
+netlist of every unit in the table from the sources of this revision, and only ``jv_recw`` has one so far
+(section "Results").
 
 Memories
 --------
@@ -445,7 +446,9 @@ than ``rst_n``. The reset net is not buffered before placement, so its paths are
 WC setup slack is written to ``summary.txt`` (``wc_reset_setup_slack_ps``) for information only and does not
 decide the exit status. Logic levels count the cells on the worst path after its launching register,
 buffers included. Cells count standard cells and macros, and the area is the flow's own figure for the
-synthesized netlist, macros included.
+synthesized netlist, macros included. Flops count the edge-triggered register cells that OpenSTA finds,
+macros excluded. The peak memory is the largest resident set of any process of the flow's synthesis step, as
+GNU ``time`` reports it, and ``summary.txt`` gives that of the timing run as well (``sta_peak_mb``).
 
 In the fast-corner library of the PDK, some XOR, XNOR and half-adder cells have timing arcs that the
 slow-corner library does not have, and OpenSTA warns about them (STA-1111) when it reads both corners. Those
@@ -514,6 +517,17 @@ LOAD were connected, when synthesis removed the logic whose results reach no out
      - +19.2
      - 4,451
      - -
+   * - ``jv_ipre``
+     - This revision
+     - Flat
+     - killed
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 689
+     - 6,267
    * - ``jv_ipre``
      - Earlier
      - Flat
@@ -795,10 +809,16 @@ Known misses
   peak of 17.2 GB, while Yosys was in the technology mapping (``techmap``) of the ``fine`` stage, before ABC.
   Testbench and elaboration builds shared the machine at the time. The first sizing pass had finished, and 18
   distinct modules remained of the 1,026 instances.
-* ``jv_ipre`` has no figure. Its flat synthesis ran for 5,678 s and was then killed by the machine's
-  out-of-memory handler in the flow's ABC mapping, at a peak of 10.7 GB, while a second synthesis and several
-  testbench builds shared the 23 GB of memory. It passes the flow's memory check. It has not been run with
-  hierarchical mapping.
+* ``jv_ipre``: the earlier flat synthesis ran for 5,678 s and was then killed by the machine's out-of-memory
+  handler in the flow's ABC mapping, at a peak of 10.7 GB. The cause was the part-selects at computed sample
+  positions in the reference gather, the side-line projection, the rank-mode select and the tile windows, which
+  Yosys builds as barrel shifters over the whole vector: the unit as read by Yosys held 1,151 such shifters
+  with 719,596 input bits in all, 270 of them over the 1,290- to 2,560-bit outer lines. After the change it holds
+  24, with 3,840 input bits. The run of this revision (``make synth TOP=jv_ipre``) finished the flow's reading
+  step in 31 s and its coarse synthesis and technology mapping (``techmap``) in about 11 minutes, at a peak of
+  6.3 GB, against 95 minutes to the ABC mapping before. It was then killed by the machine's out-of-memory
+  handler while 18 GB of the machine's 23 GB were taken by other synthesis and elaboration runs, so it has no
+  netlist and no timing figure yet. It did not reach the run's own limit of 16 GB.
 * ``jv_md``, ``jv_rec_core``, ``jv_rec`` and the connected ``jv_frame`` have not been run. A Yosys run by hand of
   the steps in which the flow counts memories (``read_slang`` and ``synth -run :fine`` with the flow's options)
   finds no array over 4,096 bits in any file list, so the flow does not refuse them, but they have no timing
