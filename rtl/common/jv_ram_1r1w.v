@@ -1,9 +1,9 @@
 // One-read one-write RAM
 
 module jv_ram_1r1w #(
-    parameter WIDTH  = 8,
-    parameter DEPTH  = 16,
-    parameter LANES  = 1,
+    parameter WIDTH = 8,
+    parameter DEPTH = 16,
+    parameter LANES = 1,
     parameter ALWAYS_MACRO = 0,
     parameter ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
