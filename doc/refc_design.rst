@@ -201,6 +201,10 @@ picks its columns from the group outputs, replicates the edge sample of any colu
 72 samples of a lane from the 192 of each row, and registers the result, which is the read data two cycles after
 the request. The output holds until the reader's next read.
 
+Every reader picks its bank among the eight of a group, and its group among the three, as a select of whole
+words by the bank or group number, so synthesis builds one multiplexer per reader instead of a shifter over
+the 30,720 bits of all banks.
+
 Reader 0 serves port 1 whenever it reads. The fill and the padding use reader 0 only in fill frames, and the
 padding yields to the fill, so the three never meet.
 

@@ -465,8 +465,8 @@ of the synthesis step. Cells and area include the macros, and flops exclude them
 were run on the sources of this revision. Rows marked "Earlier" were run on earlier sources and are kept until
 their unit is run again. Flops and peak memory were not recorded then. Since those runs, ``jv_ram_1r1w`` gained
 its lane and macro parameters, whose defaults build the same logic as before, the storage of ``jv_ipre``,
-``jv_recw`` and ``jv_src`` changed as their design notes describe, and ``jv_refc``, ``jv_ime`` and
-``jv_rec_syntax`` changed in function. A flat figure of an earlier run is the latest one taken before hierarchical mapping was added.
+``jv_recw`` and ``jv_src`` changed as their design notes describe, the reader selects of ``jv_refc`` became
+selects of whole words, and ``jv_refc``, ``jv_ime`` and ``jv_rec_syntax`` changed in function. A flat figure of an earlier run is the latest one taken before hierarchical mapping was added.
 A run marked stopped was ended after the time given, with no netlist, and a run marked killed was ended by the
 machine's out-of-memory handler. The earlier ``jv_frame`` figures are those of the unit before the stages after
 LOAD were connected, when synthesis removed the logic whose results reach no output.

@@ -399,7 +399,8 @@ module jv_refc (
     end
   end
 
-  assign pad_rdata = reader_data[{30'd0, pad_group_reg}*PW+:PW];
+  assign pad_rdata = (pad_group_reg == 2'd0) ? reader_data[0+:PW] :
+                     (pad_group_reg == 2'd1) ? reader_data[PW+:PW] : reader_data[2*PW+:PW];
 
   // Write the fill, or the padding when the fill leaves reader 0 free
   wire          store_wr_en = fill_wr_en || pad_wr_en;

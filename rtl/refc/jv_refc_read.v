@@ -113,7 +113,11 @@ module jv_refc_read #(
   integer                 sample;
   always @(*) begin
     for (position = 0; position < 3; position = position + 1) begin
-      raw = group_data[{30'd0, group_reg[position*2+:2]}*PW+:PW];
+      case (group_reg[position*2+:2])
+        2'd0: raw = group_data[0+:PW];
+        2'd1: raw = group_data[PW+:PW];
+        default: raw = group_data[2*PW+:PW];
+      endcase
       for (half = 0; half < 2; half = half + 1) begin
         for (sample = 0; sample < 64; sample = sample + 1) begin
           if (left_reg[position]) begin

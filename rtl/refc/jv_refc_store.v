@@ -137,9 +137,20 @@ module jv_refc_store (
       end
 
       // Show each reader the group through the bank that served it
+      // Pick the bank of each reader from the group's eight, as a select of whole words, because a
+      // part-select at a computed offset builds a shifter over every bank of the store
       for (reader = 0; reader < 8; reader = reader + 1) begin : g_reader
-        localparam [1:0] GROUP = group;
-        assign rd_data[(reader*GROUPS+group)*PW+:PW] = bank_data[{GROUP, bank_reg[reader*3+:3]}*PW+:PW];
+        reg [PW-1:0] picked;
+        integer bank_index;
+        always @(*) begin
+          picked = {PW{1'b0}};
+          for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
+            if (bank_reg[reader*3+:3] == bank_index[2:0]) begin
+              picked = bank_data[(group*BANKS+bank_index)*PW+:PW];
+            end
+          end
+        end
+        assign rd_data[(reader*GROUPS+group)*PW+:PW] = picked;
       end
     end
 
