@@ -25,6 +25,7 @@ module jv_pred_chk (
     input logic                                           pred_slot,
     input logic                                           pred_rd_en,
     input logic                                           pred_release,
+    input logic                                           all_lanes,
     input logic [                   `JV_PRED_PHASE_W-1:0] win_phase,
     input logic [                     `JV_PRED_LANES-1:0] win_lane_rd_en,
     input logic [                     `JV_PRED_LANES-1:0] win_lane_rd_plane,
@@ -97,10 +98,15 @@ module jv_pred_chk (
   assert property (pred_rd_en && !aborting |-> pred_valid)
   else $error("jv_pred_chk: slot read without a complete slot");
 
-  // Lanes: only the service's own, on the bank phase, inside the window
+  // Lanes: the service's own, or every lane while all_lanes holds, on the bank phase, inside the window
   a_lane_set :
-  assert property ((win_lane_rd_en & ~LANE_SET) == '0)
+  assert property ((win_lane_rd_en & ~LANE_SET) != '0 |-> all_lanes)
   else $error("jv_pred_chk: read on lanes %b outside the set %b", win_lane_rd_en, LANE_SET);
+
+  // Take the other lanes back only from an idle service, so that no block is cut short
+  a_lanes_back :
+  assert property (!all_lanes && $past(all_lanes) && !aborting |-> $past(idle))
+  else $error("jv_pred_chk: all_lanes fell while requests were outstanding");
 
   genvar lane;
   generate

@@ -542,9 +542,9 @@
 `define JV_PRED_SSE_W      34
 `define JV_PRED_SCORE_DEPTH 16
 
-// Window lanes of the prediction service: lanes 2 to 5 of the six DECIDE lanes
+// Window lanes of the prediction service: lanes 1, 3 and 5 of the six DECIDE lanes
 `define JV_PRED_LANES       6
-`define JV_PRED_LANE_SET    6'b111100
+`define JV_PRED_LANE_SET    6'b101010
 `define JV_PRED_PHASE_W     3
 `define JV_PRED_LANE_X_W    10
 `define JV_PRED_LANE_WORD_W 7

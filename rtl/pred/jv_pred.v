@@ -46,15 +46,15 @@ module jv_pred #(
     output wire [ `JV_PRED_DATA_W-1:0] pred_rd_data,
     input  wire                        pred_release,
 
-    // Window lanes, packed by lane
+    // Window lanes, packed by lane, and the lending of the other lanes
+    input  wire                                         all_lanes,
     input  wire [                 `JV_PRED_PHASE_W-1:0] win_phase,
     output wire [                    `JV_PRED_LANES-1:0] win_lane_rd_en,
     output wire [                    `JV_PRED_LANES-1:0] win_lane_rd_plane,
     output wire [ `JV_PRED_LANES*`JV_PRED_LANE_X_W-1:0] win_lane_rd_x,
     output wire [`JV_PRED_LANES*`JV_PRED_LANE_WORD_W-1:0] win_lane_rd_word,
     input  wire [`JV_PRED_LANES*`JV_PRED_LANE_DATA_W-1:0] win_lane_rd_data,
-
-    output wire idle
+    output wire                                         idle
 );
 
   localparam integer REQ_W = 29;
@@ -169,6 +169,7 @@ module jv_pred #(
       .start_mvx        (head_mvx),
       .start_mvy        (head_mvy),
       .fetched          (fetched),
+      .all_lanes        (all_lanes),
       .win_phase        (win_phase),
       .win_lane_rd_en   (win_lane_rd_en),
       .win_lane_rd_plane(win_lane_rd_plane),
@@ -203,7 +204,7 @@ module jv_pred #(
   wire [REQ_W-1:0] record = record_reg[eval_ptr_reg];
   wire record_score = record[28];
   wire free_slot;
-  wire next_slot;
+  wire [1:0] next_slot;
   wire go = (fetched_reg != 3'd0) && (record_score || free_slot);
 
   wire         src_re;
@@ -216,7 +217,7 @@ module jv_pred #(
   wire         out_first;
   wire         out_last;
   wire         out_score;
-  wire         out_slot;
+  wire [  1:0] out_slot;
   wire         out_swap;
   wire [  1:0] out_quadrant;
   wire [639:0] out_pred_a;

@@ -6,7 +6,7 @@ module jv_pred_eval (
     input wire clear,
     input wire ten_bit,
 
-    // Oldest fetched request, its buffer and the result slot it would take
+    // Oldest fetched request, its buffer and the result buffer it would take
     input  wire        go,
     output wire        begin_request,
     input  wire [ 1:0] size,
@@ -16,7 +16,7 @@ module jv_pred_eval (
     input  wire [ 8:0] mvy,
     input  wire        score,
     input  wire [ 1:0] buffer,
-    input  wire        slot,
+    input  wire [ 1:0] slot,
     output wire        release_buffer,
 
     // Footprint bank reads, bank b in field b
@@ -37,7 +37,7 @@ module jv_pred_eval (
     output wire         out_first,
     output wire         out_last,
     output wire         out_score,
-    output wire         out_slot,
+    output wire [  1:0] out_slot,
     output wire         out_swap,
     output wire [  1:0] out_quadrant,
     output wire [639:0] out_pred_a,
@@ -63,7 +63,7 @@ module jv_pred_eval (
   reg [2:0] frac_x_reg;
   reg [2:0] frac_y_reg;
   reg       score_reg;
-  reg       slot_reg;
+  reg [1:0] slot_reg;
   reg [1:0] buffer_reg;
   reg       chroma_reg;
   reg [2:0] row_reg;
@@ -174,7 +174,7 @@ module jv_pred_eval (
   wire unused_src_column = &{1'b0, src_column[2]};
 
   // Step tags along the pipeline
-  localparam integer TAG_SLOT = 1;
+  localparam integer TAG_SLOT = 0;
   localparam integer TAG_SCORE = 2;
   localparam integer TAG_LAST = 3;
   localparam integer TAG_FIRST = 4;
@@ -207,8 +207,7 @@ module jv_pred_eval (
     !chroma_reg && row_reg == 3'd0 && column_reg == 2'd0,
     last_step,
     score_reg,
-    slot_reg,
-    1'b0
+    slot_reg
   };
 
   reg [DEPTH*TAG_W-1:0] tag_pipe;
@@ -363,7 +362,7 @@ module jv_pred_eval (
   assign out_first = tag_8[TAG_FIRST];
   assign out_last = tag_8[TAG_LAST];
   assign out_score = tag_8[TAG_SCORE];
-  assign out_slot = tag_8[TAG_SLOT];
+  assign out_slot = tag_8[TAG_SLOT+:2];
   assign out_swap = tag_8[TAG_SWAP];
   assign out_quadrant = tag_8[TAG_QUADRANT+:2];
 

@@ -1,11 +1,14 @@
 // Footprint fetch over the window lanes
 
 module jv_pred_fetch #(
-    parameter [5:0] LANE_SET = 6'b111100
+    parameter [5:0] LANE_SET = 6'b101010
 ) (
     input wire clk,
     input wire rst_n,
     input wire clear,
+
+    // Every lane may take a block, not only those of the set
+    input wire all_lanes,
 
     // Request to fetch into the next footprint buffer
     input  wire        start_valid,
@@ -96,7 +99,8 @@ module jv_pred_fetch #(
     endcase
   end
 
-  // Pick the lowest lane of the set that is free next cycle
+  // Pick the lowest usable lane that is free next cycle
+  wire    [LANES-1:0] usable = LANE_SET | {LANES{all_lanes}};
   wire    [LANES-1:0] lane_free;
   reg     [LANES-1:0] pick;
   reg                 any_free;
@@ -105,7 +109,7 @@ module jv_pred_fetch #(
     pick     = {LANES{1'b0}};
     any_free = 1'b0;
     for (k = 0; k < LANES; k = k + 1) begin
-      if (LANE_SET[k] && !any_free && lane_free[k]) begin
+      if (usable[k] && !any_free && lane_free[k]) begin
         pick[k]  = 1'b1;
         any_free = 1'b1;
       end
@@ -113,7 +117,6 @@ module jv_pred_fetch #(
   end
 
   wire dispatch = current_reg && any_free;
-  wire unused_pick = &{1'b0, pick & ~LANE_SET};
   wire final_block = (block_reg == last_block_reg);
   assign start_ready = !clear && (!current_reg || (dispatch && final_block));
   wire start = start_valid && start_ready;
@@ -168,104 +171,92 @@ module jv_pred_fetch #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      if (LANE_SET[lane]) begin : g_used
-        localparam [2:0] RESIDUE = lane + 2;
+      localparam [2:0] RESIDUE = lane + 2;
 
-        reg               active_reg;
-        reg  [       2:0] count_reg;
-        reg  [       6:0] base_reg;
-        reg               plane_reg;
-        reg  [   X_W-1:0] x_reg;
-        reg  [       3:0] first_reg;
-        reg  [ADDR_W-1:0] addr_reg;
-        reg               last_reg;
-        reg               land0_valid;
-        reg               land1_valid;
-        reg               land0_done;
-        reg               land1_done;
-        reg  [ADDR_W-1:0] land0_addr;
-        reg  [ADDR_W-1:0] land1_addr;
-        reg  [       2:0] land0_bank;
-        reg  [       2:0] land1_bank;
+      reg               active_reg;
+      reg  [       2:0] count_reg;
+      reg  [       6:0] base_reg;
+      reg               plane_reg;
+      reg  [   X_W-1:0] x_reg;
+      reg  [       3:0] first_reg;
+      reg  [ADDR_W-1:0] addr_reg;
+      reg               last_reg;
+      reg               land0_valid;
+      reg               land1_valid;
+      reg               land0_done;
+      reg               land1_done;
+      reg  [ADDR_W-1:0] land0_addr;
+      reg  [ADDR_W-1:0] land1_addr;
+      reg  [       2:0] land0_bank;
+      reg  [       2:0] land1_bank;
 
-        // Read the word of the block that the bank phase gives this lane
-        wire [       2:0] offset = win_phase + RESIDUE - base_reg[2:0];
-        wire [       6:0] word = base_reg + {4'd0, offset};
-        wire [       6:0] last_word = plane_reg ? CHROMA_LAST_WORD : LUMA_LAST_WORD;
+      // Read the word of the block that the bank phase gives this lane
+      wire [       2:0] offset = win_phase + RESIDUE - base_reg[2:0];
+      wire [       6:0] word = base_reg + {4'd0, offset};
+      wire [       6:0] last_word = plane_reg ? CHROMA_LAST_WORD : LUMA_LAST_WORD;
 
-        // Keep a word past the window on the same bank inside it, because only zero taps meet it
-        wire [       6:0] read_word = (word > last_word) ? word - 7'd8 : word;
-        wire [       3:0] group = word[6:3] - first_reg;
-        wire [ADDR_W-1:0] addr = addr_reg + {3'd0, group[2:0]};
-        wire              unused_group = &{1'b0, group[3]};
+      // Keep a word past the window on the same bank inside it, because only zero taps meet it
+      wire [       6:0] read_word = (word > last_word) ? word - 7'd8 : word;
+      wire [       3:0] group = word[6:3] - first_reg;
+      wire [ADDR_W-1:0] addr = addr_reg + {3'd0, group[2:0]};
+      wire              unused_group = &{1'b0, group[3]};
 
-        always @(posedge clk) begin
-          if (!rst_n || clear) begin
+      always @(posedge clk) begin
+        if (!rst_n || clear) begin
+          active_reg <= 1'b0;
+          count_reg  <= 3'd0;
+        end else if (dispatch && pick[lane]) begin
+          active_reg <= 1'b1;
+          count_reg  <= 3'd0;
+        end else if (active_reg) begin
+          count_reg <= count_reg + 3'd1;
+          if (count_reg == 3'd7) begin
             active_reg <= 1'b0;
-            count_reg  <= 3'd0;
-          end else if (dispatch && pick[lane]) begin
-            active_reg <= 1'b1;
-            count_reg  <= 3'd0;
-          end else if (active_reg) begin
-            count_reg <= count_reg + 3'd1;
-            if (count_reg == 3'd7) begin
-              active_reg <= 1'b0;
-            end
           end
         end
-
-        always @(posedge clk) begin
-          if (dispatch && pick[lane]) begin
-            base_reg  <= block_base;
-            plane_reg <= block_chroma;
-            x_reg     <= block_chroma ? chroma_x_reg : luma_x_reg;
-            first_reg <= block_first;
-            addr_reg  <= block_addr;
-            last_reg  <= final_block;
-          end
-        end
-
-        always @(posedge clk) begin
-          if (!rst_n || clear) begin
-            land0_valid <= 1'b0;
-            land1_valid <= 1'b0;
-            land0_done  <= 1'b0;
-            land1_done  <= 1'b0;
-          end else begin
-            land0_valid <= active_reg;
-            land1_valid <= land0_valid;
-            land0_done  <= active_reg && last_reg && count_reg == 3'd7;
-            land1_done  <= land0_done;
-          end
-        end
-
-        always @(posedge clk) begin
-          land0_addr <= addr;
-          land1_addr <= land0_addr;
-          land0_bank <= word[2:0];
-          land1_bank <= land0_bank;
-        end
-
-        assign lane_free[lane] = !active_reg || count_reg == 3'd7;
-        assign land_valid[lane] = land1_valid;
-        assign land_done[lane] = land1_done;
-        assign land_addr[ADDR_W*lane+:ADDR_W] = land1_addr;
-        assign land_bank[3*lane+:3] = land1_bank;
-        assign win_lane_rd_en[lane] = active_reg;
-        assign win_lane_rd_plane[lane] = plane_reg;
-        assign win_lane_rd_x[X_W*lane+:X_W] = x_reg;
-        assign win_lane_rd_word[WORD_W*lane+:WORD_W] = read_word;
-      end else begin : g_unused
-        assign lane_free[lane] = 1'b0;
-        assign land_valid[lane] = 1'b0;
-        assign land_done[lane] = 1'b0;
-        assign land_addr[ADDR_W*lane+:ADDR_W] = {ADDR_W{1'b0}};
-        assign land_bank[3*lane+:3] = 3'd0;
-        assign win_lane_rd_en[lane] = 1'b0;
-        assign win_lane_rd_plane[lane] = 1'b0;
-        assign win_lane_rd_x[X_W*lane+:X_W] = {X_W{1'b0}};
-        assign win_lane_rd_word[WORD_W*lane+:WORD_W] = {WORD_W{1'b0}};
       end
+
+      always @(posedge clk) begin
+        if (dispatch && pick[lane]) begin
+          base_reg  <= block_base;
+          plane_reg <= block_chroma;
+          x_reg     <= block_chroma ? chroma_x_reg : luma_x_reg;
+          first_reg <= block_first;
+          addr_reg  <= block_addr;
+          last_reg  <= final_block;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || clear) begin
+          land0_valid <= 1'b0;
+          land1_valid <= 1'b0;
+          land0_done  <= 1'b0;
+          land1_done  <= 1'b0;
+        end else begin
+          land0_valid <= active_reg;
+          land1_valid <= land0_valid;
+          land0_done  <= active_reg && last_reg && count_reg == 3'd7;
+          land1_done  <= land0_done;
+        end
+      end
+
+      always @(posedge clk) begin
+        land0_addr <= addr;
+        land1_addr <= land0_addr;
+        land0_bank <= word[2:0];
+        land1_bank <= land0_bank;
+      end
+
+      assign lane_free[lane] = !active_reg || count_reg == 3'd7;
+      assign land_valid[lane] = land1_valid;
+      assign land_done[lane] = land1_done;
+      assign land_addr[ADDR_W*lane+:ADDR_W] = land1_addr;
+      assign land_bank[3*lane+:3] = land1_bank;
+      assign win_lane_rd_en[lane] = active_reg;
+      assign win_lane_rd_plane[lane] = plane_reg;
+      assign win_lane_rd_x[X_W*lane+:X_W] = x_reg;
+      assign win_lane_rd_word[WORD_W*lane+:WORD_W] = read_word;
     end
   endgenerate
 

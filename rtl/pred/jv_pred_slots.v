@@ -5,10 +5,10 @@ module jv_pred_slots (
     input wire rst_n,
     input wire clear,
 
-    // Slot for the next sample request
-    input  wire allocate,
-    output wire free_slot,
-    output wire next_slot,
+    // Buffer for the next sample request
+    input  wire       allocate,
+    output wire       free_slot,
+    output wire [1:0] next_slot,
 
     // Prediction writes of a step
     input wire         in_valid,
@@ -18,7 +18,7 @@ module jv_pred_slots (
     input wire [  1:0] in_column,
     input wire         in_last,
     input wire         in_score,
-    input wire         in_slot,
+    input wire [  1:0] in_slot,
     input wire [639:0] in_pred_a,
     input wire [639:0] in_pred_b,
 
@@ -35,53 +35,62 @@ module jv_pred_slots (
     output wire         slots_empty
 );
 
-  localparam integer ADDR_W = 7;
-  localparam integer DEPTH = 96;
+  localparam integer ADDR_W = 8;
+  localparam integer DEPTH = 144;
+  localparam [1:0] BUFFERS = 2'd3;
 
-  // Slots are taken and completed in order
-  reg        allocate_ptr_reg;
-  reg        head_reg;
+  // Three buffers are taken and completed in order. The requester sees two slots used in turn, the names of
+  // the oldest unreleased request and the one after it, so a third result can be formed while two wait
+  reg  [1:0] allocate_ptr_reg;
+  reg  [1:0] head_reg;
+  reg        head_name_reg;
   reg  [1:0] taken_reg;
   reg  [1:0] complete_reg;
 
   wire       write = in_valid && !in_score;
   wire       complete = write && in_last;
   wire       release_slot = pred_release && pred_valid;
+  wire [1:0] allocate_next = (allocate_ptr_reg == BUFFERS - 2'd1) ? 2'd0 : allocate_ptr_reg + 2'd1;
+  wire [1:0] head_next = (head_reg == BUFFERS - 2'd1) ? 2'd0 : head_reg + 2'd1;
 
   always @(posedge clk) begin
     if (!rst_n || clear) begin
-      allocate_ptr_reg <= 1'b0;
-      head_reg <= 1'b0;
+      allocate_ptr_reg <= 2'd0;
+      head_reg <= 2'd0;
+      head_name_reg <= 1'b0;
       taken_reg <= 2'd0;
       complete_reg <= 2'd0;
     end else begin
       if (allocate) begin
-        allocate_ptr_reg <= !allocate_ptr_reg;
+        allocate_ptr_reg <= allocate_next;
       end
       if (release_slot) begin
-        head_reg <= !head_reg;
+        head_reg <= head_next;
+        head_name_reg <= !head_name_reg;
       end
       taken_reg <= taken_reg + {1'b0, allocate} - {1'b0, release_slot};
       complete_reg <= complete_reg + {1'b0, complete} - {1'b0, release_slot};
     end
   end
 
-  assign free_slot   = (taken_reg != 2'd2) && !clear;
+  assign free_slot   = (taken_reg != BUFFERS) && !clear;
   assign next_slot   = allocate_ptr_reg;
   assign pred_valid  = (complete_reg != 2'd0) && !clear;
-  assign pred_slot   = head_reg;
+  assign pred_slot   = head_name_reg;
   assign slots_empty = (taken_reg == 2'd0);
 
-  // Bank 0 holds luma blocks of even column and Cb, bank 1 odd columns and Cr, 48 blocks a slot each
+  // Bank 0 holds luma blocks of even column and Cb, bank 1 odd columns and Cr, 48 blocks a buffer each
   wire [ADDR_W-1:0] write_addr = {1'b0, in_slot, 5'd0} + {2'd0, in_slot, 4'd0} +
-      (in_chroma ? {3'b010, in_row[1:0], in_column} : {2'd0, in_row, in_column});
+      (in_chroma ? {4'b0010, in_row[1:0], in_column} : {3'd0, in_row, in_column});
   wire write_b = write && !(in_small && !in_chroma);
 
+  // Read the head buffer under the head's name, and the buffer after it under the other name
+  wire [1:0] read_buffer = (pred_rd_slot == head_name_reg) ? head_reg : head_next;
   wire luma = (pred_rd_plane == 2'd0);
   wire [2:0] read_row = pred_rd_block_y;
   wire [1:0] read_column = luma ? pred_rd_block_x[2:1] : pred_rd_block_x[1:0];
-  wire [ADDR_W-1:0] read_addr = {1'b0, pred_rd_slot, 5'd0} + {2'd0, pred_rd_slot, 4'd0} +
-      (luma ? {2'd0, read_row, read_column} : {3'b010, read_row[1:0], read_column});
+  wire [ADDR_W-1:0] read_addr = {1'b0, read_buffer, 5'd0} + {2'd0, read_buffer, 4'd0} +
+      (luma ? {3'd0, read_row, read_column} : {4'b0010, read_row[1:0], read_column});
   wire read_bank1 = luma ? pred_rd_block_x[0] : pred_rd_plane[1];
 
   wire [639:0] bank0_data;

@@ -54,6 +54,7 @@ module tb_pred;
   logic [2:0] pred_rd_block_y;
   logic [639:0] pred_rd_data;
   logic pred_release = 1'b0;
+  logic all_lanes;
   logic [2:0] win_phase = 3'd0;
   logic [LANES-1:0] win_lane_rd_en;
   logic [LANES-1:0] win_lane_rd_plane;
@@ -97,6 +98,7 @@ module tb_pred;
       .pred_rd_block_y  (pred_rd_block_y),
       .pred_rd_data     (pred_rd_data),
       .pred_release     (pred_release),
+      .all_lanes        (all_lanes),
       .win_phase        (win_phase),
       .win_lane_rd_en   (win_lane_rd_en),
       .win_lane_rd_plane(win_lane_rd_plane),
@@ -122,6 +124,9 @@ module tb_pred;
   bit fast_release;
   bit timing_check;
   int source_rate;
+  int share_at;
+  bit share_random;
+  int share_cycle;
 
   // Model data
   logic [9:0] window_mem[MAX_CTUS*WINDOW_VALUES];
@@ -184,8 +189,11 @@ module tb_pred;
     fast_release = jv_plusarg_int("fast_release", 0) != 0;
     timing_check = jv_plusarg_int("timing_check", 0) != 0;
     source_rate = jv_plusarg_int("source_rate", 700);
+    share_at = jv_plusarg_int("share_at", -1);
+    share_random = jv_plusarg_int("share_random", 0) != 0;
     pic_ten_bit = (bits == 10);
     rng = new("pred");
+    share_cycle = share_random ? rng.range(0, 1200) : share_at;
 
     $readmemh("counts.hex", count_mem);
     ctu_count = int'(count_mem[0]);
@@ -324,6 +332,22 @@ module tb_pred;
   bit flush = 1'b0;
 
   // ---------------------------------------------------------------------------------------------
+  // Lanes of jv_fme, lent to the service from share_cycle cycles into each CTU until the CTU ends
+  // ---------------------------------------------------------------------------------------------
+  localparam logic [LANES-1:0] LANE_SET = `JV_PRED_LANE_SET;
+  bit share_live = 1'b0;
+  int lent_reads = 0;
+
+  assign all_lanes = rst_n && !aborting && share_live;
+
+  always @(posedge clk) begin
+    share_live <= ctu_live && share_cycle >= 0 && cycle + 1 >= ctu_start_cycle[current_ctu] + share_cycle;
+    if (rst_n) begin
+      lent_reads <= lent_reads + $countones(win_lane_rd_en & ~LANE_SET);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
   // Request driver
   // ---------------------------------------------------------------------------------------------
   int next_request = 0;
@@ -371,6 +395,7 @@ module tb_pred;
           end else begin
             current_ctu <= field_ctu(next_request);
             ctu_start_cycle[field_ctu(next_request)] <= cycle;
+            share_cycle <= share_random ? rng.range(0, 1200) : share_at;
             ctu_live <= 1'b1;
             write_start <= 1'b1;
             $display("tb_pred: CTU %0d starts at cycle %0d", field_ctu(next_request), cycle);
@@ -683,6 +708,8 @@ module tb_pred;
            ));
     end
     if (scores_checked + slots_checked == 0) fail("no result checked");
+    if ((share_at >= 0 || share_random) && lent_reads == 0) fail("no read on a lent lane");
+    $display("tb_pred: lane set %b, %0d reads on lent lanes", LANE_SET, lent_reads);
     if (timing_check) check_timing();
     report_figures();
     if (errors == 0) begin
