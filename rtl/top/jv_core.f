@@ -84,6 +84,13 @@ rtl/fme/jv_fme_src.v
 rtl/fme/jv_fme_seq.v
 rtl/fme/jv_fme.v
 rtl/fme/jv_fme_chroma.v
+rtl/pred/jv_pred_geom.v
+rtl/pred/jv_pred_fetch.v
+rtl/pred/jv_pred_eval.v
+rtl/pred/jv_pred_sse.v
+rtl/pred/jv_pred_score.v
+rtl/pred/jv_pred_slots.v
+rtl/pred/jv_pred.v
 rtl/x4/jv_x4_kernel.v
 rtl/x4/jv_x4_est.v
 rtl/x4/jv_x4.v
@@ -134,4 +141,5 @@ rtl/ctl/jv_ctl_refp.v
 rtl/ctl/jv_ctl.v
 rtl/top/jv_stat_join.v
 rtl/top/jv_decide_sync.v
+rtl/top/jv_decide_pred.v
 rtl/top/jv_core.v

@@ -259,21 +259,39 @@ module jv_core #(
   wire                       fmv_rd_en;
   wire [       `JV_PU_W-1:0] fmv_rd_pu;
 
-  // Prediction requests of jv_md, which no service answers yet
+  // Prediction service
   wire                         pred_req_valid;
+  wire                         pred_req_ready;
   wire [  `JV_PRED_POS_W-1:0]  pred_req_x;
   wire [  `JV_PRED_POS_W-1:0]  pred_req_y;
   wire [ `JV_PRED_SIZE_W-1:0]  pred_req_size;
   wire [  `JV_PRED_MVX_W-1:0]  pred_req_mvx;
   wire [  `JV_PRED_MVY_W-1:0]  pred_req_mvy;
   wire                         pred_req_score;
+  wire                         pred_score_valid;
   wire                         pred_score_ready;
+  wire [ `JV_PRED_SATD_W-1:0]  pred_score_satd;
+  wire [  `JV_PRED_SSE_W-1:0]  pred_score_sse_y;
+  wire [  `JV_PRED_SSE_W-1:0]  pred_score_sse_cb;
+  wire [  `JV_PRED_SSE_W-1:0]  pred_score_sse_cr;
+  wire                         pred_valid;
+  wire                         pred_slot;
   wire                         pred_rd_en;
   wire                         pred_rd_slot;
   wire [`JV_PRED_PLANE_W-1:0]  pred_rd_plane;
   wire [                 2:0]  pred_rd_block_x;
   wire [                 2:0]  pred_rd_block_y;
+  wire [ `JV_PRED_DATA_W-1:0]  pred_rd_data;
   wire                         pred_release;
+  wire                         pred_idle;
+  wire                         all_lanes;
+
+  // Window port 2 of jv_fme, which DECIDE holds for the service, and its lanes 0, 2 and 4
+  wire                         fme_win_free;
+  wire [                 2:0]  fme_lane_rd_en;
+  wire [                 2:0]  fme_lane_rd_plane;
+  wire [3*`JV_WIN_LANE_X_W-1:0] fme_lane_rd_x;
+  wire [  3*`JV_WIN_WORD_W-1:0] fme_lane_rd_word;
 
   // DECIDE to RECON
   wire                       decide_valid;
@@ -401,7 +419,7 @@ module jv_core #(
   wire [`JV_WIN_LANES*`JV_WIN_LANE_DATA_W-1:0] win_lane_rd_data;
 
   // Abort completes when every unit is idle
-  assign units_idle = axi_idle && src_idle && refc_idle && ipre_idle && ime_idle && fme_idle && md_idle &&
+  assign units_idle = axi_idle && src_idle && refc_idle && ipre_idle && ime_idle && fme_idle && md_idle && pred_idle &&
                       rec_idle && recw_idle && rc_idle;
 
   // Stage statistics
@@ -417,8 +435,8 @@ module jv_core #(
   assign ipre_out_ready  = refine_ready && srch_done_valid;
   assign srch_done_ready = refine_ready && ipre_out_valid;
 
-  // Join jv_fme and jv_md at the DECIDE accept
-  assign refine_out_ready = md_in_ready && fme_in_ready;
+  // Join jv_fme and jv_md at the DECIDE accept, once the service has answered the last CTU
+  assign refine_out_ready = md_in_ready && fme_in_ready && pred_idle;
   assign decide_accept    = refine_out_valid && refine_out_ready;
 
   // Share block port 0, which jv_ipre reads in cycles 1 to 64 and the coarse search in cycles 65 to 68
@@ -462,30 +480,10 @@ module jv_core #(
   assign win_rd_row[2*`JV_WIN_ROW_W+:`JV_WIN_ROW_W] = {`JV_WIN_ROW_W{1'b0}};
   assign win_rd_plane[0]                    = 1'b0;
 
-  // Leave lanes 1, 3 and 5 of DECIDE idle until the prediction service reads on them
-  assign win_lane_rd_en[1]                                           = 1'b0;
-  assign win_lane_rd_en[3]                                           = 1'b0;
-  assign win_lane_rd_en[5]                                           = 1'b0;
-  assign win_lane_rd_plane[1]                                        = 1'b0;
-  assign win_lane_rd_plane[3]                                        = 1'b0;
-  assign win_lane_rd_plane[5]                                        = 1'b0;
-  assign win_lane_rd_x[1*`JV_WIN_LANE_X_W+:`JV_WIN_LANE_X_W]         = {`JV_WIN_LANE_X_W{1'b0}};
-  assign win_lane_rd_x[3*`JV_WIN_LANE_X_W+:`JV_WIN_LANE_X_W]         = {`JV_WIN_LANE_X_W{1'b0}};
-  assign win_lane_rd_x[5*`JV_WIN_LANE_X_W+:`JV_WIN_LANE_X_W]         = {`JV_WIN_LANE_X_W{1'b0}};
-  assign win_lane_rd_word[1*`JV_WIN_WORD_W+:`JV_WIN_WORD_W]          = {`JV_WIN_WORD_W{1'b0}};
-  assign win_lane_rd_word[3*`JV_WIN_WORD_W+:`JV_WIN_WORD_W]          = {`JV_WIN_WORD_W{1'b0}};
-  assign win_lane_rd_word[5*`JV_WIN_WORD_W+:`JV_WIN_WORD_W]          = {`JV_WIN_WORD_W{1'b0}};
-
   // Collect the outputs that no unit consumes yet
   wire unused_outputs = &{1'b0, ref_r_error, src_nb_data[319:240],
                           src_nb_data[159:80], win_rd_data[3*`JV_WIN_PAIR_DATA_W-1:2*`JV_WIN_PAIR_DATA_W],
-                          win_rd_data[`JV_WIN_PAIR_DATA_W-1:`JV_WIN_DEC_DATA_W],
-                          win_lane_rd_data[1*`JV_WIN_LANE_DATA_W+:`JV_WIN_LANE_DATA_W],
-                          win_lane_rd_data[3*`JV_WIN_LANE_DATA_W+:`JV_WIN_LANE_DATA_W],
-                          win_lane_rd_data[5*`JV_WIN_LANE_DATA_W+:`JV_WIN_LANE_DATA_W], pred_req_valid, pred_req_x,
-                          pred_req_y, pred_req_size, pred_req_mvx, pred_req_mvy, pred_req_score,
-                          pred_score_ready, pred_rd_en, pred_rd_slot, pred_rd_plane, pred_rd_block_x,
-                          pred_rd_block_y, pred_release};
+                          win_rd_data[`JV_WIN_PAIR_DATA_W-1:`JV_WIN_DEC_DATA_W]};
 
   jv_ctl #(
       .STREAM_BUILD(STREAM_BUILD)
@@ -838,7 +836,7 @@ module jv_core #(
       .pic_ten_bit       (pic_ten_bit),
       .pic_refresh       (pic_refresh),
       .pic_refresh_column(pic_refresh_column),
-      .in_valid          (refine_out_valid && md_in_ready),
+      .in_valid          (refine_out_valid && md_in_ready && pred_idle),
       .in_ready          (fme_in_ready),
       .in_desc           (refine_desc),
       .in_src_slot       (refine_src_slot),
@@ -858,15 +856,11 @@ module jv_core #(
       .win_req_col       (win_req_col[2*`JV_CTU_COL_W+:`JV_CTU_COL_W]),
       .win_req_row       (win_req_row[2*`JV_CTU_ROW_W+:`JV_CTU_ROW_W]),
       .win_grant         (win_grant[2]),
-      .win_free          (win_free[2]),
-      .win_lane_rd_en    ({win_lane_rd_en[4], win_lane_rd_en[2], win_lane_rd_en[0]}),
-      .win_lane_rd_plane ({win_lane_rd_plane[4], win_lane_rd_plane[2], win_lane_rd_plane[0]}),
-      .win_lane_rd_x     ({win_lane_rd_x[4*`JV_WIN_LANE_X_W+:`JV_WIN_LANE_X_W],
-                           win_lane_rd_x[2*`JV_WIN_LANE_X_W+:`JV_WIN_LANE_X_W],
-                           win_lane_rd_x[0+:`JV_WIN_LANE_X_W]}),
-      .win_lane_rd_word  ({win_lane_rd_word[4*`JV_WIN_WORD_W+:`JV_WIN_WORD_W],
-                           win_lane_rd_word[2*`JV_WIN_WORD_W+:`JV_WIN_WORD_W],
-                           win_lane_rd_word[0+:`JV_WIN_WORD_W]}),
+      .win_free          (fme_win_free),
+      .win_lane_rd_en    (fme_lane_rd_en),
+      .win_lane_rd_plane (fme_lane_rd_plane),
+      .win_lane_rd_x     (fme_lane_rd_x),
+      .win_lane_rd_word  (fme_lane_rd_word),
       .win_lane_rd_data  ({win_lane_rd_data[4*`JV_WIN_LANE_DATA_W+:`JV_WIN_LANE_DATA_W],
                            win_lane_rd_data[2*`JV_WIN_LANE_DATA_W+:`JV_WIN_LANE_DATA_W],
                            win_lane_rd_data[0+:`JV_WIN_LANE_DATA_W]}),
@@ -880,7 +874,7 @@ module jv_core #(
       .stat_cycles       (fme_stat_cycles)
   );
 
-  // DECIDE port schedule and the end of the integer-motion slot
+  // DECIDE port schedule, window hold, lane lending and the end of the integer-motion slot
   jv_decide_sync u_decide_sync (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -888,7 +882,11 @@ module jv_core #(
       .accept      (decide_accept),
       .md_commit   (rctu_valid),
       .fme_done    (fme_done),
+      .fme_free    (fme_win_free),
+      .pred_idle   (pred_idle),
       .fme_rd_grant(fme_rd_grant),
+      .all_lanes   (all_lanes),
+      .win_free    (win_free[2]),
       .imv_release (imv_release)
   );
 
@@ -906,9 +904,7 @@ module jv_core #(
   );
 
   // DECIDE
-  jv_md #(
-      .PRED_SERVICE(0)
-  ) u_md (
+  jv_md u_md (
       .clk               (clk),
       .rst_n             (rst_n),
       .abort             (abort_units),
@@ -920,7 +916,7 @@ module jv_core #(
       .pic_inter         (pic_inter),
       .pic_refresh       (pic_refresh),
       .pic_refresh_column(pic_refresh_column),
-      .in_valid          (refine_out_valid && fme_in_ready),
+      .in_valid          (refine_out_valid && fme_in_ready && pred_idle),
       .in_ready          (md_in_ready),
       .in_desc           (refine_desc),
       .in_src_slot       (refine_src_slot),
@@ -951,27 +947,27 @@ module jv_core #(
       .fmv_rd_data       (fmv_rd_data),
       .fmv_count         (fmv_count),
       .pred_req_valid    (pred_req_valid),
-      .pred_req_ready    (1'b0),
+      .pred_req_ready    (pred_req_ready),
       .pred_req_x        (pred_req_x),
       .pred_req_y        (pred_req_y),
       .pred_req_size     (pred_req_size),
       .pred_req_mvx      (pred_req_mvx),
       .pred_req_mvy      (pred_req_mvy),
       .pred_req_score    (pred_req_score),
-      .pred_score_valid  (1'b0),
+      .pred_score_valid  (pred_score_valid),
       .pred_score_ready  (pred_score_ready),
-      .pred_score_satd   ({`JV_SATD_W{1'b0}}),
-      .pred_score_sse_y  (34'd0),
-      .pred_score_sse_cb (34'd0),
-      .pred_score_sse_cr (34'd0),
-      .pred_valid        (1'b0),
-      .pred_slot         (1'b0),
+      .pred_score_satd   (pred_score_satd),
+      .pred_score_sse_y  (pred_score_sse_y),
+      .pred_score_sse_cb (pred_score_sse_cb),
+      .pred_score_sse_cr (pred_score_sse_cr),
+      .pred_valid        (pred_valid),
+      .pred_slot         (pred_slot),
       .pred_rd_en        (pred_rd_en),
       .pred_rd_slot      (pred_rd_slot),
       .pred_rd_plane     (pred_rd_plane),
       .pred_rd_block_x   (pred_rd_block_x),
       .pred_rd_block_y   (pred_rd_block_y),
-      .pred_rd_data      ({`JV_PRED_DATA_W{1'b0}}),
+      .pred_rd_data      (pred_rd_data),
       .pred_release      (pred_release),
       .dec_rd_en         (dec_rd_en),
       .dec_rd_slot       (dec_rd_slot),
@@ -983,6 +979,54 @@ module jv_core #(
       .md_passes         (md_passes),
       .stat_valid        (md_stat_valid),
       .stat_cycles       (md_stat_cycles)
+  );
+
+  // DECIDE prediction service, its source copy from block port 2 and the six lanes
+  jv_decide_pred u_decide_pred (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .aborting         (abort_units),
+      .pic_ten_bit      (pic_ten_bit),
+      .idle             (pred_idle),
+      .port_rd_en       (src_rd_en[2]),
+      .port_rd_plane    (src_rd_plane[5:4]),
+      .port_rd_block_x  (src_rd_block_x[8:6]),
+      .port_rd_block_y  (src_rd_block_y[8:6]),
+      .port_rd_data     (src_rd_data[1919:1280]),
+      .pred_req_valid   (pred_req_valid),
+      .pred_req_ready   (pred_req_ready),
+      .pred_req_x       (pred_req_x),
+      .pred_req_y       (pred_req_y),
+      .pred_req_size    (pred_req_size),
+      .pred_req_mvx     (pred_req_mvx),
+      .pred_req_mvy     (pred_req_mvy),
+      .pred_req_score   (pred_req_score),
+      .pred_score_valid (pred_score_valid),
+      .pred_score_ready (pred_score_ready),
+      .pred_score_satd  (pred_score_satd),
+      .pred_score_sse_y (pred_score_sse_y),
+      .pred_score_sse_cb(pred_score_sse_cb),
+      .pred_score_sse_cr(pred_score_sse_cr),
+      .pred_valid       (pred_valid),
+      .pred_slot        (pred_slot),
+      .pred_rd_en       (pred_rd_en),
+      .pred_rd_slot     (pred_rd_slot),
+      .pred_rd_plane    (pred_rd_plane),
+      .pred_rd_block_x  (pred_rd_block_x),
+      .pred_rd_block_y  (pred_rd_block_y),
+      .pred_rd_data     (pred_rd_data),
+      .pred_release     (pred_release),
+      .all_lanes        (all_lanes),
+      .fme_lane_rd_en   (fme_lane_rd_en),
+      .fme_lane_rd_plane(fme_lane_rd_plane),
+      .fme_lane_rd_x    (fme_lane_rd_x),
+      .fme_lane_rd_word (fme_lane_rd_word),
+      .win_phase        (win_phase),
+      .win_lane_rd_en   (win_lane_rd_en),
+      .win_lane_rd_plane(win_lane_rd_plane),
+      .win_lane_rd_x    (win_lane_rd_x),
+      .win_lane_rd_word (win_lane_rd_word),
+      .win_lane_rd_data (win_lane_rd_data)
   );
 
   // RECON
