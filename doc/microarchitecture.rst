@@ -240,7 +240,9 @@ pulses for ERR_CAUSE[2] and ERR_CAUSE[3]).
 Both top levels instantiate ``jv_core``, which holds ``jv_ctl``, ``jv_axi`` and every stage after LOAD, and add
 their own source unit beside it: ``jv_frame`` adds ``jv_src`` on the AXI source port of ``jv_core``, and
 ``jv_stream`` adds ``jv_stream_src`` and ``s_axis_*`` and ties that port off. The parameter ``STREAM_BUILD`` of
-``jv_core`` sets the build bit of the BUILD register.
+``jv_core`` sets the build bit of the BUILD register. Inside ``jv_core`` the module ``jv_decide_pred`` holds
+the prediction service ``jv_pred`` of DECIDE with its source copy and the six DECIDE lanes, and
+``jv_decide_sync`` joins the end of ``jv_fme``, ``jv_md`` and the service.
 
 A picture's lines can arrive while the previous picture is still in the pipeline, so ``jv_ctl`` presents the
 geometry of the picture on the stream, not that of the running picture. It counts the pictures whose first beat
@@ -432,11 +434,12 @@ once it has started.
      - DECIDE lanes 0 to 5
      - every cycle
 
-``jv_fme`` reads its refinement footprints on lanes 0, 2 and 4, and the prediction service of mode decision
-reads on lanes 1, 3 and 5, in any cycle of the DECIDE CTU. A footprint of ``S + 8`` rows takes ``(S + 8) / 2``
-words, one more when it starts on an odd window row, and ``jv_fme`` reads up to two of them a cycle. Port 1
-reads eight words in every 16 cycles, which is the one row a cycle of the refinement's load schedule. Port 0 has
-a store of its own and no phase rule.
+``jv_fme`` reads its refinement footprints on lanes 0, 2 and 4. The prediction service of mode decision reads on
+lanes 1, 3 and 5 in any cycle of the DECIDE CTU, and on all six lanes from the cycle in which ``jv_fme`` raises
+``done`` until DECIDE ends the CTU. A footprint of ``S + 8`` rows takes ``(S + 8) / 2`` words, one more when it
+starts on an odd window row, and ``jv_fme`` reads up to two of them a cycle. Port 1 reads eight words in every 16
+cycles, which is the one row a cycle of the refinement's load schedule. Port 0 has a store of its own and no
+phase rule.
 
 The window is built this way because mode decision needs the inter predictions of three merge candidates and of
 ``mv_p`` for every CU, about 9,840 window rows a CTU beside the 1,640 rows of the refinement's own footprints
@@ -444,6 +447,13 @@ The window is built this way because mode decision needs the inter predictions o
 DECIDE stage, while six lanes of one row-pair word each give DECIDE twelve rows a cycle. Words of two rows keep
 the RAMs at ``fakeram7_64x256`` macros of 64 words, and the slot groups keep the macro count close to that of
 ten private slots.
+
+Three lanes alone are not enough for the service. Its worst request mix takes 2,971 cycles on lanes 1, 3 and 5
+(``make test``, ``pred`` run ``mix_s17``), more than the 2,900 cycles of the whole DECIDE stage, because
+requests of 8x8 to 32x32 CUs are limited by the lanes. ``jv_fme`` finishes a full CTU within 1,430 cycles and
+never reads a lane again before its next grant, so its three lanes are lent to the service for the rest of the
+CTU. The lending needs no change in ``jv_fme`` and keeps every lane's user fixed by the stage's own events, not
+by content.
 
 The fill writes a word only in a cycle where the phase gives its bank to reader 0 in a fill frame, so it never
 meets a read in a RAM that it shares with a held slot. A slot is filled only while no port holds it. The
@@ -532,6 +542,8 @@ and the CU must lie inside the picture.
 
 Requests are taken in order. Scores come back in request order on the score port, and samples in request
 order in two result slots, which are used in turn. A score request and a sample request can be mixed freely.
+The service keeps three result buffers behind the two slots, so it can form the next result while two complete
+ones wait to be read.
 
 .. list-table:: Request port
    :header-rows: 1
@@ -613,11 +625,19 @@ The chroma prediction of an 8x8 CU is 4x4 and is returned in the top-left corner
 plane, with zeros in the rest of the block. A read of a block outside the CU returns unspecified data, and so
 does a read of a slot that is not complete.
 
-The scores need the CTU's source, which ``jv_pred`` keeps in a store of its own. The top level writes it from
-the same block-port reads that load the source store of ``jv_fme``, one 8x8 block a write, with the block
-layout of the source slots (section "Source slots"). The store holds one CTU. You write the blocks of a CTU
-after the last score of the previous CTU has left the score port, and issue a score request only once every
-block of its CU is written. Sample requests do not read the store.
+The scores need the CTU's source, which ``jv_pred`` keeps in a store of its own. ``jv_decide_pred`` writes
+every block that is read on block port 2 into it, in the cycle in which the block lands, with the block layout
+of the source slots (section "Source slots"). These are the luma blocks of ``jv_fme``'s source copy in the odd cycles
+and the luma, Cb and Cr blocks of ``jv_md``'s copy in the even cycles. ``jv_fme`` reads luma only, so the chroma
+of the scores comes from ``jv_md``'s copy, which reads every block of the CTU inside the picture, one every
+second cycle from the accept. Taking the blocks from the port's own reads costs no read cycle and keeps the
+port's fixed alternating schedule. A luma block written twice carries the same samples both times.
+
+The store holds one CTU. You write the blocks of a CTU after the last score of the previous CTU has left the
+score port, and issue a score request only once every block of its CU is written. ``jv_core`` meets the first
+rule because it accepts a CTU only while the service is idle. ``jv_md`` meets the second because it issues score
+requests behind ``jv_fme``'s results, which come long after its own copy of the same 16x16 group, and the
+DECIDE checker asserts it for every score request. Sample requests do not read the store.
 
 .. list-table:: Source write port
    :header-rows: 1
@@ -658,6 +678,11 @@ block of its CU is written. Sample requests do not read the store.
      - in, out
      - 1, 1
      - Abort level from ``jv_ctl``, and no request outstanding
+   * - ``all_lanes``
+     - in
+     - 1
+     - Every DECIDE lane may take a block, not only those of ``LANE_SET``. It may fall only while ``idle`` is
+       high, or during an abort or reset
    * - ``pic_ten_bit``
      - in
      - 1
@@ -667,10 +692,12 @@ block of its CU is written. Sample requests do not read the store.
      - 3, lanes
      - Bank phase and the six DECIDE lanes of the window, packed by lane (section "Reference window")
 
-``jv_pred`` reads the reference on the DECIDE lanes of the window (section "Reference window"). It drives only
-the lanes of its parameter ``LANE_SET`` (``JV_PRED_LANE_SET``, lanes 2 to 5) and may use them in any cycle,
-so ``jv_fme`` must leave these lanes free. Its lane ports are packed by lane for all six lanes, and those
-outside the set are held at zero. You issue requests only while DECIDE holds its window grant for the CTU.
+``jv_pred`` reads the reference on the DECIDE lanes of the window (section "Reference window"). It drives the
+lanes of its parameter ``LANE_SET`` (``JV_PRED_LANE_SET``, lanes 1, 3 and 5) in any cycle, so ``jv_fme`` must
+leave these lanes free, and every lane while ``all_lanes`` is high. ``jv_core`` raises ``all_lanes`` from
+``jv_fme``'s ``done`` until DECIDE ends the CTU, and gives each even lane to ``jv_fme`` whenever ``jv_fme`` reads
+on it. Its lane ports are packed by lane for all six lanes, and a lane's fields are valid only while its read
+enable is high. You issue requests only while DECIDE holds its window grant for the CTU.
 A request reads its footprint in blocks of eight consecutive row-pair words: ``S + 7`` luma rows in 1, 2, 3 or
 5 blocks and ``S / 2 + 3`` chroma rows in 1, 1, 2 or 3 blocks, from the 8x8 to the 64x64 CU. A block takes one
 lane for eight consecutive cycles and reads one word a cycle, the one that the phase rule gives the lane in
@@ -679,13 +706,13 @@ rows from the footprint's left edge (three luma samples or one chroma pair left 
 last word of a plane is replaced by the word eight below it, in the same bank, because only zero filter taps
 meet it.
 
-Timing depends only on the requests and on the handshakes of the score port and the slots, never on the
-samples. The table gives the figures of ``make test`` (``pred`` run ``figures_s16``), with the score port
-always ready and a slot released in the cycle after ``pred_valid`` rises. A stream figure is the time from the
-first to the last result of 16 equal requests divided by 15, and the other is the latency of one request on an
-idle service. A request's interpolation takes
-``max(1, S * S / 128)`` cycles of luma and ``max(1, S * S / 256)`` of chroma. Requests of 8x8 and 16x16 CUs
-are limited by the lanes, and sample requests of small CUs by the turn of the two slots.
+Timing depends only on the requests, on ``all_lanes`` and on the handshakes of the score port and the slots, never
+on the samples. The table gives the figures of ``make test`` (``pred`` run ``figures_s16``) on lanes 1, 3 and 5
+alone, with the score port always ready and a slot released in the cycle after ``pred_valid`` rises. A stream
+figure is the time from the first to the last result of 16 equal requests divided by 15, and the other is the
+latency of one request on an idle service. A request's interpolation takes ``max(1, S * S / 128)`` cycles of luma
+and ``max(1, S * S / 256)`` of chroma. Requests of 8x8 to 32x32 CUs are limited by the three lanes, and requests of
+64x64 CUs by the interpolation.
 
 .. list-table:: Service figures (cycles)
    :header-rows: 1
@@ -696,29 +723,33 @@ are limited by the lanes, and sample requests of small CUs by the turn of the tw
      - Sample requests in a stream, each
      - Sample request alone, request to ``pred_valid``
    * - 8x8
-     - 3.9
+     - 5.3
      - 33
-     - 6.2
+     - 5.3
      - 25
    * - 16x16
-     - 5.9
+     - 8.0
      - 35
-     - 7.0
+     - 8.0
      - 27
    * - 32x32
-     - 12.0
-     - 50
-     - 12.0
-     - 42
+     - 13.3
+     - 51
+     - 13.3
+     - 43
    * - 64x64
      - 48.0
-     - 89
+     - 95
      - 48.0
-     - 81
+     - 87
 
-The worst request mix of a full CTU, three merge-candidate scores for each of the 85 CUs in post-order, then one
-sample request per CU for pass 1 and one for pass 2, takes 2,664 cycles from the first request to the last
-result (``make test``, ``pred`` run ``mix_s17``): 1,422 cycles for the scores and 1,242 for the samples.
+The worst request mix of a full CTU is three merge-candidate scores for each of the 85 CUs in post-order, then
+one sample request per CU for pass 1 and one for pass 2, with the slots released at once. On lanes 1, 3 and 5
+alone it takes 2,971 cycles from the first request to the last result (``make test``, ``pred`` run ``mix_s17``).
+With ``all_lanes`` raised 1,430 cycles after the first request, the longest time that ``jv_fme`` takes for a
+full CTU, it takes 2,600 cycles, with the last score after 1,681 (``pred`` run ``mix_share_s22``). Even with the
+first request in the cycle of the accept, the last result then comes 204 cycles before the 2,804 cycles that
+DECIDE's largest budget leaves before the closing decision.
 
 ``pred_req_ready`` is low while reset is asserted and during an abort, which drops every request and result,
 and ``idle`` is high once every taken request has left on the score port or been released. Up to 16 score
@@ -806,8 +837,11 @@ Each is ``*_valid``, ``*_ready`` and the payload signals. RECON frees the source
 SEARCH and DECIDE each hold two units that take a CTU in the same cycle. The stage accepts only when both units
 are ready, and each unit sees the other's ready in its valid, so neither takes a CTU alone. The SEARCH to REFINE
 handshake waits for both the output of ``jv_ipre`` and the coarse result of ``jv_ime``. A joined stage reports the
-larger of its two units' busy counts for each CTU. DECIDE ends a CTU once ``jv_md`` has committed its decision
-and ``jv_fme`` has raised ``done``, and frees the integer-motion slot in that cycle.
+larger of its two units' busy counts for each CTU. DECIDE ends a CTU once ``jv_md`` has committed its decision,
+``jv_fme`` has raised ``done`` and the prediction service is idle, and in that cycle it frees the integer-motion
+slot and window port 2. ``jv_fme`` lets the window go at its ``done``, so DECIDE holds the port until the service
+has read its last footprint. DECIDE accepts the next CTU only while the service is idle, so the service's source
+store and lanes are never used for two CTUs at once.
 
 RECON holds window port 3 itself. In a P picture it requests the port for the CTU that it accepts, reads the
 footprints of its inter CUs as row-pair words after the grant, and frees the port at the CTU's commit. It takes

@@ -26,7 +26,7 @@ never overflow and the evaluation never stalls on a score.
 There are four footprint buffers, used in turn. The fetch takes the head of the request queue when a
 buffer is free, records the request beside the buffer and starts dispatching its blocks. The evaluation takes
 the oldest fetched buffer once its last word has landed, and a sample request also waits for a free result
-slot. The buffer is given back in the cycle of the request's last step.
+buffer. The buffer is given back in the cycle of the request's last step.
 
 Fetch
 -----
@@ -61,8 +61,10 @@ evaluation.
      - 3
      - 64
 
-A block is given to the lowest lane of the set that is free in the next cycle, at most one block a cycle, so
-the lanes take blocks in request order. In each of its eight cycles DECIDE lane ``l`` (0 to 5) reads the word
+A block is given to the lowest usable lane that is free in the next cycle, at most one block a cycle, so the
+lanes take blocks in request order. The usable lanes are those of ``LANE_SET`` (lanes 1, 3 and 5), and all six
+while ``all_lanes`` is high. Every lane has its own counter and landing pipe, so a lent lane works exactly like
+an own one. In each of its eight cycles DECIDE lane ``l`` (0 to 5) reads the word
 of the block whose bank is ``(win_phase + l + 2) mod 8``, which visits all eight words once whatever the starting phase.
 Two cycles later the word lands in footprint bank ``w mod 8``. Because the lanes of one cycle have different
 residues, the landing words of one cycle always go to different banks. Blocks take exactly eight cycles and
@@ -120,12 +122,23 @@ Storage
    * - Source store
      - 2 x ``jv_ram_1r1w`` 48 x 640
      - Luma blocks of even column and Cb in bank 0, odd columns and Cr in bank 1
-   * - Result slots
-     - 2 x ``jv_ram_1r1w`` 96 x 640
-     - 48 blocks a slot in each bank, with the source store's split
+      * - Result buffers
+     - 2 x ``jv_ram_1r1w`` 144 x 640
+     - 48 blocks of each of three buffers in each bank, with the source store's split
    * - Score queue
      - 16 x 130 bits of registers
      - SATD and the three SSEs
+
+Result buffers
+--------------
+
+The requester sees two result slots used in turn, and the service keeps three result buffers, also used in
+turn. A sample request takes the next buffer when its evaluation begins, and the buffer is freed by the release
+of its request. The slot name of a request is the parity of its place among the sample requests, so
+``pred_slot`` is the name of the oldest unreleased request. A read under that name goes to the oldest buffer,
+and a read under the other name to the buffer after it. With two buffers, an 8x8 sample request waited about
+six cycles for its slot to come back from the requester. The third buffer lets the next evaluation start while
+two complete results wait to be read, so sample requests are limited by the lanes as score requests are.
 
 Abort and reset
 ---------------
@@ -139,17 +152,22 @@ Verification
 ------------
 
 The testbench ``dv/tests/pred`` drives ``jv_pred`` with a model of the six window lanes, a source writer, a
-requester and a consumer of scores and slots. The lane model answers every read from the slots of columns
-``n - 3`` to ``n + 3`` that ``gen.py`` writes with the reference model's ``window_slot``, two cycles after the
-read and held until the lane's next read, and fails on a read outside the phase rule, outside the window or
-outside a CTU. The source writer writes the 96 blocks of each CTU in a scattered order with gaps, and score
-requests wait until it is done. The expected scores come from the model's ``luma_pred``, ``chroma_pred``,
-``cost.satd`` and ``cost.sse``, and the expected samples from ``luma_pred`` and ``chroma_pred``. The consumer
-reads every block of every slot and compares it, including the zeros around the chroma of 8x8 CUs. Each run
-checks that every taken request got exactly one result or was dropped by an abort or a reset, that a request
-waiting at the end of a reset is taken in the first cycle after it, and that the service is idle at the end.
-The checker ``jv_pred_chk`` holds the handshake rules of the request, score and slot ports, the phase rule, the
-lane set, the word and sample ranges of every lane read, and quiet outputs in reset and abort.
+requester, a consumer of scores and slots, and the lending of the other lanes. The lane model answers every read
+from the slots of columns ``n - 3`` to ``n + 3`` that ``gen.py`` writes with the reference model's ``window_slot``,
+two cycles after the read and held until the lane's next read, and fails on a read outside the phase rule, outside
+the window or outside a CTU. When a run lends the other lanes, ``all_lanes`` rises a set or random number of cycles
+into each CTU and falls when the CTU has every result back, as ``jv_core`` does at the end of DECIDE, and the run
+fails if no lent lane was read. The source writer writes the 96 blocks of each CTU in a scattered order with gaps,
+and score requests wait until it is done. The expected scores come from the model's ``luma_pred``, ``chroma_pred``,
+``cost.satd`` and ``cost.sse``, and the expected samples from ``luma_pred`` and ``chroma_pred``. The consumer reads
+every block of every slot and compares it, including the zeros around the chroma of 8x8 CUs. Each run checks that
+every taken request got exactly one result or was dropped by an abort or a reset, that a request waiting at the end
+of a reset is taken in the first cycle after it, and that the service is idle at the end. The checker
+``jv_pred_chk`` holds the handshake rules of the request, score and slot ports, the phase rule, the lane set
+outside the lending, ``all_lanes`` falling only on an idle service, the word and sample ranges of every lane read,
+and quiet outputs in reset and abort. In ``jv_frame`` and ``jv_stream`` a second checker, ``jv_decide_chk``,
+asserts that every score request finds the source blocks of its CU written since the DECIDE accept, that ``jv_md``
+commits only on an idle service, and that ``jv_fme`` and the service never read one lane in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -176,13 +194,18 @@ lane set, the word and sample ranges of every lane read, and quiet outputs in re
        once: the service figures
    * - ``mix_s17``, ``mix_read_s18``
      - The worst request mix of a full CTU, with slots released at once, and with every slot read
-   * - ``timing_s19``
+      * - ``timing_s19``
      - The same 64 requests on three other CTUs of the picture, with no stalls: every request must be taken and
        answered in the same cycles of its CTU as on the first of them
+   * - ``share8_s20``, ``share10_s21``
+     - Lanes lent from a random cycle of each CTU, at 8 and 10 bits, the second with score back-pressure, late
+       releases and an abort of one cycle
+   * - ``mix_share_s22``
+     - The worst request mix with the other lanes lent from 1,430 cycles after the first request
 
 Every run starts with a sample request that is waiting when reset ends. The figures runs print the cycles of
-each group, and the figures of the microarchitecture specification are those of ``figures_s16`` and
-``mix_s17``.
+each group, and the figures of the microarchitecture specification are those of ``figures_s16``, ``mix_s17``
+and ``mix_share_s22``.
 
 The mutant rows M061 to M064 (deliberate test bugs, applied to a copy) cover the request queue count, the
 step walk of the evaluation, the footprint bank addresses and the score pipe's reset, and all are killed by
