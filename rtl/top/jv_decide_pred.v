@@ -42,18 +42,18 @@ module jv_decide_pred (
     input  wire                        pred_release,
 
     // Lanes 0, 2 and 4 of jv_fme, and their lending once jv_fme is done with the CTU
-    input wire                         all_lanes,
-    input wire [                  2:0] fme_lane_rd_en,
-    input wire [                  2:0] fme_lane_rd_plane,
+    input wire                          all_lanes,
+    input wire [                   2:0] fme_lane_rd_en,
+    input wire [                   2:0] fme_lane_rd_plane,
     input wire [3*`JV_WIN_LANE_X_W-1:0] fme_lane_rd_x,
     input wire [  3*`JV_WIN_WORD_W-1:0] fme_lane_rd_word,
 
     // The six DECIDE lanes of the window
-    input  wire [                      `JV_WIN_PHASE_W-1:0] win_phase,
-    output wire [                        `JV_WIN_LANES-1:0] win_lane_rd_en,
-    output wire [                        `JV_WIN_LANES-1:0] win_lane_rd_plane,
-    output wire [     `JV_WIN_LANES*`JV_WIN_LANE_X_W-1:0] win_lane_rd_x,
-    output wire [       `JV_WIN_LANES*`JV_WIN_WORD_W-1:0] win_lane_rd_word,
+    input  wire [                  `JV_WIN_PHASE_W-1:0] win_phase,
+    output wire [                    `JV_WIN_LANES-1:0] win_lane_rd_en,
+    output wire [                    `JV_WIN_LANES-1:0] win_lane_rd_plane,
+    output wire [   `JV_WIN_LANES*`JV_WIN_LANE_X_W-1:0] win_lane_rd_x,
+    output wire [     `JV_WIN_LANES*`JV_WIN_WORD_W-1:0] win_lane_rd_word,
     input  wire [`JV_WIN_LANES*`JV_WIN_LANE_DATA_W-1:0] win_lane_rd_data
 );
 
@@ -90,15 +90,15 @@ module jv_decide_pred (
     y2_reg     <= y1_reg;
   end
 
-  wire       src_wr_en = read2_reg;
-  wire [1:0] src_wr_plane = plane2_reg;
-  wire [2:0] src_wr_block_x = x2_reg;
-  wire [2:0] src_wr_block_y = y2_reg;
+  wire                    src_wr_en = read2_reg;
+  wire [             1:0] src_wr_plane = plane2_reg;
+  wire [             2:0] src_wr_block_x = x2_reg;
+  wire [             2:0] src_wr_block_y = y2_reg;
 
   // Service
-  wire [LANES-1:0] service_rd_en;
-  wire [LANES-1:0] service_rd_plane;
-  wire [LANES*X_W-1:0] service_rd_x;
+  wire [       LANES-1:0] service_rd_en;
+  wire [       LANES-1:0] service_rd_plane;
+  wire [   LANES*X_W-1:0] service_rd_x;
   wire [LANES*WORD_W-1:0] service_rd_word;
 
   jv_pred u_pred (

@@ -17,10 +17,10 @@ module jv_decide_sync (
     output wire imv_release
 );
 
-  reg odd_reg;
-  reg md_seen_reg;
-  reg fme_seen_reg;
-  reg window_reg;
+  reg  odd_reg;
+  reg  md_seen_reg;
+  reg  fme_seen_reg;
+  reg  window_reg;
 
   wire md_have = md_seen_reg || md_commit;
   wire fme_have = fme_seen_reg || fme_done;
