@@ -20,7 +20,10 @@ module jv_decide_chk (
     input logic [  `JV_PRED_POS_W-1:0] pred_req_y,
     input logic [ `JV_PRED_SIZE_W-1:0] pred_req_size,
     input logic [                 2:0] fme_lane_en,
-    input logic [   `JV_WIN_LANES-1:0] pred_lane_en
+    input logic [   `JV_WIN_LANES-1:0] pred_lane_en,
+    input logic                        pic_inter,
+    input logic                        stat_valid,
+    input logic [`JV_CYCLE_COUNT_W-1:0] stat_cycles
 );
 
   default clocking cb @(posedge clk);
@@ -85,5 +88,31 @@ module jv_decide_chk (
   a_lane_owner :
   assert property (({pred_lane_en[4], pred_lane_en[2], pred_lane_en[0]} & fme_lane_en) == 3'b000)
   else $error("jv_decide_chk: lanes %b read by both jv_fme and the service", fme_lane_en);
+
+  // Count the service's work and DECIDE's busy cycles on P pictures for the run's report
+  longint score_requests = 0;
+  longint sample_requests = 0;
+  longint lent_reads = 0;
+  int p_ctus = 0;
+  int p_busy_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !aborting) begin
+      if (pred_req_valid && pred_req_ready) begin
+        if (pred_req_score) score_requests <= score_requests + 1;
+        else sample_requests <= sample_requests + 1;
+      end
+      lent_reads <= lent_reads + $countones({pred_lane_en[4], pred_lane_en[2], pred_lane_en[0]});
+      if (stat_valid && pic_inter) begin
+        p_ctus <= p_ctus + 1;
+        if (int'(stat_cycles) > p_busy_max) p_busy_max <= int'(stat_cycles);
+      end
+    end
+  end
+
+  final begin
+    $display("jv_decide_chk: %0d score and %0d sample requests, %0d reads on lent lanes, DECIDE busy at most %0d cycles over %0d CTUs of P pictures",
+             score_requests, sample_requests, lent_reads, p_busy_max, p_ctus);
+  end
 
 endmodule

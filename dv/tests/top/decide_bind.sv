@@ -19,5 +19,8 @@ bind jv_core jv_decide_chk u_decide_chk (
     .pred_req_y    (pred_req_y),
     .pred_req_size (pred_req_size),
     .fme_lane_en   (fme_lane_rd_en),
-    .pred_lane_en  (u_decide_pred.service_rd_en)
+    .pred_lane_en  (u_decide_pred.service_rd_en),
+    .pic_inter     (pic_inter),
+    .stat_valid    (decide_stat_valid),
+    .stat_cycles   (decide_stat_cycles)
 );
