@@ -16,9 +16,12 @@ dv/checkers/jv_refc_chk.sv
 dv/checkers/jv_ime_chk.sv
 dv/checkers/jv_fme_chk.sv
 dv/checkers/jv_frame_motion_chk.sv
+dv/checkers/jv_pred_chk.sv
+dv/checkers/jv_decide_chk.sv
 dv/bfm/jv_top_env.sv
 dv/tests/top_regs/ctl_bind.sv
 dv/tests/top_p/unit_bind.sv
+dv/tests/top/decide_bind.sv
 dv/tests/top_intra/tb_top_intra.sv
 dv/tests/top_regs/tb_top_regs.sv
 dv/tests/top_p/tb_top_p.sv
