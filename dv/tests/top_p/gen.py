@@ -13,6 +13,13 @@ from jvmodel import clips, encoder, md, motion  # noqa: E402
 # Flips of the pan clip, whose content moves up and left, so that the vectors leave at each corner
 CORNERS = {"br": (False, False), "bl": (True, False), "tr": (False, True), "tl": (True, True)}
 
+# Decide hooks: the model's own decision of every candidate, or intra candidates only as jv_md decides today
+DECISIONS = ("full", "intra")
+
+# Codes of a CU in the CU list, as the testbench reads them
+CU_KINDS = {md.PRED_SKIP: 0, md.PRED_MERGE: 1, md.PRED_AMVP: 2}
+CU_INTRA = 3
+
 SCENARIOS = ("normal", "abort", "reset", "axi_error", "geometry", "ref_first")
 
 
@@ -62,6 +69,41 @@ def intra_decisions(planes, width, height, bitdepth, budget):
         return md.md_ctu(planes[0], planes[1], planes[2], width, height, column, row, bitdepth, qp, budget, cand,
                          is_p=motion is not None, neighbors=neighbors)
     return decide
+
+
+def write_cus(path, result):
+    """Write every coded CU of a picture in decoding order: x, y, size, how it is coded and its vector."""
+    counts = [0, 0, 0, 0]
+    with open(path, "w") as handle:
+        for ctu in result["ctus"]:
+            for cu in ctu["cus"]:
+                kind = CU_KINDS[cu["coded"]] if "coded" in cu else CU_INTRA
+                mvx, mvy = cu.get("mv", (0, 0)) if kind != CU_INTRA else (0, 0)
+                counts[kind] += 1
+                handle.write(f"{cu['x']} {cu['y']} {cu['size']} {kind} {mvx} {mvy}\n")
+    return counts
+
+
+def corner_footprints(result, corner):
+    """Inter CUs whose luma footprint, with the 8-tap filter's extent on a fractional component, leaves the
+    picture across an edge that meets at the corner, and those that reach past both edges."""
+    width, height = result["width"], result["height"]
+    edge = 0
+    both = 0
+    for ctu in result["ctus"]:
+        for cu in ctu["cus"]:
+            if "coded" not in cu:
+                continue
+            (mvx, mvy), size = cu["mv"], cu["size"]
+            left = cu["x"] + (mvx >> 2) - (3 if mvx & 3 else 0)
+            right = cu["x"] + size - 1 + (mvx >> 2) + (4 if mvx & 3 else 0)
+            top = cu["y"] + (mvy >> 2) - (3 if mvy & 3 else 0)
+            bottom = cu["y"] + size - 1 + (mvy >> 2) + (4 if mvy & 3 else 0)
+            across = right >= width if corner[1] == "r" else left < 0
+            down = bottom >= height if corner[0] == "b" else top < 0
+            edge += int(across or down)
+            both += int(across and down)
+    return edge, both
 
 
 def write_words(path, words, digits):
@@ -128,6 +170,10 @@ def main():
     if scenario not in SCENARIOS:
         print(f"gen.py: no scenario {scenario}")
         return 2
+    decision = options.get("decide", "full")
+    if decision not in DECISIONS:
+        print(f"gen.py: no decide hook {decision}")
+        return 2
     rate_control = int(options.get("rate_control", "0")) != 0
     rate_from = int(options.get("rate_from", "0"))
     picture_bits = int(options.get("pic_bits", "1000000"))
@@ -160,9 +206,11 @@ def main():
             refresh = refreshes[number]
             controlled = rate_control and number >= rate_from
             control = encoder.RateControl(qp, picture_bits, picture_depth) if controlled else None
+            hook = intra_decisions(planes, picture_width, picture_height, picture_depth, budget) \
+                if decision == "intra" else None
             options = {
                 "budget": budget,
-                "decide": intra_decisions(planes, picture_width, picture_height, picture_depth, budget),
+                "decide": hook,
                 "progress": lambda text: progress(f"picture {number}: {text}"),
                 "rate_control": control,
                 "refresh": refresh,
@@ -182,6 +230,7 @@ def main():
                 result = sequence.encode(planes, picture_width, picture_height, picture_depth, qp,
                                          inter=commanded_p, **options)
             encoder.write_expected(result, folder, f"pic{number}_")
+            counts = write_cus(os.path.join(folder, f"pic{number}_cus.txt"), result)
             if controlled and refresh is not None and result["inter"] and not check_rate_steps(result, number):
                 return 1
 
@@ -202,6 +251,10 @@ def main():
             progress(f"picture {number} ({coded_as}, {picture_width}x{picture_height}, {picture_depth} bits, "
                      f"refresh {refresh}, CTU kinds {kinds}): {len(result['records'])} records, {valid} fractional "
                      f"vectors, {time.monotonic() - began:.1f} s")
+            progress(f"picture {number}: {decision} decisions, CUs skip {counts[0]}, merge {counts[1]}, AMVP "
+                     f"{counts[2]}, intra {counts[3]}"
+                     + (", inter CUs past an edge of the {} corner {}, past both {}".format(
+                         corner, *corner_footprints(result, corner)) if corner and result["inter"] else ""))
     return 0
 
 
