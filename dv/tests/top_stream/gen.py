@@ -35,6 +35,15 @@ def stream_load_figures(width, height):
     return figures
 
 
+def picture_sizes(folder, flow, width, height):
+    """Size of every picture of the plan. The P flow's plan ends each line with the picture's own size."""
+    with open(os.path.join(folder, "plan.txt")) as handle:
+        lines = [line.split() for line in handle.read().splitlines()[1:] if line.strip()]
+    if flow == "p":
+        return [(int(fields[14]), int(fields[15])) for fields in lines]
+    return [(width, height)] * len(lines)
+
+
 def main():
     folder = sys.argv[1]
     options = plusargs(sys.argv[2:])
@@ -51,20 +60,22 @@ def main():
         if stop.code not in (None, 0):
             return stop.code
 
-    # Replace the frame build's LOAD figures by the stream build's
-    figures = stream_load_figures(int(options.get("width", "128")), int(options.get("height", "64")))
+    # Replace the frame build's LOAD figures by the stream build's, for the size of each picture
+    sizes = picture_sizes(folder, flow, int(options.get("width", "128")), int(options.get("height", "64")))
     summaries = sorted(glob.glob(os.path.join(folder, "pic*_summary.txt")))
-    if not summaries:
-        print("gen.py: no summary was written")
+    if not summaries or len(summaries) != len(sizes):
+        print(f"gen.py: {len(summaries)} summaries written for {len(sizes)} pictures")
         return 1
-    for summary in summaries:
+    for number, (width, height) in enumerate(sizes):
+        figures = stream_load_figures(width, height)
+        summary = os.path.join(folder, f"pic{number}_summary.txt")
         with open(summary) as handle:
             lines = handle.read().splitlines()
         lines = [line for line in lines if not line.startswith(("load_last ", "load_max "))]
         lines += [f"load_last {figures[-1]}", f"load_max {max(figures)}"]
         with open(summary, "w") as handle:
             handle.write("\n".join(lines) + "\n")
-    progress(f"stream LOAD figures in {len(summaries)} summaries: last {figures[-1]}, most {max(figures)}")
+        progress(f"picture {number}, {width}x{height}: stream LOAD figures last {figures[-1]}, most {max(figures)}")
     return 0
 
 

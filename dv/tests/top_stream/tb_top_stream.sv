@@ -26,20 +26,23 @@ module tb_top_stream;
   // Source pictures of the plan, sent in order once their command is pushed
   // ---------------------------------------------------------------------------------------------
 
+  string flow;
   int width;
   int height;
   bit ten_bit;
-  int columns;
-  int rows;
   int frames[$];
+  int picture_width[$];
+  int picture_height[$];
+  bit picture_ten_bit[$];
   longint unsigned pushes = 0;
 
+  // Read the clip frame of every picture, and in the P flow also each picture's own size and bit depth
   function automatic void read_frames();
     int fd;
     string line;
     int count;
-    int number;
-    int frame;
+    int fields[16];
+    int found;
     fd = $fopen("plan.txt", "r");
     if (fd == 0) begin
       fail("cannot open plan.txt, which gen.py writes");
@@ -47,13 +50,28 @@ module tb_top_stream;
     end
     if ($fgets(line, fd) == 0 || $sscanf(line, "pictures %d", count) != 1) fail("plan.txt starts badly");
     for (int i = 0; i < count; i++) begin
-      if ($fgets(line, fd) == 0 || $sscanf(line, "picture %d %d", number, frame) != 2 || number != i) begin
+      found = $fgets(line, fd) == 0 ? 0 :
+              $sscanf(line, "picture %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", fields[0], fields[1],
+                      fields[2], fields[3], fields[4], fields[5], fields[6], fields[7], fields[8], fields[9],
+                      fields[10], fields[11], fields[12], fields[13], fields[14], fields[15]);
+      if (found < 2 || fields[0] != i || (flow == "p" && found != 16)) begin
         fail($sformatf("plan.txt line %0d unreadable", i + 2));
         break;
       end
-      frames.push_back(frame);
+      frames.push_back(fields[1]);
+      picture_width.push_back(flow == "p" ? fields[13] : width);
+      picture_height.push_back(flow == "p" ? fields[14] : height);
+      picture_ten_bit.push_back(flow == "p" ? fields[15] == 10 : ten_bit);
     end
     $fclose(fd);
+  endfunction
+
+  function automatic int columns_of(int number);
+    return jv_ctu_columns(picture_width[number]);
+  endfunction
+
+  function automatic int rows_of(int number);
+    return jv_ctu_rows(picture_height[number]);
   endfunction
 
   // Count the frame commands that the block accepts
@@ -66,16 +84,22 @@ module tb_top_stream;
 
   // Every picture on the stream takes the geometry of its own command
   longint unsigned geometry_checks = 0;
+  int geometry_picture = 0;
 
   always @(posedge env.clk) begin
     if (env.rst_n && env.s_axis_tvalid && env.s_axis_tready && env.s_axis_tuser[0]) begin
+      automatic int number = geometry_picture;
       geometry_checks++;
+      geometry_picture++;
       env.checks++;
-      if (int'(env.dut.stream_width) != width || int'(env.dut.stream_height) != height ||
-          env.dut.stream_ten_bit != ten_bit) begin
-        fail($sformatf("picture on the stream takes %0dx%0d at %0d bits, its command gives %0dx%0d at %0d bits",
-                       env.dut.stream_width, env.dut.stream_height, env.dut.stream_ten_bit ? 10 : 8, width,
-                       height, ten_bit ? 10 : 8));
+      if (number >= picture_width.size()) begin
+        fail($sformatf("picture %0d on the stream, the plan has %0d", number, picture_width.size()));
+      end else if (int'(env.dut.stream_width) != picture_width[number] ||
+                   int'(env.dut.stream_height) != picture_height[number] ||
+                   env.dut.stream_ten_bit != picture_ten_bit[number]) begin
+        fail($sformatf("picture %0d on the stream takes %0dx%0d at %0d bits, its command gives %0dx%0d at %0d bits",
+                       number, env.dut.stream_width, env.dut.stream_height, env.dut.stream_ten_bit ? 10 : 8,
+                       picture_width[number], picture_height[number], picture_ten_bit[number] ? 10 : 8));
 
         // Stop at once, because every later check would only follow from the wrong geometry
         fork
@@ -87,7 +111,7 @@ module tb_top_stream;
 
   // Keep the 4K60 ratio of line time to CTU time at the test's width: three stream lines per two luma lines
   function automatic real luma_line();
-    return UHD_LINE_CYCLES * real'(columns) / real'(UHD_COLUMNS);
+    return UHD_LINE_CYCLES * real'(jv_ctu_columns(width)) / real'(UHD_COLUMNS);
   endfunction
 
   function automatic int line_period();
@@ -97,7 +121,6 @@ module tb_top_stream;
   task automatic feed();
     jv_picture picture;
     bit uhd_timing = jv_plusarg_int("uhd_timing", 0) != 0;
-    string flow = jv_plusarg_string("flow", "intra");
     int vertical_blank = int'(real'(UHD_BLANK_LINES) * luma_line());
     if (uhd_timing) begin
       env.source.set_line_period(line_period());
@@ -109,7 +132,7 @@ module tb_top_stream;
     wait (env.rst_n);
     foreach (frames[number]) begin
       if (uhd_timing && number > 0) env.source.set_blanking(0, 0, vertical_blank, vertical_blank);
-      picture = new(width, height, ten_bit);
+      picture = new(picture_width[number], picture_height[number], picture_ten_bit[number]);
       if (flow == "p") begin
         // Read the picture's own source file, which the P-picture generator writes for every picture
         string path = $sformatf("pic%0d_source.yuv", number);
@@ -124,7 +147,8 @@ module tb_top_stream;
 
       // The command of a picture must be pushed before its first beat
       wait (pushes > longint'(number));
-      $display("[%0d] stream: picture %0d (frame %0d) starts", env.cycle, number, frames[number]);
+      $display("[%0d] stream: picture %0d (frame %0d, %0dx%0d, %0d bits) starts", env.cycle, number, frames[number],
+               picture_width[number], picture_height[number], picture_ten_bit[number] ? 10 : 8);
       env.source.send_picture(picture);
       $display("[%0d] stream: picture %0d sent", env.cycle, number);
     end
@@ -143,8 +167,8 @@ module tb_top_stream;
   bit se_in_packet = 1'b0;
 
   // Stream line that ends CTU row row: the CbCr line after its last luma line
-  function automatic int row_end_line(int row);
-    int last_luma = (64 * row + 63 < height) ? 64 * row + 63 : height - 1;
+  function automatic int row_end_line(int number, int row);
+    int last_luma = (64 * row + 63 < picture_height[number]) ? 64 * row + 63 : picture_height[number] - 1;
     return 3 * (last_luma / 2) + 2;
   endfunction
 
@@ -156,9 +180,10 @@ module tb_top_stream;
         stream_picture++;
         stream_line = 0;
       end
-      if (env.s_axis_tlast && stream_picture >= 0 && stream_picture < MAX_PICTURES) begin
-        for (int row = 0; row < rows; row++) begin
-          if (row_end_line(row) == stream_line) row_in[stream_picture][row] = env.cycle;
+      if (env.s_axis_tlast && stream_picture >= 0 && stream_picture < MAX_PICTURES &&
+          stream_picture < picture_height.size()) begin
+        for (int row = 0; row < rows_of(stream_picture); row++) begin
+          if (row_end_line(stream_picture, row) == stream_line) row_in[stream_picture][row] = env.cycle;
         end
         stream_line++;
       end
@@ -166,7 +191,6 @@ module tb_top_stream;
   end
 
   bit latency_check;
-  longint unsigned bound;
   longint unsigned worst = 0;
   int worst_picture = 0;
   int worst_row = 0;
@@ -175,6 +199,7 @@ module tb_top_stream;
   // Report every row's latency as its last packet ends, and hold it to the requirement when asked
   function automatic void row_done(int number, int row, longint unsigned cycle);
     longint unsigned latency;
+    longint unsigned bound = longint'(columns_of(number) + 4) * 3000;
     if (row_in[number][row] == 0) begin
       fail($sformatf("picture %0d row %0d: last packet before the row's last input sample", number, row));
       return;
@@ -198,16 +223,19 @@ module tb_top_stream;
 
   function automatic void picture_done(int number);
     $display("row latency: picture %0d: %0d of %0d rows measured, worst so far %0d cycles (picture %0d row %0d), bound (%0d + 4) x 3000 = %0d",
-             number, measured[number], rows, worst, worst_picture, worst_row, columns, bound);
+             number, measured[number], rows_of(number), worst, worst_picture, worst_row, columns_of(number),
+             longint'(columns_of(number) + 4) * 3000);
     if (latency_check) begin
       env.checks++;
-      if (measured[number] != rows) fail($sformatf("picture %0d: %0d of %0d row latencies measured", number,
-                                                   measured[number], rows));
+      if (measured[number] != rows_of(number)) begin
+        fail($sformatf("picture %0d: %0d of %0d row latencies measured", number, measured[number], rows_of(number)));
+      end
     end
   endfunction
 
   always @(posedge env.clk) begin
-    if (env.rst_n && env.m_se_tvalid && env.m_se_tready && se_picture < MAX_PICTURES) begin
+    if (env.rst_n && env.m_se_tvalid && env.m_se_tready && se_picture < MAX_PICTURES &&
+        se_picture < picture_width.size()) begin
       if (env.m_se_tuser == `JV_SE_CTU_START) begin
         se_address = int'(env.m_se_tdata[`JV_SE_CTU_ADDR]);
         se_in_packet = 1'b1;
@@ -217,7 +245,9 @@ module tb_top_stream;
         picture_done(se_picture);
       end else if (env.m_se_tlast && se_in_packet) begin
         se_in_packet = 1'b0;
-        if (se_address % columns == columns - 1 && se_picture >= 0) row_done(se_picture, se_address / columns, env.cycle);
+        if (se_picture >= 0 && se_address % columns_of(se_picture) == columns_of(se_picture) - 1) begin
+          row_done(se_picture, se_address / columns_of(se_picture), env.cycle);
+        end
       end
     end
   end
@@ -227,13 +257,10 @@ module tb_top_stream;
   // ---------------------------------------------------------------------------------------------
 
   initial begin
-    string flow = jv_plusarg_string("flow", "intra");
+    flow = jv_plusarg_string("flow", "intra");
     width = jv_plusarg_int("width", 128);
     height = jv_plusarg_int("height", 64);
     ten_bit = jv_plusarg_int("bitdepth", 8) == 10;
-    columns = jv_ctu_columns(width);
-    rows = jv_ctu_rows(height);
-    bound = longint'(columns + 4) * 3000;
     latency_check = jv_plusarg_int("latency_check", 0) != 0;
     read_frames();
     $display("tb_top_stream: %s flow, %0d pictures of %0dx%0d on the stream", flow, frames.size(), width, height);
