@@ -216,6 +216,40 @@ package jv_tb_pkg;
     longint unsigned index;
   } jv_se_record_t;
 
+  // A record that a picture test expects, with the number of its picture in the test's plan
+  typedef struct {
+    logic [`JV_SE_TYPE_W-1:0] kind;
+    logic [`JV_SE_DATA_W-1:0] data;
+    bit last;
+    int picture;
+  } jv_expected_record_t;
+
+  // An inter CU and the vector that a decoder derives for it
+  typedef struct {
+    int x;
+    int y;
+    int size;
+    int mvx;
+    int mvy;
+  } jv_decoded_cu_t;
+
+  // What the record and done checkers of the top-level environment know of a picture, and what happened to it
+  class jv_picture_track;
+    int number;
+    int index;
+    int ctus;
+    int records;
+    int record_start;
+    int done_start;
+    bit abortable;
+    bit aborted;
+    int aborted_packets;
+    bit done_aborted;
+    int done_before_abort;
+    int packets_started;
+    bit in_packet;
+  endclass
+
   function automatic string jv_se_type_name(int kind);
     case (kind)
       0: return "PIC_START";

@@ -642,7 +642,12 @@ module jv_top_env;
 
   bit recon_check_on = 1'b0;
   jv_picture recon_expected [$];
+  bit recon_constrained [$];
+  bit recon_inter [$];
+  bit constrained_intra = 1'b0;
+  bit inter_allowed = 1'b0;
   bit decoded [3][];
+  bit intra_unit [3][];
   int recon_picture = -1;
   int picture_width = 0;
   int picture_height = 0;
@@ -651,6 +656,7 @@ module jv_top_env;
   longint unsigned tu_mismatches = 0;
   longint unsigned neighbor_units_checked = 0;
   longint unsigned availability_errors = 0;
+  longint unsigned inter_jobs = 0;
 
   wire         rec_in_take = `JV_TOP_CORE.decide_valid && `JV_TOP_CORE.decide_ready;
   wire         rec_in_first = `JV_TOP_CORE.decide_desc[`JV_DESC_FIRST];
@@ -674,7 +680,10 @@ module jv_top_env;
   end
 
   initial begin
-    for (int comp = 0; comp < 3; comp++) decoded[comp] = new[UNIT_COLUMNS * UNIT_ROWS];
+    for (int comp = 0; comp < 3; comp++) begin
+      decoded[comp] = new[UNIT_COLUMNS * UNIT_ROWS];
+      intra_unit[comp] = new[UNIT_COLUMNS * UNIT_ROWS];
+    end
   end
 
   // Turn the RECON invariants on for pictures of one size
@@ -684,27 +693,54 @@ module jv_top_env;
     picture_height = height;
   endfunction
 
-  // Give the reconstruction of the next picture that RECON will take
-  function automatic void expect_recon(jv_picture picture);
+  // Give the reconstruction of the next picture that RECON will take, whether it has constrained intra
+  // prediction (a P picture with refresh on), and whether it may hold inter CUs (a picture coded as P)
+  function automatic void expect_recon(jv_picture picture, bit constrained = 1'b0, bit inter = 1'b0);
     recon_expected.push_back(picture);
+    recon_constrained.push_back(constrained);
+    recon_inter.push_back(inter);
   endfunction
 
+  // A unit that a decoder holds and may predict intra blocks from: reconstructed, and with constrained intra
+  // prediction also intra
   function automatic bit unit_decoded(int comp, int x, int y);
     int plane_w = comp == 0 ? picture_width : picture_width / 2;
     int plane_h = comp == 0 ? picture_height : picture_height / 2;
+    int unit;
     if (x < 0 || y < 0 || x >= plane_w || y >= plane_h) return 1'b0;
-    return decoded[comp][(y / 4) * UNIT_COLUMNS + x / 4];
+    unit = (y / 4) * UNIT_COLUMNS + x / 4;
+    return decoded[comp][unit] && (!constrained_intra || intra_unit[comp][unit]);
   endfunction
 
-  // Compare the availability that RECON gives a TU with the units a decoder holds at that point
+  // Compare the availability that RECON gives an intra TU with the units a decoder holds at that point. An
+  // inter TU is predicted from the reference, so only its kind is recorded.
   function automatic void check_neighbors(int comp, logic [`JV_REC_JOB_W-1:0] job);
     int scale = comp == 0 ? 0 : 1;
     int x = int'(job[5:0]) + (int'(rec_ctu_col) * 64 >> scale);
     int y = int'(job[11:6]) + (int'(rec_ctu_row) * 64 >> scale);
     int units = 1 << (int'(job[14:12]) - 1);
+    int size = 1 << int'(job[14:12]);
     bit [15:0] left = job[37:22];
     bit corner = job[38];
     bit [15:0] top = job[54:39];
+    bit intra = job[`JV_REC_JOB_INTRA];
+    int plane_w = comp == 0 ? picture_width : picture_width / 2;
+    int plane_h = comp == 0 ? picture_height : picture_height / 2;
+
+    // Mark the kind of the TU's units
+    for (int uy = y / 4; uy < (y + size) / 4 && uy < (plane_h + 3) / 4; uy++) begin
+      for (int ux = x / 4; ux < (x + size) / 4 && ux < (plane_w + 3) / 4; ux++) begin
+        intra_unit[comp][uy * UNIT_COLUMNS + ux] = intra;
+      end
+    end
+    if (!intra) begin
+      inter_jobs++;
+      if (!inter_allowed) begin
+        availability_errors++;
+        fail($sformatf("component %0d TU at (%0d, %0d) issued as inter in a picture coded as I", comp, x, y));
+      end
+      return;
+    end
     for (int k = 0; k < 16; k++) begin
       bit want_left = k < units && unit_decoded(comp, x - 1, y + 4 * k);
       bit want_top = k < units && unit_decoded(comp, x + 4 * k, y - 1);
@@ -767,10 +803,12 @@ module jv_top_env;
       if (rec_in_take && rec_in_first) begin
         recon_picture++;
 
-        // Follow the size of each picture, which may change from one command to the next
+        // Follow the size and kind of each picture, which may change from one command to the next
         if (recon_picture < recon_expected.size()) begin
           picture_width = recon_expected[recon_picture].width;
           picture_height = recon_expected[recon_picture].height;
+          constrained_intra = recon_constrained[recon_picture];
+          inter_allowed = recon_inter[recon_picture];
         end
         for (int comp = 0; comp < 3; comp++) begin
           foreach (decoded[comp][i]) decoded[comp][i] = 1'b0;
@@ -952,6 +990,377 @@ module jv_top_env;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
+  // Record and done checkers of the picture tests: every syntax record and done record in order against
+  // the model's. A test adds its pictures in plan order and turns the checkers on.
+  // ---------------------------------------------------------------------------------------------
+
+  localparam int MISMATCH_STOP = 50;
+
+  bit picture_checks_on = 1'b0;
+  bit checker_pause = 1'b0;
+  bit keep_checked = 1'b0;
+  jv_picture_track tracked [$];
+  jv_expected_record_t expected_records [$];
+  logic [`JV_DONE_DATA_W-1:0] expected_done [$];
+  int done_picture [$];
+  int record_position = 0;
+  int record_mismatches = 0;
+  longint unsigned records_checked = 0;
+  int current_ctu = 0;
+  int done_seen = 0;
+  int done_position = 0;
+
+  bit stop_requested = 1'b0;
+
+  initial begin
+    wait (stop_requested);
+    finish();
+  end
+
+  // Records as they were checked, with the number of their picture, for a test that looks into them
+  jv_se_record_t checked_records [$];
+  int checked_pictures [$];
+
+  function automatic void track_picture(jv_picture_track picture);
+    tracked.push_back(picture);
+  endfunction
+
+  function automatic int picture_end(int number);
+    return tracked[number].record_start + tracked[number].records;
+  endfunction
+
+  function automatic void read_records(jv_picture_track picture, string path);
+    int fd;
+    int count = 0;
+    jv_expected_record_t entry;
+    logic [3:0] kind;
+    int last;
+    logic [127:0] data;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    picture.record_start = expected_records.size();
+    while ($fscanf(fd, "%h %d %h\n", kind, last, data) == 3) begin
+      entry.kind = kind;
+      entry.data = data;
+      entry.last = last[0];
+      entry.picture = picture.number;
+      expected_records.push_back(entry);
+      count++;
+    end
+    $fclose(fd);
+    if (count != picture.records) fail($sformatf("%s holds %0d records, the plan says %0d", path, count, picture.records));
+  endfunction
+
+  function automatic void read_done(jv_picture_track picture, string path);
+    int fd;
+    logic [63:0] word;
+    int count = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      return;
+    end
+    picture.done_start = expected_done.size();
+    while ($fscanf(fd, "%h\n", word) == 1) begin
+      expected_done.push_back(word);
+      done_picture.push_back(picture.number);
+      count++;
+    end
+    $fclose(fd);
+    if (count != picture.ctus) fail($sformatf("%s holds %0d done records for %0d CTUs", path, count, picture.ctus));
+  endfunction
+
+  function automatic string record_text(logic [3:0] kind, logic [127:0] data, bit last);
+    return $sformatf("%s%s %032h", jv_se_type_name(int'(kind)), last ? " last" : "", data);
+  endfunction
+
+  function automatic void check_record(jv_se_record_t got);
+    jv_expected_record_t want;
+    jv_picture_track picture;
+    records_checked++;
+    if (record_position >= expected_records.size()) begin
+      fail($sformatf("unexpected record %s after the last expected one", record_text(got.kind, got.data, got.last)));
+      return;
+    end
+    want = expected_records[record_position];
+    picture = tracked[want.picture];
+
+    // Accept an abort's PIC_END anywhere in a picture that the scenario aborts
+    if (got.kind == `JV_SE_PIC_END && got.data[8] && picture.abortable) begin
+      int packets = int'(got.data[24:9]);
+      checks++;
+      if (int'(got.data[7:0]) != picture.index) fail($sformatf("abort PIC_END of picture %0d, expected %0d",
+                                                                got.data[7:0], picture.index));
+      if (packets != picture.packets_started && !(picture.in_packet && packets == picture.packets_started - 1)) begin
+        fail($sformatf("abort PIC_END counts %0d CTU packets, %0d were started", packets, picture.packets_started));
+      end
+      if (!got.last) fail("abort PIC_END without tlast");
+      picture.aborted = 1'b1;
+      picture.aborted_packets = packets;
+      $display("[%0d] picture %0d aborted after %0d CTU packets (%0d records)", cycle, picture.number, packets,
+               record_position - picture.record_start);
+      record_position = picture_end(picture.number);
+      return;
+    end
+
+    follow_motion(got);
+    if (keep_checked) begin
+      checked_records.push_back(got);
+      checked_pictures.push_back(picture.number);
+    end
+    checks++;
+    if (got.kind !== want.kind || got.data !== want.data || got.last !== want.last) begin
+      record_mismatches++;
+      fail($sformatf("record %0d of picture %0d (CTU %0d) is %s, expected %s", record_position - picture.record_start,
+                     picture.number, current_ctu, record_text(got.kind, got.data, got.last),
+                     record_text(want.kind, want.data, want.last)));
+
+      // Stop once the stream has clearly gone its own way, because a picture whose record count differs would
+      // otherwise wait for the watchdog
+      if (record_mismatches == MISMATCH_STOP) begin
+        $display("%0d records differ, stopping", MISMATCH_STOP);
+        stop_requested = 1'b1;
+      end
+    end
+    if (want.kind == `JV_SE_CTU_START) begin
+      current_ctu = int'(want.data[15:0]);
+      picture.packets_started++;
+      picture.in_packet = 1'b1;
+    end
+    if (want.last) picture.in_packet = 1'b0;
+    record_position++;
+  endfunction
+
+  function automatic void check_done(logic [`JV_DONE_DATA_W-1:0] got);
+    jv_picture_track picture;
+    checks++;
+    if (done_position >= expected_done.size()) begin
+      fail($sformatf("unexpected done record %h", got));
+      return;
+    end
+    picture = tracked[done_picture[done_position]];
+    if (got[`JV_DONE_ABORT] && picture.abortable) begin
+      logic [`JV_DONE_DATA_W-1:0] want = jv_done_record(0, 0, 0, picture.index, 1'b0, 1'b1, 1'b0);
+      if (got !== want) fail($sformatf("abort done record %h, expected %h", got, want));
+      picture.done_aborted = 1'b1;
+      picture.done_before_abort = done_position - picture.done_start;
+      done_position = picture.done_start + picture.ctus;
+      return;
+    end
+    if (got !== expected_done[done_position]) begin
+      fail($sformatf("done record %0d of picture %0d is %h, expected %h", done_position - picture.done_start,
+                     picture.number, got, expected_done[done_position]));
+    end
+    done_position++;
+  endfunction
+
+  function automatic void check_pending();
+    while (se.records.size() > 0) check_record(se.records.pop_front());
+    while (done_seen < flt.done_log.size()) begin
+      check_done(flt.done_log[done_seen].data);
+      done_seen++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (picture_checks_on && !checker_pause) check_pending();
+  end
+
+  // Hold the checkers after checking what has arrived, ahead of a reset in mid-picture
+  task automatic drain_checkers();
+    @(negedge clk);
+    checker_pause = 1'b1;
+    check_pending();
+  endtask
+
+  // Reset, drop what the design sent during it, resume the checkers at the given picture, and access APB in
+  // the first cycle after the reset
+  task automatic reset_and_resume(jv_picture_track next);
+    assert_reset();
+    repeat (RESET_CYCLES) @(posedge clk);
+    se.records.delete();
+    done_seen = flt.done_log.size();
+    record_position = next.record_start;
+    done_position = next.done_start;
+    release_reset();
+    checker_pause = 1'b0;
+    apb_immediate();
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Motion neighbors: the vector of every inter CU decoded from its CU record, as a decoder derives it, from
+  // the merge or AMVP candidates of the neighbors that it holds at that point in z-order (H.265 clauses 6.4.1,
+  // 6.4.2 and 8.5.3.2). Motion is kept on the 8x8 grid, because every CU is at least 8x8 and every inter PU
+  // is 2Nx2N with reference index 0.
+  // ---------------------------------------------------------------------------------------------
+
+  localparam int BLOCK_COLUMNS = `JV_MAX_WIDTH / 8;
+  localparam int BLOCK_ROWS = `JV_MAX_HEIGHT / 8;
+
+  bit motion_decoded [];
+  bit motion_inter [];
+  int motion_x [];
+  int motion_y [];
+  int motion_width = 0;
+  int motion_height = 0;
+  bit motion_p = 1'b0;
+  jv_decoded_cu_t decoded_vectors [$];
+  longint unsigned motion_cus = 0;
+  longint unsigned motion_neighbors = 0;
+
+  initial begin
+    motion_decoded = new[BLOCK_COLUMNS * BLOCK_ROWS];
+    motion_inter = new[BLOCK_COLUMNS * BLOCK_ROWS];
+    motion_x = new[BLOCK_COLUMNS * BLOCK_ROWS];
+    motion_y = new[BLOCK_COLUMNS * BLOCK_ROWS];
+  end
+
+  // A neighbor that a decoder holds, with an inter PU: inside the picture and decoded before the CU
+  function automatic bit motion_available(int x, int y);
+    int block;
+    if (x < 0 || y < 0 || x >= motion_width || y >= motion_height) return 1'b0;
+    block = (y / 8) * BLOCK_COLUMNS + x / 8;
+    return motion_decoded[block] && motion_inter[block];
+  endfunction
+
+  function automatic int motion_block(int x, int y);
+    return (y / 8) * BLOCK_COLUMNS + x / 8;
+  endfunction
+
+  function automatic bit same_motion(int first, int second);
+    return motion_x[first] == motion_x[second] && motion_y[first] == motion_y[second];
+  endfunction
+
+  // Decode one CU record of a P picture and keep its motion for the CUs after it
+  function automatic void decode_motion(logic [`JV_SE_DATA_W-1:0] data);
+    int x = 8 * int'(data[`JV_SE_CU_X0]);
+    int y = 8 * int'(data[`JV_SE_CU_Y0]);
+    int size = 1 << int'(data[`JV_SE_CU_LOG2]);
+    bit inter = motion_p && (data[`JV_SE_CU_SKIP] || !data[`JV_SE_CU_INTRA]);
+    int mvx = 0;
+    int mvy = 0;
+
+    if (inter) begin
+      // Neighbors A1, B1, B0, A0 and B2 of the PU
+      int positions [5][2] = '{'{x - 1, y + size - 1}, '{x + size - 1, y - 1}, '{x + size, y - 1},
+                               '{x - 1, y + size}, '{x - 1, y - 1}};
+      bit available [5];
+      int block [5];
+      for (int n = 0; n < 5; n++) begin
+        available[n] = motion_available(positions[n][0], positions[n][1]);
+        block[n] = available[n] ? motion_block(positions[n][0], positions[n][1]) : 0;
+        motion_neighbors += available[n];
+      end
+      motion_cus++;
+
+      if (data[`JV_SE_CU_SKIP] || data[`JV_SE_CU_MERGE]) begin
+        // Merge list: pruned spatial candidates, then zero candidates
+        bit flag [5];
+        int list_x [8];
+        int list_y [8];
+        int count = 0;
+        int index = int'(data[`JV_SE_CU_MERGE_IDX]);
+        flag[0] = available[0];
+        flag[1] = available[1] && !(available[0] && same_motion(block[0], block[1]));
+        flag[2] = available[2] && !(available[1] && same_motion(block[1], block[2]));
+        flag[3] = available[3] && !(available[0] && same_motion(block[0], block[3]));
+        flag[4] = available[4] && !(available[0] && same_motion(block[0], block[4])) &&
+                  !(available[1] && same_motion(block[1], block[4])) &&
+                  (int'(flag[0]) + int'(flag[1]) + int'(flag[2]) + int'(flag[3])) != 4;
+        foreach (list_x[k]) begin
+          list_x[k] = 0;
+          list_y[k] = 0;
+        end
+        for (int n = 0; n < 5; n++) begin
+          if (flag[n]) begin
+            list_x[count] = motion_x[block[n]];
+            list_y[count] = motion_y[block[n]];
+            count++;
+          end
+        end
+        mvx = list_x[index];
+        mvy = list_y[index];
+      end else begin
+        // AMVP list: A from A0 then A1, B from B0, B1 then B2, B in the place of a missing A, duplicates
+        // removed and zero vectors added
+        bit flag_a = 1'b0;
+        bit flag_b = 1'b0;
+        int a_x = 0;
+        int a_y = 0;
+        int b_x = 0;
+        int b_y = 0;
+        int list_x [2];
+        int list_y [2];
+        int count = 0;
+        int choice = int'(data[`JV_SE_CU_MVP]);
+        int order_a [2] = '{3, 0};
+        int order_b [3] = '{2, 1, 4};
+        foreach (order_a[k]) begin
+          if (!flag_a && available[order_a[k]]) begin
+            flag_a = 1'b1;
+            a_x = motion_x[block[order_a[k]]];
+            a_y = motion_y[block[order_a[k]]];
+          end
+        end
+        foreach (order_b[k]) begin
+          if (!flag_b && available[order_b[k]]) begin
+            flag_b = 1'b1;
+            b_x = motion_x[block[order_b[k]]];
+            b_y = motion_y[block[order_b[k]]];
+          end
+        end
+        if (!available[3] && !available[0] && flag_b) begin
+          flag_a = 1'b1;
+          a_x = b_x;
+          a_y = b_y;
+        end
+        list_x = '{0, 0};
+        list_y = '{0, 0};
+        if (flag_a) begin
+          list_x[count] = a_x;
+          list_y[count] = a_y;
+          count++;
+        end
+        if (flag_b && !(flag_a && a_x == b_x && a_y == b_y)) begin
+          list_x[count] = b_x;
+          list_y[count] = b_y;
+          count++;
+        end
+        mvx = list_x[choice];
+        mvy = list_y[choice];
+        mvx += int'($signed(data[`JV_SE_CU_MVD_X]));
+        mvy += int'($signed(data[`JV_SE_CU_MVD_Y]));
+      end
+      decoded_vectors.push_back('{x, y, size, mvx, mvy});
+    end
+
+    // Keep the CU's motion on every 8x8 block it covers
+    for (int by = y / 8; by < (y + size) / 8 && by < (motion_height + 7) / 8; by++) begin
+      for (int bx = x / 8; bx < (x + size) / 8 && bx < (motion_width + 7) / 8; bx++) begin
+        motion_decoded[by * BLOCK_COLUMNS + bx] = 1'b1;
+        motion_inter[by * BLOCK_COLUMNS + bx] = inter;
+        motion_x[by * BLOCK_COLUMNS + bx] = mvx;
+        motion_y[by * BLOCK_COLUMNS + bx] = mvy;
+      end
+    end
+  endfunction
+
+  // Follow the records of the syntax port as they are checked
+  function automatic void follow_motion(jv_se_record_t got);
+    if (got.kind == `JV_SE_PIC_START) begin
+      motion_width = int'(got.data[`JV_SE_START_WIDTH]);
+      motion_height = int'(got.data[`JV_SE_START_HEIGHT]);
+      motion_p = got.data[`JV_SE_START_INTER];
+      foreach (motion_decoded[i]) motion_decoded[i] = 1'b0;
+    end else if (got.kind == `JV_SE_CU) begin
+      decode_motion(got.data);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // End of a test
   // ---------------------------------------------------------------------------------------------
 
@@ -966,8 +1375,9 @@ module jv_top_env;
     if (se.errors != 0) fail($sformatf("%0d framing errors seen by the syntax sink", se.errors));
     if (flt.errors != 0) fail($sformatf("%0d order errors seen by the filter model", flt.errors));
     if (recon_check_on) begin
-      $display("TU check: %0d TUs, %0d samples, %0d differing; availability of %0d neighbor units, %0d wrong",
-               tus_checked, tu_samples_checked, tu_mismatches, neighbor_units_checked, availability_errors);
+      $display("TU check: %0d TUs, %0d samples, %0d differing; availability of %0d neighbor units, %0d wrong; %0d inter TUs",
+               tus_checked, tu_samples_checked, tu_mismatches, neighbor_units_checked, availability_errors,
+               inter_jobs);
       if (tus_checked == 0 || neighbor_units_checked == 0) fail("the TU and availability monitors saw no TU");
     end
     $display("ports: %0d AXI reads, %0d read beats, %0d AXI writes, %0d syntax records, %0d done records, %0d IRQ_STATUS reads compared with irq",

@@ -4,7 +4,6 @@
 module tb_top_intra;
   import jv_tb_pkg::*;
 
-  localparam int RESET_CYCLES = 6;
   localparam int STAGE_FILL = 64;
 
   // The stream build's LOAD figure is a bound, because a full CTU loads in 223 cycles of its 224
@@ -36,44 +35,19 @@ module tb_top_intra;
   // Expected outputs of each picture, from the reference model
   // ---------------------------------------------------------------------------------------------
 
-  typedef struct {
-    logic [`JV_SE_TYPE_W-1:0] kind;
-    logic [`JV_SE_DATA_W-1:0] data;
-    bit last;
-    int picture;
-  } record_t;
-
-  class picture_c;
-    int number;
+  class picture_c extends jv_picture_track;
     int frame;
-    int index;
-    int ctus;
-    int records;
     jv_frame_cmd_t cmd;
     jv_picture recon;
     byte unsigned side [$];
-    int record_start;
-    int done_start;
     longint unsigned md_passes_last;
     int stage_last [5];
     int stage_max [5];
     int beats_max;
-
-    // What happened to it
-    bit abortable;
     bit interrupted;
-    bit aborted;
-    int aborted_packets;
-    bit done_aborted;
-    int done_before_abort;
-    int packets_started;
-    bit in_packet;
   endclass
 
   picture_c pictures [$];
-  record_t expected_records [$];
-  logic [`JV_DONE_DATA_W-1:0] expected_done [$];
-  int done_picture [$];
 
   string scenario;
   int width;
@@ -109,50 +83,6 @@ module tb_top_intra;
     if (!seen.exists("md_passes_last") || !seen.exists("recon_max") || !seen.exists("load_last")) begin
       fail($sformatf("%s lacks a figure", path));
     end
-  endfunction
-
-  function automatic void read_records(picture_c picture, string path);
-    int fd;
-    int count = 0;
-    record_t entry;
-    logic [3:0] kind;
-    int last;
-    logic [127:0] data;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s", path));
-      return;
-    end
-    picture.record_start = expected_records.size();
-    while ($fscanf(fd, "%h %d %h\n", kind, last, data) == 3) begin
-      entry.kind = kind;
-      entry.data = data;
-      entry.last = last[0];
-      entry.picture = picture.number;
-      expected_records.push_back(entry);
-      count++;
-    end
-    $fclose(fd);
-    if (count != picture.records) fail($sformatf("%s holds %0d records, the plan says %0d", path, count, picture.records));
-  endfunction
-
-  function automatic void read_done(picture_c picture, string path);
-    int fd;
-    logic [63:0] word;
-    int count = 0;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s", path));
-      return;
-    end
-    picture.done_start = expected_done.size();
-    while ($fscanf(fd, "%h\n", word) == 1) begin
-      expected_done.push_back(word);
-      done_picture.push_back(picture.number);
-      count++;
-    end
-    $fclose(fd);
-    if (count != picture.ctus) fail($sformatf("%s holds %0d done records for %0d CTUs", path, count, picture.ctus));
   endfunction
 
   function automatic void read_side(picture_c picture, string path);
@@ -217,8 +147,9 @@ module tb_top_intra;
       picture.cmd = command_for(i);
       picture.recon = new(width, height, ten_bit);
       if (!picture.recon.read_file($sformatf("pic%0d_recon.yuv", i), 0)) fail("expected reconstruction missing");
-      read_records(picture, $sformatf("pic%0d_records.txt", i));
-      read_done(picture, $sformatf("pic%0d_done.hex", i));
+      env.track_picture(picture);
+      env.read_records(picture, $sformatf("pic%0d_records.txt", i));
+      env.read_done(picture, $sformatf("pic%0d_done.hex", i));
       read_side(picture, $sformatf("pic%0d_side.hex", i));
       read_summary(picture, $sformatf("pic%0d_summary.txt", i));
       if (picture.ctus != columns * rows) fail($sformatf("picture %0d has %0d CTUs, expected %0d", i, picture.ctus,
@@ -243,119 +174,11 @@ module tb_top_intra;
     if (width * bytes + 32 > int'(PLANE_STEP / longint'(height + 1))) fail("picture too large for the buffer plan");
   endfunction
 
-  // ---------------------------------------------------------------------------------------------
-  // Syntax-record checker: every record in order against the model
-  // ---------------------------------------------------------------------------------------------
-
-  bit checker_pause;
-  int record_position;
-  int record_mismatches;
-  longint unsigned records_checked;
-  int current_ctu;
-
-  function automatic string record_text(logic [3:0] kind, logic [127:0] data, bit last);
-    return $sformatf("%s%s %032h", jv_se_type_name(int'(kind)), last ? " last" : "", data);
-  endfunction
-
-  function automatic int picture_end(int number);
-    return pictures[number].record_start + pictures[number].records;
-  endfunction
-
-  function automatic void check_record(jv_se_record_t got);
-    record_t want;
-    picture_c picture;
-    records_checked++;
-    if (record_position >= expected_records.size()) begin
-      fail($sformatf("unexpected record %s after the last expected one", record_text(got.kind, got.data, got.last)));
-      return;
-    end
-    want = expected_records[record_position];
-    picture = pictures[want.picture];
-
-    // Accept an abort's PIC_END anywhere in a picture that the scenario aborts
-    if (got.kind == `JV_SE_PIC_END && got.data[8] && picture.abortable) begin
-      int packets = int'(got.data[24:9]);
-      env.checks++;
-      if (int'(got.data[7:0]) != picture.index) fail($sformatf("abort PIC_END of picture %0d, expected %0d",
-                                                                got.data[7:0], picture.index));
-      if (packets != picture.packets_started && !(picture.in_packet && packets == picture.packets_started - 1)) begin
-        fail($sformatf("abort PIC_END counts %0d CTU packets, %0d were started", packets, picture.packets_started));
-      end
-      if (!got.last) fail("abort PIC_END without tlast");
-      picture.aborted = 1'b1;
-      picture.aborted_packets = packets;
-      $display("[%0d] picture %0d aborted after %0d CTU packets (%0d records)", env.cycle, picture.number, packets,
-               record_position - picture.record_start);
-      record_position = picture_end(picture.number);
-      return;
-    end
-
-    env.checks++;
-    if (got.kind !== want.kind || got.data !== want.data || got.last !== want.last) begin
-      record_mismatches++;
-      fail($sformatf("record %0d of picture %0d (CTU %0d) is %s, expected %s", record_position - picture.record_start,
-                     picture.number, current_ctu, record_text(got.kind, got.data, got.last),
-                     record_text(want.kind, want.data, want.last)));
-    end
-    if (want.kind == `JV_SE_CTU_START) begin
-      current_ctu = int'(want.data[15:0]);
-      picture.packets_started++;
-      picture.in_packet = 1'b1;
-    end
-    if (want.last) picture.in_packet = 1'b0;
-    record_position++;
-  endfunction
-
-  always @(posedge env.clk) begin
-    if (active && !checker_pause) begin
-      while (env.se.records.size() > 0) check_record(env.se.records.pop_front());
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Done-record checker
-  // ---------------------------------------------------------------------------------------------
-
-  int done_seen;
-  int done_position;
-
-  function automatic void check_done(logic [`JV_DONE_DATA_W-1:0] got);
-    picture_c picture;
-    env.checks++;
-    if (done_position >= expected_done.size()) begin
-      fail($sformatf("unexpected done record %h", got));
-      return;
-    end
-    picture = pictures[done_picture[done_position]];
-    if (got[`JV_DONE_ABORT] && picture.abortable) begin
-      logic [`JV_DONE_DATA_W-1:0] want = jv_done_record(0, 0, 0, picture.index, 1'b0, 1'b1, 1'b0);
-      if (got !== want) fail($sformatf("abort done record %h, expected %h", got, want));
-      picture.done_aborted = 1'b1;
-      picture.done_before_abort = done_position - picture.done_start;
-      done_position = picture.done_start + picture.ctus;
-      return;
-    end
-    if (got !== expected_done[done_position]) begin
-      fail($sformatf("done record %0d of picture %0d is %h, expected %h", done_position - picture.done_start,
-                     picture.number, got, expected_done[done_position]));
-    end
-    done_position++;
-  endfunction
-
-  always @(posedge env.clk) begin
-    if (active && !checker_pause) begin
-      while (done_seen < env.flt.done_log.size()) begin
-        check_done(env.flt.done_log[done_seen].data);
-        done_seen++;
-      end
-    end
-  end
-
   // Report progress, which also tells where a hang stopped
   always @(posedge env.clk) begin
     if (active && env.cycle != 0 && env.cycle % 20_000 == 0) begin
       $display("[%0d] progress: %0d of %0d records, %0d of %0d done records, %0d read and %0d write bursts, %0d reads in flight",
-               env.cycle, record_position, expected_records.size(), done_position, expected_done.size(), env.read_bursts,
+               env.cycle, env.record_position, env.expected_records.size(), env.done_position, env.expected_done.size(), env.read_bursts,
                env.write_bursts, env.reads_outstanding);
     end
   end
@@ -432,7 +255,7 @@ module tb_top_intra;
     env.section = $sformatf("picture %0d", picture.number);
     forever begin
       repeat (POLL_CYCLES) @(posedge env.clk);
-      if (record_position >= picture_end(picture.number) && done_position >= picture.done_start + picture.ctus) begin
+      if (env.record_position >= env.picture_end(picture.number) && env.done_position >= picture.done_start + picture.ctus) begin
         read_reg(`JV_REG_PIC_DONE_COUNT, count);
         if (count >= pictures_done) break;
       end
@@ -570,9 +393,9 @@ module tb_top_intra;
     write_low = picture.cmd.side + 2 * 128;
     env.mem.add_error_range(read_low, read_high, JV_RESP_SLVERR, 1'b1, 1'b0);
     env.mem.add_error_range(write_low, write_low + 127, JV_RESP_DECERR, 1'b0, 1'b1);
-    flagged = expected_done[picture.done_start + 2];
+    flagged = env.expected_done[picture.done_start + 2];
     flagged[`JV_DONE_ERROR] = 1'b1;
-    expected_done[picture.done_start + 2] = flagged;
+    env.expected_done[picture.done_start + 2] = flagged;
     $display("errors: reads of %h..%h answer SLVERR, writes of %h..%h DECERR", read_low, read_high, write_low,
              write_low + 127);
 
@@ -601,11 +424,11 @@ module tb_top_intra;
     push_picture(first);
 
     // Abort once the first CTU is done while reads are in flight
-    while (done_position < first.done_start + 1) @(posedge env.clk);
-    while (env.reads_outstanding == 0 && done_position < first.done_start + first.ctus - 1) @(posedge env.clk);
+    while (env.done_position < first.done_start + 1) @(posedge env.clk);
+    while (env.reads_outstanding == 0 && env.done_position < first.done_start + first.ctus - 1) @(posedge env.clk);
     env.section = "abort";
     $display("[%0d] abort with %0d read bursts in flight, %0d done records and %0d records in", env.cycle, env.reads_outstanding,
-             done_position - first.done_start, record_position - first.record_start);
+             env.done_position - first.done_start, env.record_position - first.record_start);
     env.checks++;
     if (env.reads_outstanding == 0) fail("no read burst in flight at the abort, the picture is too small");
     write_reg(`JV_REG_CTRL, 32'h1);
@@ -641,32 +464,18 @@ module tb_top_intra;
     push_picture(first);
 
     // Reset while reads are in flight after the first CTU is done
-    while (done_position < first.done_start + 1) @(posedge env.clk);
-    while (env.reads_outstanding == 0 && done_position < first.done_start + first.ctus - 1) @(posedge env.clk);
+    while (env.done_position < first.done_start + 1) @(posedge env.clk);
+    while (env.reads_outstanding == 0 && env.done_position < first.done_start + first.ctus - 1) @(posedge env.clk);
     env.section = "reset";
     $display("[%0d] reset with %0d read bursts in flight, %0d done records and %0d records in", env.cycle,
-             env.reads_outstanding, done_position - first.done_start, record_position - first.record_start);
+             env.reads_outstanding, env.done_position - first.done_start, env.record_position - first.record_start);
     env.checks++;
     if (env.reads_outstanding == 0) fail("no read burst in flight at the reset, the picture is too small");
-    @(negedge env.clk);
-    checker_pause = 1'b1;
-    while (env.se.records.size() > 0) check_record(env.se.records.pop_front());
-    while (done_seen < env.flt.done_log.size()) begin
-      check_done(env.flt.done_log[done_seen].data);
-      done_seen++;
-    end
+    env.drain_checkers();
     first.interrupted = 1'b1;
-    env.assert_reset();
-    repeat (RESET_CYCLES) @(posedge env.clk);
 
     // Resume the checkers at the next picture, then access APB in the first cycle after reset
-    env.se.records.delete();
-    done_seen = env.flt.done_log.size();
-    record_position = second.record_start;
-    done_position = second.done_start;
-    env.release_reset();
-    checker_pause = 1'b0;
-    env.apb_immediate();
+    env.reset_and_resume(second);
     expect_reg("ID in the first cycle after reset", `JV_REG_ID, `JV_ID_VALUE);
     expect_reg("STATUS after reset", `JV_REG_STATUS, 32'h0);
     expect_reg("IRQ_STATUS after reset", `JV_REG_IRQ_STATUS, 32'h0);
@@ -689,13 +498,7 @@ module tb_top_intra;
   task automatic main();
     longint unsigned limit;
     active = 1'b1;
-    checker_pause = 1'b0;
-    record_position = 0;
-    record_mismatches = 0;
-    records_checked = 0;
-    done_seen = 0;
-    done_position = 0;
-    current_ctu = 0;
+    env.picture_checks_on = 1'b1;
     scenario = jv_plusarg_string("scenario", "normal");
     width = jv_plusarg_int("width", 128);
     height = jv_plusarg_int("height", 64);
@@ -730,8 +533,8 @@ module tb_top_intra;
 
     repeat (10) @(posedge env.clk);
     env.section = "end";
-    if (record_position != expected_records.size()) begin
-      fail($sformatf("%0d of %0d expected records arrived", record_position, expected_records.size()));
+    if (env.record_position != env.expected_records.size()) begin
+      fail($sformatf("%0d of %0d expected records arrived", env.record_position, env.expected_records.size()));
     end
     env.mem.print_counts();
     begin
@@ -745,8 +548,8 @@ module tb_top_intra;
       end
       $display("%s", line);
     end
-    $display("checks: %0d, records compared %0d (%0d mismatched), cycles %0d", env.checks, records_checked,
-             record_mismatches, env.cycle);
+    $display("checks: %0d, records compared %0d (%0d mismatched), cycles %0d", env.checks, env.records_checked,
+             env.record_mismatches, env.cycle);
     env.finish();
   endtask
 

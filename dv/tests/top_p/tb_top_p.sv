@@ -18,7 +18,6 @@ module tb_top_p;
   localparam longint unsigned PICTURE_STEP = 64'h100_0000;
   localparam longint unsigned PLANE_STEP = 64'h10_0000;
   localparam byte unsigned FILL = 8'hA5;
-  localparam int RESET_CYCLES = 6;
 
   // Set when this test is the one that runs, so that its monitors stay quiet otherwise
   bit active = 1'b0;
@@ -36,19 +35,23 @@ module tb_top_p;
   // Expected outputs of each picture, from the reference model
   // ---------------------------------------------------------------------------------------------
 
+  // A coded CU of the model's CU list: position, size, kind (CU_SKIP to CU_INTRA) and vector
   typedef struct {
-    logic [`JV_SE_TYPE_W-1:0] kind;
-    logic [`JV_SE_DATA_W-1:0] data;
-    bit last;
-    int picture;
-  } record_t;
+    int x;
+    int y;
+    int size;
+    int kind;
+    int mvx;
+    int mvy;
+  } model_cu_t;
 
-  class picture_c;
-    int number;
+  localparam int CU_SKIP = 0;
+  localparam int CU_MERGE = 1;
+  localparam int CU_AMVP = 2;
+  localparam int CU_INTRA = 3;
+
+  class picture_c extends jv_picture_track;
     int frame;
-    int index;
-    int ctus;
-    int records;
     bit inter;
     bit coded_p;
     int width;
@@ -64,29 +67,29 @@ module tb_top_p;
     jv_frame_cmd_t cmd;
     jv_picture recon;
     byte unsigned side [$];
-    int record_start;
-    int done_start;
     longint unsigned md_passes_last;
     int stage_last [5];
     int stage_max [5];
     int beats_max;
+    int model_qps [$];
+    model_cu_t model_cus [$];
+
+    // CUs, CTU QPs and syntax cycles as they arrive
+    int cu_kinds [4];
+    int cus_seen;
+    int corner_cus;
+    int corner_both;
+    int qps [$];
+    longint unsigned start_cycle;
+    longint unsigned end_cycle;
+    bit status_seen;
 
     // What happened to it
-    bit abortable;
     bit forced;
-    bit aborted;
     bit interrupted;
-    int aborted_packets;
-    bit done_aborted;
-    int done_before_abort;
-    int packets_started;
-    bit in_packet;
   endclass
 
   picture_c pictures [$];
-  record_t expected_records [$];
-  logic [`JV_DONE_DATA_W-1:0] expected_done [$];
-  int done_picture [$];
 
   int width;
   int height;
@@ -98,9 +101,6 @@ module tb_top_p;
   bit check_packet_time;
   bit check_period;
   string scenario;
-
-  // Set while a reset drops the outputs of the picture in flight
-  bit checker_pause;
 
   // Read "name value" lines of a summary file
   function automatic void read_summary(picture_c picture, string path);
@@ -117,6 +117,7 @@ module tb_top_p;
       seen[name] = 1'b1;
       if (name == "md_passes_last") picture.md_passes_last = value.atohex();
       else if (name == "beats_max") picture.beats_max = value.atoi();
+      else if (name == $sformatf("ctu_qp_%0d", picture.model_qps.size())) picture.model_qps.push_back(value.atoi());
       for (int stage = 0; stage < 5; stage++) begin
         if (name == {env.stage_name(stage), "_last"}) picture.stage_last[stage] = value.atoi();
         if (name == {env.stage_name(stage), "_max"}) picture.stage_max[stage] = value.atoi();
@@ -126,50 +127,23 @@ module tb_top_p;
     if (!seen.exists("md_passes_last") || !seen.exists("recon_max") || !seen.exists("load_last")) begin
       fail($sformatf("%s lacks a figure", path));
     end
+    if (picture.model_qps.size() != picture.ctus) fail($sformatf("%s gives the QP of %0d CTUs", path,
+                                                                 picture.model_qps.size()));
   endfunction
 
-  function automatic void read_records(picture_c picture, string path);
+  function automatic void read_cus(picture_c picture, string path);
     int fd;
-    int count = 0;
-    record_t entry;
-    logic [3:0] kind;
-    int last;
-    logic [127:0] data;
+    model_cu_t cu;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       fail($sformatf("cannot open %s", path));
       return;
     end
-    picture.record_start = expected_records.size();
-    while ($fscanf(fd, "%h %d %h\n", kind, last, data) == 3) begin
-      entry.kind = kind;
-      entry.data = data;
-      entry.last = last[0];
-      entry.picture = picture.number;
-      expected_records.push_back(entry);
-      count++;
+    while ($fscanf(fd, "%d %d %d %d %d %d\n", cu.x, cu.y, cu.size, cu.kind, cu.mvx, cu.mvy) == 6) begin
+      picture.model_cus.push_back(cu);
     end
     $fclose(fd);
-    if (count != picture.records) fail($sformatf("%s holds %0d records, the plan says %0d", path, count, picture.records));
-  endfunction
-
-  function automatic void read_done(picture_c picture, string path);
-    int fd;
-    logic [63:0] word;
-    int count = 0;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s", path));
-      return;
-    end
-    picture.done_start = expected_done.size();
-    while ($fscanf(fd, "%h\n", word) == 1) begin
-      expected_done.push_back(word);
-      done_picture.push_back(picture.number);
-      count++;
-    end
-    $fclose(fd);
-    if (count != picture.ctus) fail($sformatf("%s holds %0d done records for %0d CTUs", path, count, picture.ctus));
+    if (picture.model_cus.size() == 0) fail($sformatf("%s lists no CU", path));
   endfunction
 
   function automatic void read_side(picture_c picture, string path);
@@ -254,10 +228,12 @@ module tb_top_p;
       picture.cmd = command_for(picture);
       picture.recon = new(picture.width, picture.height, picture.ten_bit);
       if (!picture.recon.read_file($sformatf("pic%0d_recon.yuv", i), 0)) fail("expected reconstruction missing");
-      read_records(picture, $sformatf("pic%0d_records.txt", i));
-      read_done(picture, $sformatf("pic%0d_done.hex", i));
+      env.track_picture(picture);
+      env.read_records(picture, $sformatf("pic%0d_records.txt", i));
+      env.read_done(picture, $sformatf("pic%0d_done.hex", i));
       read_side(picture, $sformatf("pic%0d_side.hex", i));
       read_summary(picture, $sformatf("pic%0d_summary.txt", i));
+      read_cus(picture, $sformatf("pic%0d_cus.txt", i));
       read_motion(picture, i);
       if (picture.ctus != jv_ctu_columns(picture.width) * jv_ctu_rows(picture.height)) begin
         fail($sformatf("picture %0d has %0d CTUs, expected %0d", i, picture.ctus,
@@ -287,111 +263,158 @@ module tb_top_p;
   endfunction
 
   // ---------------------------------------------------------------------------------------------
-  // Syntax-record checker: every record in order against the model
+  // Coding of each picture as the records show it: CUs of each kind, the QP of every CTU, and inter CUs whose
+  // luma footprint leaves the picture at the corner of a pan run
   // ---------------------------------------------------------------------------------------------
 
-  int record_position;
-  int record_mismatches;
-  longint unsigned records_checked;
-  int current_ctu;
+  string decide;
+  string corner;
+  bit corner_check;
+  longint unsigned vectors_decoded;
 
-  function automatic string record_text(logic [3:0] kind, logic [127:0] data, bit last);
-    return $sformatf("%s%s %032h", jv_se_type_name(int'(kind)), last ? " last" : "", data);
+  function automatic string kind_name(int kind);
+    case (kind)
+      CU_SKIP: return "skip";
+      CU_MERGE: return "merge";
+      CU_AMVP: return "AMVP";
+      default: return "intra";
+    endcase
   endfunction
 
-  function automatic int picture_end(int number);
-    return pictures[number].record_start + pictures[number].records;
-  endfunction
-
-  function automatic void check_record(jv_se_record_t got);
-    record_t want;
-    picture_c picture;
-    records_checked++;
-    if (record_position >= expected_records.size()) begin
-      fail($sformatf("unexpected record %s after the last expected one", record_text(got.kind, got.data, got.last)));
-      return;
-    end
-    want = expected_records[record_position];
-    picture = pictures[want.picture];
-
-    // Accept an abort's PIC_END anywhere in a picture that the scenario aborts
-    if (got.kind == `JV_SE_PIC_END && got.data[8] && picture.abortable) begin
-      int packets = int'(got.data[24:9]);
-      env.checks++;
-      if (int'(got.data[7:0]) != picture.index) fail($sformatf("abort PIC_END of picture %0d, expected %0d",
-                                                                got.data[7:0], picture.index));
-      if (packets != picture.packets_started && !(picture.in_packet && packets == picture.packets_started - 1)) begin
-        fail($sformatf("abort PIC_END counts %0d CTU packets, %0d were started", packets, picture.packets_started));
-      end
-      if (!got.last) fail("abort PIC_END without tlast");
-      picture.aborted = 1'b1;
-      picture.aborted_packets = packets;
-      $display("[%0d] picture %0d aborted after %0d CTU packets (%0d records)", env.cycle, picture.number, packets,
-               record_position - picture.record_start);
-      record_position = picture_end(picture.number);
-      return;
-    end
-
-    env.checks++;
-    if (got.kind !== want.kind || got.data !== want.data || got.last !== want.last) begin
-      record_mismatches++;
-      fail($sformatf("record %0d of picture %0d (CTU %0d) is %s, expected %s", record_position - picture.record_start,
-                     picture.number, current_ctu, record_text(got.kind, got.data, got.last),
-                     record_text(want.kind, want.data, want.last)));
-    end
-    if (want.kind == `JV_SE_CTU_START) begin
-      current_ctu = int'(want.data[15:0]);
-      picture.packets_started++;
-      picture.in_packet = 1'b1;
-    end
-    if (want.last) picture.in_packet = 1'b0;
-    record_position++;
+  // Count an inter CU whose footprint, widened by the 8-tap filter on a fractional component, crosses an edge
+  // of the run's corner, and separately one that crosses both
+  function automatic void note_footprint(picture_c picture, model_cu_t cu);
+    int left = cu.x + (cu.mvx >>> 2) - ((cu.mvx & 3) != 0 ? 3 : 0);
+    int right = cu.x + cu.size - 1 + (cu.mvx >>> 2) + ((cu.mvx & 3) != 0 ? 4 : 0);
+    int top = cu.y + (cu.mvy >>> 2) - ((cu.mvy & 3) != 0 ? 3 : 0);
+    int bottom = cu.y + cu.size - 1 + (cu.mvy >>> 2) + ((cu.mvy & 3) != 0 ? 4 : 0);
+    bit across;
+    bit down;
+    if (corner.len() != 2) return;
+    across = corner[1] == "r" ? right >= picture.width : left < 0;
+    down = corner[0] == "b" ? bottom >= picture.height : top < 0;
+    if (across || down) picture.corner_cus++;
+    if (across && down) picture.corner_both++;
   endfunction
 
   always @(posedge env.clk) begin
-    if (active && !checker_pause) begin
-      while (env.se.records.size() > 0) check_record(env.se.records.pop_front());
-    end
-  end
-
-  // ---------------------------------------------------------------------------------------------
-  // Done-record checker
-  // ---------------------------------------------------------------------------------------------
-
-  int done_seen;
-  int done_position;
-
-  function automatic void check_done(logic [`JV_DONE_DATA_W-1:0] got);
-    picture_c picture;
-    env.checks++;
-    if (done_position >= expected_done.size()) begin
-      fail($sformatf("unexpected done record %h", got));
-      return;
-    end
-    picture = pictures[done_picture[done_position]];
-    if (got[`JV_DONE_ABORT] && picture.abortable) begin
-      logic [`JV_DONE_DATA_W-1:0] want = jv_done_record(0, 0, 0, picture.index, 1'b0, 1'b1, 1'b0);
-      if (got !== want) fail($sformatf("abort done record %h, expected %h", got, want));
-      picture.done_aborted = 1'b1;
-      picture.done_before_abort = done_position - picture.done_start;
-      done_position = picture.done_start + picture.ctus;
-      return;
-    end
-    if (got !== expected_done[done_position]) begin
-      fail($sformatf("done record %0d of picture %0d is %h, expected %h", done_position - picture.done_start,
-                     picture.number, got, expected_done[done_position]));
-    end
-    done_position++;
-  endfunction
-
-  always @(posedge env.clk) begin
-    if (active && !checker_pause) begin
-      while (done_seen < env.flt.done_log.size()) begin
-        check_done(env.flt.done_log[done_seen].data);
-        done_seen++;
+    if (active) begin
+      while (env.checked_records.size() > 0) begin
+        note_record(pictures[env.checked_pictures.pop_front()], env.checked_records.pop_front());
       end
     end
   end
+
+  function automatic void note_record(picture_c picture, jv_se_record_t got);
+    case (got.kind)
+      `JV_SE_PIC_START: picture.start_cycle = got.cycle;
+      `JV_SE_PIC_END: picture.end_cycle = got.cycle;
+      `JV_SE_CTU_START: picture.qps.push_back(int'($signed(got.data[`JV_SE_CTU_QP])));
+      `JV_SE_CU: begin
+        int kind;
+        int x = 8 * int'(got.data[`JV_SE_CU_X0]);
+        int y = 8 * int'(got.data[`JV_SE_CU_Y0]);
+        int size = 1 << int'(got.data[`JV_SE_CU_LOG2]);
+        model_cu_t model;
+        if (!picture.coded_p || got.data[`JV_SE_CU_INTRA]) kind = CU_INTRA;
+        else if (got.data[`JV_SE_CU_SKIP]) kind = CU_SKIP;
+        else if (got.data[`JV_SE_CU_MERGE]) kind = CU_MERGE;
+        else kind = CU_AMVP;
+        picture.cu_kinds[kind]++;
+
+        // Take the vector of an inter CU from the model's entry of the same CU
+        if (picture.cus_seen >= picture.model_cus.size()) begin
+          fail($sformatf("picture %0d has more CUs than the model's %0d", picture.number, picture.model_cus.size()));
+        end else begin
+          model = picture.model_cus[picture.cus_seen];
+          if (model.x != x || model.y != y || model.size != size || model.kind != kind) begin
+            fail($sformatf("CU %0d of picture %0d is %s %0dx%0d at (%0d, %0d), the model codes %s %0dx%0d at (%0d, %0d)",
+                           picture.cus_seen, picture.number, kind_name(kind), size, size, x, y,
+                           kind_name(model.kind), model.size, model.size, model.x, model.y));
+          end else if (kind != CU_INTRA) begin
+            note_footprint(picture, model);
+          end
+        end
+
+        // The vector that a decoder derives from the record and the neighbors it holds must be the model's
+        if (kind != CU_INTRA) begin
+          if (env.decoded_vectors.size() == 0) begin
+            fail($sformatf("inter CU %0d of picture %0d was not decoded", picture.cus_seen, picture.number));
+          end else begin
+            jv_decoded_cu_t decoded = env.decoded_vectors.pop_front();
+            vectors_decoded++;
+            env.checks++;
+            if (picture.cus_seen < picture.model_cus.size() &&
+                (decoded.mvx != model.mvx || decoded.mvy != model.mvy)) begin
+              fail($sformatf("inter CU %0d of picture %0d at (%0d, %0d) decodes to vector (%0d, %0d) from its neighbors, the model's is (%0d, %0d)",
+                             picture.cus_seen, picture.number, x, y, decoded.mvx, decoded.mvy, model.mvx, model.mvy));
+            end
+          end
+        end
+        picture.cus_seen++;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Bits that the sink counted for the CTU packets of a picture
+  function automatic longint unsigned picture_bits_counted(picture_c picture);
+    longint unsigned total = 0;
+    foreach (env.se.ctu_log[i]) begin
+      if (env.se.ctu_log[i].index == picture.index && env.se.ctu_log[i].complete &&
+          env.se.ctu_log[i].first_cycle >= picture.start_cycle && env.se.ctu_log[i].last_cycle <= picture.end_cycle) begin
+        total += env.se.ctu_log[i].bits;
+      end
+    end
+    return total;
+  endfunction
+
+  // Print the CUs of each kind against the model's, the QP path and the bits of a complete picture
+  function automatic void report_coding(picture_c picture);
+    int model_kinds [4] = '{default: 0};
+    string path = "";
+    longint unsigned bits = picture_bits_counted(picture);
+    string coded_as = "I";
+    string budget_text = "";
+    if (picture.coded_p) coded_as = "P";
+    else if (picture.inter) coded_as = "P command run as I";
+    if (picture.rate_control) budget_text = $sformatf(" against a budget of %0d", picture.picture_bits);
+    foreach (picture.model_cus[i]) model_kinds[picture.model_cus[i].kind]++;
+    env.checks++;
+    $display("picture %0d (%s): CUs skip %0d, merge %0d, AMVP %0d, intra %0d (model %0d, %0d, %0d, %0d), %0d bits counted by the sink%s",
+             picture.number, coded_as, picture.cu_kinds[0],
+             picture.cu_kinds[1], picture.cu_kinds[2], picture.cu_kinds[3], model_kinds[0], model_kinds[1],
+             model_kinds[2], model_kinds[3], bits, budget_text);
+    foreach (model_kinds[kind]) begin
+      if (picture.cu_kinds[kind] != model_kinds[kind]) begin
+        fail($sformatf("picture %0d has %0d %s CUs, the model %0d", picture.number, picture.cu_kinds[kind],
+                       kind_name(kind), model_kinds[kind]));
+      end
+    end
+    if (picture.coded_p && picture.number > 0) begin
+      string before = pictures[picture.number - 1].coded_p ? "P" : "I";
+      $display("picture %0d (P): %0d bits, picture %0d (%s): %0d bits", picture.number, bits, picture.number - 1,
+               before, picture_bits_counted(pictures[picture.number - 1]));
+    end
+    foreach (picture.qps[i]) path = {path, $sformatf(" %0d", picture.qps[i])};
+    $display("picture %0d QP per CTU:%s", picture.number, path);
+    env.checks++;
+    if (picture.qps.size() != picture.model_qps.size()) begin
+      fail($sformatf("picture %0d has %0d CTU_START records, the model %0d", picture.number, picture.qps.size(),
+                     picture.model_qps.size()));
+    end else begin
+      foreach (picture.qps[i]) begin
+        if (picture.qps[i] != picture.model_qps[i]) begin
+          fail($sformatf("picture %0d CTU %0d takes QP %0d, the model %0d", picture.number, i, picture.qps[i],
+                         picture.model_qps[i]));
+        end
+      end
+    end
+    if (corner_check && picture.coded_p) begin
+      $display("picture %0d: %0d inter CUs read past an edge of the %s corner, %0d past both edges", picture.number,
+               picture.corner_cus, corner, picture.corner_both);
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------------------------
   // Motion words at the rings against the model: the 86 integer-motion words of every CTU as REFINE commits
@@ -739,7 +762,7 @@ module tb_top_p;
   always @(posedge env.clk) begin
     if (active && env.cycle != 0 && env.cycle % 20_000 == 0) begin
       $display("[%0d] progress: %0d of %0d records, %0d of %0d done records, %0d read and %0d write bursts, %0d reads in flight",
-               env.cycle, record_position, expected_records.size(), done_position, expected_done.size(),
+               env.cycle, env.record_position, env.expected_records.size(), env.done_position, env.expected_done.size(),
                env.read_bursts, env.write_bursts, env.reads_outstanding);
     end
   end
@@ -810,13 +833,44 @@ module tb_top_p;
                   picture.index);
   endtask
 
+  // Count picture starts since the last reset
+  int pic_starts;
+
+  always @(posedge env.clk) begin
+    if (!env.rst_n) pic_starts <= 0;
+    else if (active && pic_start) pic_starts <= pic_starts + 1;
+  end
+
+  // STATUS.FORCED_INTRA must say whether the last started picture was commanded P and carried out as I
+  task automatic check_forced_flag();
+    logic [31:0] value;
+    picture_c started = null;
+    if (pic_starts == 0) return;
+    read_reg(`JV_REG_STATUS, value);
+    for (int i = motion_first; i < pictures.size() && started == null; i++) begin
+      if (pictures[i].index == int'(value[15:8])) started = pictures[i];
+    end
+    env.checks++;
+    if (started == null) begin
+      fail($sformatf("STATUS names picture index %0d, which is not in the plan", value[15:8]));
+    end else begin
+      started.status_seen = 1'b1;
+      if (value[3] != (started.inter && !started.coded_p)) begin
+        fail($sformatf("STATUS.FORCED_INTRA is %0d while picture %0d (index %0d) runs, commanded %s and coded %s",
+                       value[3], started.number, started.index, started.inter ? "P" : "I",
+                       started.coded_p ? "P" : "I"));
+      end
+    end
+  endtask
+
   // Wait until the picture's records, done records and completion count are all in
   task automatic wait_picture(picture_c picture, int pictures_done);
     logic [31:0] count;
     env.section = $sformatf("picture %0d", picture.number);
     forever begin
       repeat (POLL_CYCLES) @(posedge env.clk);
-      if (record_position >= picture_end(picture.number) && done_position >= picture.done_start + picture.ctus) begin
+      check_forced_flag();
+      if (env.record_position >= env.picture_end(picture.number) && env.done_position >= picture.done_start + picture.ctus) begin
         read_reg(`JV_REG_PIC_DONE_COUNT, count);
         if (count >= pictures_done) break;
       end
@@ -906,6 +960,7 @@ module tb_top_p;
                     0, picture.ctus - 1);
     env.check_side(picture.cmd.side, picture.side, picture.number, picture.ctus, FILL, 0, picture.ctus - 1);
     env.report_packets(picture.index, picture.number, picture.beats_max, check_packet_time);
+    report_coding(picture);
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -977,17 +1032,17 @@ module tb_top_p;
     push_picture(first);
     push_picture(second);
     wait_picture(first, 1);
-    while (done_position < second.done_start + 1) @(posedge env.clk);
+    while (env.done_position < second.done_start + 1) @(posedge env.clk);
     while ((reference_reads == 0 || writes_in_flight == 0 || counts_lagging(second.index) == 0) &&
-           done_position < second.done_start + second.ctus - 1) begin
+           env.done_position < second.done_start + second.ctus - 1) begin
       @(posedge env.clk);
     end
     env.section = "abort";
     lagging = counts_lagging(second.index);
     counted = counts_sent.exists(second.index) ? counts_sent[second.index] : 0;
     $display("[%0d] abort with %0d reference reads and %0d write bursts in flight, %0d bit counts outstanding, %0d done records and %0d records in",
-             env.cycle, reference_reads, writes_in_flight, lagging, done_position - second.done_start,
-             record_position - second.record_start);
+             env.cycle, reference_reads, writes_in_flight, lagging, env.done_position - second.done_start,
+             env.record_position - second.record_start);
     env.checks += 3;
     if (reference_reads == 0) fail("no reference read in flight at the abort, the picture is too small");
     if (writes_in_flight == 0) fail("no write burst in flight at the abort, the picture is too small");
@@ -1032,38 +1087,24 @@ module tb_top_p;
     push_picture(first);
     push_picture(second);
     wait_picture(first, 1);
-    while (done_position < second.done_start + 1) @(posedge env.clk);
-    while ((reference_reads == 0 || writes_in_flight == 0) && done_position < second.done_start + second.ctus - 1) begin
+    while (env.done_position < second.done_start + 1) @(posedge env.clk);
+    while ((reference_reads == 0 || writes_in_flight == 0) && env.done_position < second.done_start + second.ctus - 1) begin
       @(posedge env.clk);
     end
     env.section = "reset";
     $display("[%0d] reset with %0d reference reads and %0d write bursts in flight, %0d done records and %0d records in",
-             env.cycle, reference_reads, writes_in_flight, done_position - second.done_start,
-             record_position - second.record_start);
+             env.cycle, reference_reads, writes_in_flight, env.done_position - second.done_start,
+             env.record_position - second.record_start);
     env.checks += 2;
     if (reference_reads == 0) fail("no reference read in flight at the reset, the picture is too small");
     if (writes_in_flight == 0) fail("no write burst in flight at the reset, the picture is too small");
-    @(negedge env.clk);
-    checker_pause = 1'b1;
-    while (env.se.records.size() > 0) check_record(env.se.records.pop_front());
-    while (done_seen < env.flt.done_log.size()) begin
-      check_done(env.flt.done_log[done_seen].data);
-      done_seen++;
-    end
+    env.drain_checkers();
     second.interrupted = 1'b1;
     motion_first = third.number;
     read_first = third.number;
-    env.assert_reset();
-    repeat (RESET_CYCLES) @(posedge env.clk);
 
     // Resume the checkers at the next picture, then access APB in the first cycle after reset
-    env.se.records.delete();
-    done_seen = env.flt.done_log.size();
-    record_position = third.record_start;
-    done_position = third.done_start;
-    env.release_reset();
-    checker_pause = 1'b0;
-    env.apb_immediate();
+    env.reset_and_resume(third);
     expect_reg("ID in the first cycle after reset", `JV_REG_ID, `JV_ID_VALUE);
     expect_reg("STATUS after reset", `JV_REG_STATUS, 32'h0);
     expect_reg("PIC_DONE_COUNT after reset", `JV_REG_PIC_DONE_COUNT, 32'h0);
@@ -1098,9 +1139,9 @@ module tb_top_p;
     write_low = second.cmd.side + 128;
     env.mem.add_error_range(read_low, read_high, JV_RESP_SLVERR, 1'b1, 1'b0);
     env.mem.add_error_range(write_low, write_low + 127, JV_RESP_DECERR, 1'b0, 1'b1);
-    flagged = expected_done[second.done_start + 1];
+    flagged = env.expected_done[second.done_start + 1];
     flagged[`JV_DONE_ERROR] = 1'b1;
-    expected_done[second.done_start + 1] = flagged;
+    env.expected_done[second.done_start + 1] = flagged;
     $display("errors: reads of %h..%h answer SLVERR, writes of %h..%h DECERR", read_low, read_high, write_low,
              write_low + 127);
     run_normal_with(5'b00011);
@@ -1123,13 +1164,6 @@ module tb_top_p;
 
   // Report every row of the P picture being encoded ahead of the reference rows, which the filter engine holds
   // back, so that the reference reads must wait for the reference's own reports
-  int pic_starts;
-
-  always @(posedge env.clk) begin
-    if (!env.rst_n) pic_starts <= 0;
-    else if (active && pic_start) pic_starts <= pic_starts + 1;
-  end
-
   task automatic report_current_first();
     picture_c second = pictures[1];
     int rows_of = jv_ctu_rows(second.height);
@@ -1153,12 +1187,8 @@ module tb_top_p;
   task automatic main();
     longint unsigned limit;
     active = 1'b1;
-    record_position = 0;
-    record_mismatches = 0;
-    records_checked = 0;
-    done_seen = 0;
-    done_position = 0;
-    current_ctu = 0;
+    env.picture_checks_on = 1'b1;
+    env.keep_checked = 1'b1;
     width = jv_plusarg_int("width", 128);
     height = jv_plusarg_int("height", 64);
     ten_bit = jv_plusarg_int("bitdepth", 8) == 10;
@@ -1167,6 +1197,10 @@ module tb_top_p;
     check_packet_time = jv_plusarg_int("check_packet_time", 0) != 0;
     check_period = jv_plusarg_int("check_period", 0) != 0;
     scenario = jv_plusarg_string("scenario", "normal");
+    decide = jv_plusarg_string("decide", "full");
+    corner = jv_plusarg_string("corner", "");
+    corner_check = jv_plusarg_int("corner_check", 0) != 0;
+    vectors_decoded = 0;
     period_worst = 0;
     period_ctus = 0;
     grant_wait_worst = 0;
@@ -1176,7 +1210,6 @@ module tb_top_p;
     imv_mismatches = 0;
     fmv_mismatches = 0;
     vectors_seen = 0;
-    checker_pause = 1'b0;
     motion_first = 0;
     read_first = 0;
     clean_vectors = 0;
@@ -1187,13 +1220,17 @@ module tb_top_p;
     rows = jv_ctu_rows(height);
     read_plan();
     env.check_recon_invariants(width, height);
-    foreach (pictures[i]) env.expect_recon(pictures[i].recon);
+    foreach (pictures[i]) begin
+      env.expect_recon(pictures[i].recon, pictures[i].coded_p && pictures[i].refresh, pictures[i].coded_p);
+    end
 
     // Size the cycle limit: ten stage times per CTU and pipeline depth, plus any sink stall
     limit = 100_000 + longint'(jv_plusarg_int("se_stall_len", 10000));
     foreach (pictures[i]) limit += longint'(pictures[i].ctus + 6) * 30_000;
-    $display("tb_top_p: scenario %s, %0dx%0d, %0d bits, QP %0d, %0d pictures, budget %0d, cycle limit %0d",
-             scenario, width, height, ten_bit ? 10 : 8, slice_qp, pictures.size(), budget, limit);
+    $display("tb_top_p: scenario %s, %0dx%0d, %0d bits, QP %0d, %0d pictures, budget %0d, %s decisions, cycle limit %0d",
+             scenario, width, height, ten_bit ? 10 : 8, slice_qp, pictures.size(), budget, decide, limit);
+    if (decide != "full" && decide != "intra") fail($sformatf("no decide hook %s", decide));
+    if (corner_check && corner.len() != 2) fail("a corner check needs +corner=");
     env.watchdog.set_limit(limit);
     env.power_up();
 
@@ -1222,8 +1259,8 @@ module tb_top_p;
 
     repeat (10) @(posedge env.clk);
     env.section = "end";
-    if (record_position != expected_records.size()) begin
-      fail($sformatf("%0d of %0d expected records arrived", record_position, expected_records.size()));
+    if (env.record_position != env.expected_records.size()) begin
+      fail($sformatf("%0d of %0d expected records arrived", env.record_position, env.expected_records.size()));
     end
     env.mem.print_counts();
     begin
@@ -1247,6 +1284,31 @@ module tb_top_p;
           (imv_ctus_checked != ctus || fmv_ctus_checked != ctus)) begin
         fail($sformatf("motion words of %0d and %0d CTUs compared, the plan has %0d", imv_ctus_checked,
                        fmv_ctus_checked, ctus));
+      end
+    end
+
+    $display("motion neighbors: %0d inter CUs decoded from %0d available neighbor positions, %0d vectors compared with the model",
+             env.motion_cus, env.motion_neighbors, vectors_decoded);
+
+    // A pan run decided by the full model must code inter CUs that read past its corner
+    if (corner_check) begin
+      int corner_total = 0;
+      int both_total = 0;
+      foreach (pictures[i]) begin
+        corner_total += pictures[i].corner_cus;
+        both_total += pictures[i].corner_both;
+      end
+      $display("corner %s: %0d coded inter CUs read past an edge of the corner, %0d past both edges (%s decisions)",
+               corner, corner_total, both_total, decide);
+      env.checks++;
+      if (decide == "full" && corner_total == 0) fail($sformatf("no coded inter CU reads past the %s corner", corner));
+    end
+
+    // Every picture after the first must have been seen in STATUS while it was the last started one
+    if (scenario == "geometry") begin
+      foreach (pictures[i]) begin
+        env.checks++;
+        if (!pictures[i].status_seen) fail($sformatf("STATUS never named picture %0d", i));
       end
     end
 
@@ -1303,8 +1365,8 @@ module tb_top_p;
       if (period_worst > PERIOD_LIMIT) fail($sformatf("a CTU took %0d cycles after the one before, above %0d",
                                                      period_worst, PERIOD_LIMIT));
     end
-    $display("checks: %0d, records compared %0d (%0d mismatched), cycles %0d", env.checks, records_checked,
-             record_mismatches, env.cycle);
+    $display("checks: %0d, records compared %0d (%0d mismatched), cycles %0d", env.checks, env.records_checked,
+             env.record_mismatches, env.cycle);
     env.finish();
   endtask
 
