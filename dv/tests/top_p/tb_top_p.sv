@@ -392,9 +392,9 @@ module tb_top_p;
       end
     end
     if (picture.coded_p && picture.number > 0) begin
-      string before = pictures[picture.number - 1].coded_p ? "P" : "I";
+      string previous = pictures[picture.number - 1].coded_p ? "P" : "I";
       $display("picture %0d (P): %0d bits, picture %0d (%s): %0d bits", picture.number, bits, picture.number - 1,
-               before, picture_bits_counted(pictures[picture.number - 1]));
+               previous, picture_bits_counted(pictures[picture.number - 1]));
     end
     foreach (picture.qps[i]) path = {path, $sformatf(" %0d", picture.qps[i])};
     $display("picture %0d QP per CTU:%s", picture.number, path);
