@@ -69,7 +69,20 @@ checks that every top-level test needs:
 * ``irq`` equal to ``IRQ_STATUS`` under the enables at every read of ``IRQ_STATUS``, and falling only after a
   write of ``IRQ_STATUS`` or ``IRQ_ENABLE`` or a reset;
 * the busy count of every stage at most 3,000 cycles on every CTU;
-* the RECON invariants below, once a test gives the expected reconstruction of its pictures.
+* the RECON invariants below, once a test gives the expected reconstruction of its pictures;
+* the record and done checkers of the picture tests, once a test adds its pictures;
+* the vector of every inter CU, decoded from its CU record and the motion neighbors that a decoder holds.
+
+The record and done checkers compare every syntax record and every done record, in order, with the model's
+files of each picture. A test adds each picture of its plan with ``env.track_picture()`` (a
+``jv_picture_track`` of the package, which the test's own picture class extends) and reads its expected files
+with ``env.read_records()`` and ``env.read_done()``, then sets ``env.picture_checks_on``. A picture marked
+``abortable`` may end with an abort PIC_END and an abort done record anywhere. After 50 differing records the
+run stops, because a picture whose record count differs would otherwise wait for the watchdog. For a reset in
+mid-picture, ``env.drain_checkers()`` checks what has arrived and holds the checkers, and
+``env.reset_and_resume(next)`` pulses the reset, drops what the design sent meanwhile, resumes the checkers at
+the picture ``next`` and places an APB access in the first cycle after the reset. With ``env.keep_checked`` set
+the checked records are also queued, with their picture, for the test to inspect.
 
 A test calls the environment by hierarchical name (``env.power_up()``, ``env.apb_do(...)``, ``env.mem``). Every
 register access goes through the environment's one APB process, because Verilator copies a model task into each
@@ -586,10 +599,18 @@ checks on:
    * - Every prediction uses only samples that a decoder holds at that point in z-order
      - The TU jobs that ``jv_rec_pred`` issues, with the availability of each 4-sample unit of the left and
        above neighbors and of the corner
-     - The testbench keeps the 4x4 units of each component that RECON has reconstructed in the picture. A unit
-       marked available must be inside the picture and reconstructed, and a unit inside the picture and
-       reconstructed must be marked available, because constrained intra prediction is off in I pictures.
-       Writes of the issue cycle count as reconstructed, because the neighbor store forwards them
+     - The testbench keeps the 4x4 units of each component that RECON has reconstructed in the picture, and
+       whether each came from an intra or an inter TU. For an intra TU, a unit marked available must be inside
+       the picture and reconstructed, and a unit inside the picture and reconstructed must be marked available.
+       With constrained intra prediction (a P picture with refresh on) the unit must also be intra. Writes of
+       the issue cycle count as reconstructed, because the neighbor store forwards them. An inter TU is
+       predicted from the reference, so only its kind is kept, and an inter TU in a picture coded as I fails
+   * - The same for the motion neighbors of inter CUs
+     - Every CU record on ``m_se_*``, in decoding order
+     - The testbench decodes the vector of each inter CU from its merge index, or its predictor flag and
+       MVD, and the merge and AMVP candidates of the neighbors A1, B1, B0, A0 and B2 that a decoder holds at
+       that point: inside the picture, decoded earlier in z-order and inter (H.265 clauses 6.4.1, 6.4.2 and
+       8.5.3.2). ``top_p`` compares each decoded vector with the model's vector of that CU
    * - Each chosen TU reconstructs exactly to ``clip(pred + inverse(dequant(quant(forward(residual)))))``
      - Every beat that RECON writes into its neighbor store, which is the TU's final reconstruction
      - Every sample against the model's reconstruction of the picture, which the model computes per TU by that
@@ -686,7 +707,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
    * - Registers, queue, reset, abort
      - ``top_regs``: 12 runs
      - Reset values, access types, unmapped offsets, partial strobes, command checks at each boundary, queue full, pushes in the cycle of a pop, reset in traffic and an access in the first cycle after reset, abort with reads outstanding and the sink stalled, the PIC_START and abort PIC_END records, bit-count errors
-     - passed
+     - passed. Since the environment gained the shared checkers only ``regs_s1`` was run, and it passed
    * - Intra preselection
      - ``ipre``: 15 runs
      - Every candidate word against the model, edges and partial CTUs, abort and reset, busy cycles against the schedule
@@ -723,14 +744,25 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        the model as RECON writes it, and every stage's busy count against 3,000 and the schedule table. Rate
        control on, with the QP moving at every CTU from the fourth on (a run of two pictures at 10 bits is in
        ``long_runs``)
-     - passed
+     - passed before the record and done checkers moved into the environment. Since then ``abort_8b_q22`` and
+       ``testsrc2_8b_q22`` were run and passed, and the others were not run again. ``long_runs`` passed
    * - Top-level P pictures
-     - ``top_p``: 19 runs; ``long_runs``: 4 runs outside ``make test``, 3 of them known failing
+     - ``top_p``: 24 runs, 5 of them known failing; ``long_runs``: 5 runs outside ``make test``, 3 of them known
+       failing
      - ``jv_frame`` on an I picture followed by P pictures, each on the reconstruction of the picture before it,
        at 8 and 10 bits: records, reconstruction, side data, done records, MD_PASSES and the completion registers
-       against the model's encoder, which codes the P pictures with every CTU decided from its intra candidates
-       as ``jv_md`` does, and every CTU's 86 integer-motion words (as REFINE commits its slot) and 85
-       fractional-motion words (as ``jv_fme`` writes its store) against the encoder's motion search. Panning whose vectors
+       against the model's encoder. ``+decide=intra`` has the model decide every CTU of a P picture from its
+       intra candidates, as ``jv_md`` does today, and the 19 runs that pass set it. ``+decide=full``, the
+       default, lets the model decide every candidate, and the full-decision twins of the four pan runs and of
+       the scrolling run are known failures until ``jv_md`` decides inter candidates. Every run prints, per
+       picture, its skip, merge, AMVP and intra CUs from the CU records against the model's, its CTU QPs against
+       the model's, and the bits that the sink counted beside those of the picture before it. The pan runs count
+       the coded inter CUs whose luma footprint, 3 samples left and 4 right (or above and below) wider on a
+       fractional component for the 8-tap filter, leaves the picture across an edge of the run's corner, and
+       those that leave across both, and with full decisions fail when the first count is zero. STATUS is read
+       at every poll, and FORCED_INTRA must match the picture that STATUS names. The run also compares every
+       CTU's 86 integer-motion words (as REFINE commits its slot) and 85 fractional-motion words (as ``jv_fme``
+       writes its store) with the encoder's motion search. Panning whose vectors
        leave the picture at each corner, scrolling, noise, a 56-line last row, AXI stress, late reference rows,
        and an abort of a P picture followed by a P command that runs as an I picture. The bytes read on ID 0
        equal the model's fetch plan and stay under 2.6 times the reference, and every reference read must lie
@@ -753,15 +785,20 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        shared build, so they also watch ``top_intra`` and ``top_regs``.
        ``long_runs`` holds runs at 576 cycles and at the default read latency that check the CTU period once the
        pipeline is full against 3,137 cycles, the CTU time of 4K60 at 384 MHz
-     - passed, 3 long runs known failing (README)
+     - passed before the checks of this revision were added. Since then ``geometry_8b_q30`` and
+       ``pan_tl_10b_q22`` were run and passed, ``pan_br_full_8b_q22`` failed as known, and the others were not
+       run again. ``long_runs``: 3 known failing (README), not run on this revision;
+       ``rc_p_512x320_8b_q30`` has not completed a simulation (README)
    * - CTU period
-     - ``period``: 1 run; ``long_runs``: 3 runs outside ``make test``
+     - ``period``: 2 runs, 1 of them known failing (the full-decision twin of a P run); ``long_runs``: 3 runs
+       outside ``make test``
      - ``jv_frame`` on the P-picture testbench and its model checks, an I picture of ten CTUs a row, and in
        ``long_runs`` P pictures at 576 cycles and at the default read latency. From the sixth CTU of each picture
        on, the interval between two
        CTUs accepted at each stage boundary (SEARCH, REFINE, DECIDE and RECON) must stay within 3,137 cycles,
        the CTU time of 4K60 at 384 MHz, and so must the mean interval of the done records
-     - passed
+     - ``intra_640_8b_q30`` passed before the checks of this revision were added and was not run again;
+       ``long_runs`` passed
    * - Reference window
      - ``refc``: 14 runs
      - Every window read of the four ports and of DECIDE's second lane against the model, requested bytes against
@@ -789,12 +826,16 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        stall mid-row and a 48-line last row
      - passed; ``long_runs`` passed by hand
    * - Stream build
-     - ``top_stream``: 8 runs, 1 more in ``long_runs``
+     - ``top_stream``: 10 runs, 1 more in ``long_runs``
      - Every output of ``jv_stream`` against the model on I and P pictures, and the review cases at the top
        level: the row latency of every row on the 4K60 line timing with a 48-line last row, a back-to-back
-       source, a 2,000-cycle row-end stall, blanking, and 10,000-cycle sink stalls mid-row
-     - passed, except ``uhd_timing_p_10b_q30`` (known failing, a jv_fme schedule figure); ``long_runs`` passed by
-       hand before the eight-bank window
+       source, a 2,000-cycle row-end stall, blanking, and 10,000-cycle sink stalls mid-row. A size change and
+       then a bit-depth change between pictures that follow each other on the stream, each P command carried
+       out as I with FORCED_INTRA, and the geometry that ``jv_stream_src`` samples with each picture's first beat
+       against the picture's own command. A full-decision twin of the P run is a known failure
+     - passed, except ``uhd_timing_p_10b_q30`` (known failing, a jv_fme schedule figure), before the checks of
+       this revision were added. Since then ``geometry_8b_q30`` was run and passed, and the others were not run
+       again. ``long_runs`` passed by hand before the eight-bank window
    * - Reference progress
      - ``top_p``: runs ``late_rows_10b_q22_three``, ``ref_first_8b_q30`` and ``abort_8b_q30``
      - Review case: a filter-engine model that follows every row report with one for the next picture index,
@@ -807,7 +848,10 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - ``QP_n`` of every CTU against the model under two bit-count latencies, a late count that makes CTUs wait,
        both QP limits at 8 and 10 bits, QP moving at every CTU, abort with counts returning late, stray counts,
        rate control off, budgets under 32 bits, 1080p and 2160p grids. The review case also runs at the top
-       level in ``top_intra/rc_on_8b_q30``, ``top_p/refresh_rc_8b_q30`` and ``top_p/abort_lag_rc_10b_q30``
+       level in ``top_intra/rc_on_8b_q30``, ``top_p/refresh_rc_8b_q30`` and ``top_p/abort_lag_rc_10b_q30``. In
+       ``top_p/long_runs``, ``rc_p_512x320_8b_q30`` runs rate control over an I picture and three P pictures of
+       40 CTUs, long enough for the lagging counts to act, and prints each picture's bits against its budget and
+       the QP of every CTU against the model
      - passed, 1 known failing (README)
    * - Mode decision budget
      - ``md`` runs at budget 1,872
