@@ -786,7 +786,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        ``long_runs`` holds runs at 576 cycles and at the default read latency that check the CTU period once the
        pipeline is full against 3,137 cycles, the CTU time of 4K60 at 384 MHz
      - passed before the checks of this revision were added. Since then ``geometry_8b_q30``,
-       ``pan_tl_10b_q22`` and ``reset_10b_q37`` were run and passed, ``pan_br_full_8b_q22`` failed as known, and the others were not
+       ``pan_tl_10b_q22``, ``reset_10b_q37`` and ``refresh_rc_8b_q30`` were run and passed, ``pan_br_full_8b_q22`` failed as known, and the others were not
        run again. ``long_runs``: 3 known failing (README), not run on this revision;
        ``rc_p_512x320_8b_q30`` has not completed a simulation (README)
    * - CTU period
@@ -834,8 +834,8 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        out as I with FORCED_INTRA, and the geometry that ``jv_stream_src`` samples with each picture's first beat
        against the picture's own command. A full-decision twin of the P run is a known failure
      - passed, except ``uhd_timing_p_10b_q30`` (known failing, a jv_fme schedule figure), before the checks of
-       this revision were added. Since then ``geometry_8b_q30`` was run and passed,
-       ``p_flow_full_8b_q30`` failed as known, and the others were not run again. ``long_runs`` passed by hand before the eight-bank window
+       this revision were added. Since then ``geometry_8b_q30`` and ``p_flow_8b_q30`` were
+       run and passed, ``p_flow_full_8b_q30`` failed as known, and the others were not run again. ``long_runs`` passed by hand before the eight-bank window
    * - Reference progress
      - ``top_p``: runs ``late_rows_10b_q22_three``, ``ref_first_8b_q30`` and ``abort_8b_q30``
      - Review case: a filter-engine model that follows every row report with one for the next picture index,
