@@ -798,7 +798,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        CTUs accepted at each stage boundary (SEARCH, REFINE, DECIDE and RECON) must stay within 3,137 cycles,
        the CTU time of 4K60 at 384 MHz, and so must the mean interval of the done records
      - ``intra_640_8b_q30`` passed before the checks of this revision were added and was not run again;
-       ``long_runs`` passed
+       ``pan_full_640_8b_q30`` failed as known; ``long_runs`` passed
    * - Reference window
      - ``refc``: 14 runs
      - Every window read of the four ports and of DECIDE's second lane against the model, requested bytes against
