@@ -88,6 +88,18 @@ module jv_fme_eval (
   reg [3*3-1:0] set_cool_reg;
   reg [3*RECORD_W-1:0] record_reg;
 
+  function [RECORD_W-1:0] set_record;
+    input [3*RECORD_W-1:0] records;
+    input [1:0] set;
+    begin
+      case (set)
+        2'd0: set_record = records[0+:RECORD_W];
+        2'd1: set_record = records[RECORD_W+:RECORD_W];
+        default: set_record = records[2*RECORD_W+:RECORD_W];
+      endcase
+    end
+  endfunction
+
   // Loaded units waiting for their half pass, oldest first
   reg [1:0] loaded_count_reg;
   reg [3*2-1:0] loaded_set_reg;
@@ -149,7 +161,7 @@ module jv_fme_eval (
 
   // Take a single-visit unit into a free set once its source group is copied
   wire loader_take = !loader_active_reg && head_load && set_free != 3'd0 && groups_ready > {1'b0, unit_group};
-  wire [RECORD_W-1:0] loader_record = record_reg[RECORD_W*loader_set_reg+:RECORD_W];
+  wire [RECORD_W-1:0] loader_record = set_record(record_reg, loader_set_reg);
   wire loader_eight = loader_record[1:0] == KIND_8;
   wire unused_record = &{1'b0, loader_record[100:2], group_reg[3:2]};
   wire loader_stall = loader_first_reg && (source_write || multi_group_re);
@@ -192,8 +204,8 @@ module jv_fme_eval (
   wire take_multi = decision && !start_quarter && !start_half && drained && head_multi && set_free == 3'b111;
   wire [1:0] pending_push = pending_count_reg - (start_quarter ? 2'd1 : 2'd0);
   wire finish_quarter = !multi_reg && state_reg == STATE_STEP && quarter_reg && step_reg == last_step;
-  wire [RECORD_W-1:0] half_record = record_reg[RECORD_W*loaded_set_reg[0+:2]+:RECORD_W];
-  wire [RECORD_W-1:0] quarter_record = record_reg[RECORD_W*pending_set_reg[0+:2]+:RECORD_W];
+  wire [RECORD_W-1:0] half_record = set_record(record_reg, loaded_set_reg[0+:2]);
+  wire [RECORD_W-1:0] quarter_record = set_record(record_reg, pending_set_reg[0+:2]);
 
   // Offsets of the eight neighbors in order O
   function [5:0] neighbor;
@@ -451,9 +463,12 @@ module jv_fme_eval (
   end
 
   // Unit of the pass
+  integer set_index;
   always @(posedge clk) begin
-    if (loader_take) begin
-      record_reg[RECORD_W*free_set+:RECORD_W] <= {unit_base, unit_group, unit_pu, unit_x, unit_vy, unit_vx, unit_lanes, unit_kind};
+    for (set_index = 0; set_index < 3; set_index = set_index + 1) begin
+      if (loader_take && free_set == set_index[1:0]) begin
+        record_reg[RECORD_W*set_index+:RECORD_W] <= {unit_base, unit_group, unit_pu, unit_x, unit_vy, unit_vx, unit_lanes, unit_kind};
+      end
     end
     if (start_half || (start_quarter && !pending_marker_reg[0])) begin
       {base_reg, group_reg, pu_reg, x_reg, vy_reg, vx_reg, lanes_reg, kind_reg} <=
@@ -522,43 +537,62 @@ module jv_fme_eval (
   end
 
   wire unused_load = fill_load[3];
+
+  // Pick the 16 samples of the visit's group from every footprint row, for the left and the right lanes
+  reg [8*240-1:0] visit_rows;
+  integer row;
+  always @(*) begin
+    for (row = 0; row < 8; row = row + 1) begin
+      case (fill_gx)
+        2'd0: visit_rows[240*row+:240] = buf_data[720*row+:240];
+        2'd1: visit_rows[240*row+:240] = buf_data[720*row+160+:240];
+        2'd2: visit_rows[240*row+:240] = buf_data[720*row+320+:240];
+        default: visit_rows[240*row+:240] = buf_data[720*row+480+:240];
+      endcase
+    end
+  end
+
+  // Write each tile row from its own bank, so that every select below is constant
   genvar t;
+  genvar r;
   generate
     for (t = 0; t < 12; t = t + 1) begin : g_tile
       localparam integer TILE_SET = t / 4;
       localparam integer TILE_LANE = t % 4;
-      reg [2559:0] tile_reg;
-      integer bank;
+      wire tile_fill = fill_valid && fill_set == TILE_SET[1:0];
 
-      always @(posedge clk) begin
-        if (fill_valid && fill_set == TILE_SET[1:0]) begin
-          for (bank = 0; bank < 8; bank = bank + 1) begin
-            if (fill_eight) begin
-              if (fill_load[2:1] == TILE_LANE[1:0]) begin
-                tile_reg[160*(8*fill_load[0]+bank)+:160] <= buf_data[720*bank+:160];
-              end
-            end else if (TILE_LANE < 2) begin
-              if (8 * fill_load[1:0] + bank < 16) begin
-                tile_reg[160*(8*fill_load[1:0]+bank)+:160]
-                    <= buf_data[720*bank+160*fill_gx+80*TILE_LANE[0]+:160];
-              end
-            end else if (8 * fill_load[1:0] + bank >= 8) begin
-              tile_reg[160*(8*fill_load[1:0]+bank-8)+:160]
-                  <= buf_data[720*bank+160*fill_gx+80*TILE_LANE[0]+:160];
-            end
+      for (r = 0; r < 16; r = r + 1) begin : g_row
+        localparam integer BANK = r % 8;
+        localparam integer EIGHT_LOAD = 2 * TILE_LANE + r / 8;
+        localparam integer VISIT_LOAD = (TILE_LANE < 2) ? r / 8 : r / 8 + 1;
+        reg [159:0] row_reg;
+        wire eight_write = fill_eight && fill_load[2:0] == EIGHT_LOAD[2:0];
+        wire visit_write = !fill_eight && fill_load[1:0] == VISIT_LOAD[1:0];
+
+        always @(posedge clk) begin
+          if (tile_fill && eight_write) begin
+            row_reg <= buf_data[720*BANK+:160];
+          end else if (tile_fill && visit_write) begin
+            row_reg <= visit_rows[240*BANK+80*(TILE_LANE%2)+:160];
           end
         end
-      end
 
-      assign tiles[2560*t+:2560] = tile_reg;
+        assign tiles[2560*t+160*r+:160] = row_reg;
+      end
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (fill_source) begin
-      source_reg[2560*fill_source_set+:2560] <= group_data;
+  // Keep the source of each set
+  genvar source_set;
+  generate
+    for (source_set = 0; source_set < 3; source_set = source_set + 1) begin : g_source
+      always @(posedge clk) begin
+        if (fill_source && fill_source_set == source_set) begin
+          source_reg[2560*source_set+:2560] <= group_data;
+        end
+      end
     end
-  end
+  endgenerate
 
   // Lanes: interpolation, then SATD against the source of the visit
   reg [11:0] set_pipe;
@@ -572,10 +606,27 @@ module jv_fme_eval (
     for (g = 0; g < 4; g = g + 1) begin : g_lane
       wire [  5:0] delta = lane_delta[6*g+:6];
       wire [639:0] pred;
+      reg  [2559:0] tile;
+      reg  [ 639:0] source;
+
+      // Select the set of the issue and, twelve cycles later, its source
+      always @(*) begin
+        case (issue_set)
+          2'd0: tile = tiles[2560*g+:2560];
+          2'd1: tile = tiles[2560*(4+g)+:2560];
+          default: tile = tiles[2560*(8+g)+:2560];
+        endcase
+        case (set_pipe[11:10])
+          2'd0: source = source_reg[640*g+:640];
+          2'd1: source = source_reg[2560+640*g+:640];
+          default: source = source_reg[5120+640*g+:640];
+        endcase
+      end
+
       jv_fme_interp u_interp (
           .clk     (clk),
           .ten_bit (ten_bit),
-          .tile    (tiles[2560*(4*issue_set+g)+:2560]),
+          .tile    (tile),
           .offset_x(!delta[2]),
           .offset_y(!delta[5]),
           .frac_x  (delta[1:0]),
@@ -584,7 +635,7 @@ module jv_fme_eval (
       );
       jv_fme_satd u_satd (
           .clk   (clk),
-          .source(source_reg[2560*set_pipe[11:10]+640*g+:640]),
+          .source(source),
           .pred  (pred),
           .satd  (satd[21*g+:21])
       );

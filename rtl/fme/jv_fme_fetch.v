@@ -281,6 +281,18 @@ module jv_fme_fetch (
     pend_keep1  <= pend_keep0;
   end
 
+  function [2*ROW_W-1:0] lane_word;
+    input [3*2*ROW_W-1:0] data;
+    input [1:0] lane_index;
+    begin
+      case (lane_index)
+        2'd0: lane_word = data[0+:2*ROW_W];
+        2'd1: lane_word = data[2*ROW_W+:2*ROW_W];
+        default: lane_word = data[4*ROW_W+:2*ROW_W];
+      endcase
+    end
+  endfunction
+
   // Take the lanes' rows two cycles after the read and write them one cycle later, as the row shifts did
   reg [4*ROW_W-1:0] take_reg;
   reg [5:0] take_row_reg;
@@ -292,8 +304,7 @@ module jv_fme_fetch (
   reg [3:0] fine_keep_reg;
 
   always @(posedge clk) begin
-    take_reg       <= {lane_rd_data[{30'd0, pend_lane1[3:2]}*2*ROW_W+:2*ROW_W],
-                       lane_rd_data[{30'd0, pend_lane1[1:0]}*2*ROW_W+:2*ROW_W]};
+    take_reg       <= {lane_word(lane_rd_data, pend_lane1[3:2]), lane_word(lane_rd_data, pend_lane1[1:0])};
     take_row_reg   <= pend_row1;
     take_block_reg <= pend_block1;
     take_keep_reg  <= pend_keep1;

@@ -149,14 +149,14 @@ module jv_fme_seq (
   assign imv_rd_pu   = load_pu;
 
   // Vectors by PU index, and the predictor
-  reg [85*17-1:0] vector_reg;
+  reg [16:0] vector_mem[0:`JV_PU_COUNT-1];
   reg [15:0] c2_reg;
   always @(posedge clk) begin
     if (load_pend[1]) begin
       if (load_pu1 == 7'd85) begin
         c2_reg <= imv_rd_data[16:1];
       end else begin
-        vector_reg[17*load_pu1+:17] <= imv_rd_data[16:0];
+        vector_mem[load_pu1] <= imv_rd_data[16:0];
       end
     end
   end
@@ -242,12 +242,12 @@ module jv_fme_seq (
     lane_y  = 24'd0;
     for (k = 0; k < 4; k = k + 1) begin
       if (kind_reg == KIND_8) begin
-        word = vector_reg[17*(pu+k[6:0])+:17];
+        word = vector_mem[pu+k[6:0]];
         lanes[k] = word[0] && {1'b0, group_x, k[0], 3'd0} < width && {1'b0, group_y, k[1], 3'd0} < height;
         lane_x[6*k+:6] = {group_x, k[0], 3'd0};
         lane_y[6*k+:6] = {group_y, k[1], 3'd0};
       end else begin
-        word = vector_reg[17*pu+:17];
+        word = vector_mem[pu];
         lanes[k] = (k == 0) && word[0] && unit_inside;
         case (kind_reg)
           KIND_16: begin
@@ -372,7 +372,7 @@ module jv_fme_seq (
   assign unit_base   = base_reg;
 
   // Queue of up to eight units in post-order, each complete once fetched, markers at once
-  reg [8*110-1:0] entry_reg;
+  reg [109:0] entry_mem[0:7];
   reg [7:0] complete_reg;
   reg [2:0] head_reg;
   reg [2:0] tail_reg;
@@ -411,15 +411,15 @@ module jv_fme_seq (
 
   always @(posedge clk) begin
     if (take_unit) begin
-      entry_reg[110*tail_reg+:110] <= record;
+      entry_mem[tail_reg] <= record;
       fetch_entry_reg[3*fetch_tail_reg+:3] <= tail_reg;
     end
     if (marker) begin
-      entry_reg[110*tail_reg+:110] <= {record[109:101], marker_count, record[93:6], 4'd0, record[1:0]};
+      entry_mem[tail_reg] <= {record[109:101], marker_count, record[93:6], 4'd0, record[1:0]};
     end
   end
 
   assign queue_valid = complete_reg[head_reg];
-  assign queue_unit  = entry_reg[110*head_reg+:110];
+  assign queue_unit  = entry_mem[head_reg];
 
 endmodule
