@@ -41,6 +41,8 @@ module jv_fme_fetch (
   localparam [1:0] STATE_RUN = 2'd1;
   localparam integer SW = 10;
   localparam integer ROW_W = 72 * SW;
+  localparam integer WORDS = 37;
+  localparam [5:0] NONE = 6'd63;
 
   reg [1:0] state_reg;
   reg [1:0] kind_reg;
@@ -51,9 +53,9 @@ module jv_fme_fetch (
   reg [23:0] y_reg;
   reg [4:0] base_reg;
   reg [1:0] lane_reg;
-  reg [5:0] count_reg;
+  reg fresh_reg;
+  reg [WORDS-1:0] pending_reg;
   reg [2:0] end_pipe;
-  reg pair_reg;
 
   // Footprint of the current lane: S + 8 rows from the top window row, 72 samples from the left sample
   reg [5:0] reads;
@@ -73,45 +75,77 @@ module jv_fme_fetch (
     endcase
   end
 
-  // Read the words from the word of the top row, one more word when the top row is odd. A run that starts on
-  // lane 0 or 2 reads its first four words in two cycles, pairs two apart on two lanes, and the rest one a
-  // cycle on the upper lane. A run that starts on lane 4 reads one word a cycle. Either way the first block of
-  // a footprint is complete at least four cycles before the last read, and the last block with it.
+  // Words of the footprint still to read, one more word when the top row is odd
   wire [5:0] lane_reads = reads + {5'd0, top_row[0]};
   wire signed [9:0] first_word = $signed({top_row[9], top_row[9:1]});
-  wire [2:0] first_turn = first_word[2:0] - win_phase - 3'd2;
-  wire pair_start = (first_turn == 3'd0) || (first_turn == 3'd2);
-  wire pair = (count_reg == 6'd0) ? pair_start : pair_reg;
-  wire pair_cycle = pair && (count_reg < 6'd2);
-  wire [5:0] offset_a = (pair && !pair_cycle) ? count_reg + 6'd2 : count_reg;
-  wire [5:0] offset_b = count_reg + 6'd2;
-  wire [5:0] run_cycles = pair ? lane_reads - 6'd2 : lane_reads;
-  wire [5:0] cycles_left = run_cycles - 6'd1 - count_reg;
-  wire signed [9:0] word_a = first_word + $signed({4'd0, offset_a});
-  wire signed [9:0] word_b = first_word + $signed({4'd0, offset_b});
-  wire signed [9:0] row_low_a = $signed({3'd0, offset_a, 1'b0}) - $signed({9'd0, top_row[0]});
-  wire signed [9:0] row_low_b = $signed({3'd0, offset_b, 1'b0}) - $signed({9'd0, top_row[0]});
-  wire inside_a = (word_a >= 0) && (word_a <= 10'sd82);
-  wire inside_b = pair_cycle && (word_b >= 0) && (word_b <= 10'sd82);
+  wire [WORDS-1:0] all_words = ~({WORDS{1'b1}} << lane_reads);
+  wire [WORDS-1:0] unread = fresh_reg ? all_words : pending_reg;
 
-  // Issue only in a cycle where the first word falls to lane 0, 2 or 4 of the window, and a pair to 0 or 2
-  wire [2:0] turn_a = word_a[2:0] - win_phase - 3'd2;
-  wire [2:0] turn_b = turn_a + 3'd2;
-  wire aligned = !turn_a[0] && (turn_a != 3'd6) && (!pair_cycle || turn_a != 3'd4);
-  wire issue = (state_reg == STATE_RUN) && run && aligned;
-  wire last_read = (count_reg == run_cycles - 6'd1);
-  wire unused_word = &{1'b0, word_a[9:7], word_b[9:7], first_word[9:3], turn_b[0]};
-
-  always @(posedge clk) begin
-    if (issue && count_reg == 6'd0) begin
-      pair_reg <= pair_start;
+  // Lowest unread word that each window lane may read in this cycle. Lane l takes the words whose footprint
+  // index is congruent to win_phase + 2 + 2 * l - first_word modulo 8.
+  wire [39:0] unread_padded = {{(40 - WORDS) {1'b0}}, unread};
+  reg [17:0] candidates;
+  reg [2:0] residue;
+  reg [4:0] class_words;
+  integer l;
+  integer k;
+  always @(*) begin
+    for (l = 0; l < 3; l = l + 1) begin
+      residue = win_phase + 3'd2 + {l[1:0], 1'b0} - first_word[2:0];
+      for (k = 0; k < 5; k = k + 1) begin
+        class_words[k] = |(unread_padded[8*k+:8] & (8'd1 << residue));
+      end
+      candidates[6*l+:6] = NONE;
+      for (k = 4; k >= 0; k = k - 1) begin
+        if (class_words[k]) begin
+          candidates[6*l+:6] = {k[2:0], residue};
+        end
+      end
     end
   end
+
+  // Read on lane 1 and one neighbor, never on lanes 0 and 2 together, because their words are four apart and
+  // would write the same banks. Take the neighbor pair that reads more words, then the one with the lowest
+  // word, which keeps a footprint within one cycle of half its words.
+  wire [5:0] candidate0 = candidates[0+:6];
+  wire [5:0] candidate1 = candidates[6+:6];
+  wire [5:0] candidate2 = candidates[12+:6];
+  wire valid0 = candidate0 != NONE;
+  wire valid1 = candidate1 != NONE;
+  wire valid2 = candidate2 != NONE;
+  wire [5:0] lowest_low = (candidate0 < candidate1) ? candidate0 : candidate1;
+  wire [5:0] lowest_high = (candidate2 < candidate1) ? candidate2 : candidate1;
+  wire low_pair = (valid0 && !valid2) || ((valid0 || !valid2) && lowest_low <= lowest_high);
+  wire [5:0] index_a = candidate1;
+  wire [5:0] index_b = low_pair ? candidate0 : candidate2;
+  wire read_a = valid1;
+  wire read_b = low_pair ? valid0 : valid2;
+  wire [1:0] lane_a = 2'd1;
+  wire [1:0] lane_b = low_pair ? 2'd0 : 2'd2;
+
+  // Words and rows of both reads
+  wire signed [9:0] word_a = first_word + $signed({4'd0, index_a});
+  wire signed [9:0] word_b = first_word + $signed({4'd0, index_b});
+  wire signed [9:0] row_low_a = $signed({3'd0, index_a, 1'b0}) - $signed({9'd0, top_row[0]});
+  wire signed [9:0] row_low_b = $signed({3'd0, index_b, 1'b0}) - $signed({9'd0, top_row[0]});
+  wire inside_a = read_a && (word_a >= 0) && (word_a <= 10'sd82);
+  wire inside_b = read_b && (word_b >= 0) && (word_b <= 10'sd82);
+  wire unused_word = &{1'b0, word_a[9:7], word_b[9:7]};
+
+  reg [WORDS-1:0] taken;
+  always @(*) begin
+    for (k = 0; k < WORDS; k = k + 1) begin
+      taken[k] = (read_a && index_a == k[5:0]) || (read_b && index_b == k[5:0]);
+    end
+  end
+  wire [WORDS-1:0] remaining = unread & ~taken;
+
+  wire issue = (state_reg == STATE_RUN) && run;
+  wire last_read = (remaining == {WORDS{1'b0}});
 
   // Next lane with a vector, after the current one
   reg [1:0] next_lane;
   reg       more_lanes;
-  integer k;
   always @(*) begin
     next_lane  = lane_reg;
     more_lanes = 1'b0;
@@ -137,21 +171,21 @@ module jv_fme_fetch (
     if (!rst_n || clear) begin
       state_reg <= STATE_IDLE;
       lane_reg  <= 2'd0;
-      count_reg <= 6'd0;
+      fresh_reg <= 1'b0;
     end else begin
       case (state_reg)
         STATE_IDLE: begin
           if (unit_valid) begin
             state_reg <= STATE_RUN;
             lane_reg  <= (unit_kind == KIND_8) ? first_lane : 2'd0;
-            count_reg <= 6'd0;
+            fresh_reg <= 1'b1;
           end
         end
         STATE_RUN: begin
           if (issue) begin
-            count_reg <= count_reg + 6'd1;
+            fresh_reg <= 1'b0;
             if (last_read) begin
-              count_reg <= 6'd0;
+              fresh_reg <= 1'b1;
               if (more_lanes) begin
                 lane_reg <= next_lane;
               end else begin
@@ -164,6 +198,12 @@ module jv_fme_fetch (
           state_reg <= STATE_IDLE;
         end
       endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      pending_reg <= remaining;
     end
   end
 
@@ -182,12 +222,12 @@ module jv_fme_fetch (
 
   assign unit_ready = (state_reg == STATE_IDLE);
 
-  // Drive the lanes that the phase gives the words of the cycle
+  // Drive the lanes of the two reads
   genvar lane;
   generate
     for (lane = 0; lane < 3; lane = lane + 1) begin : g_lane
-      wire take_b = pair_cycle && (turn_b[2:1] == lane);
-      assign lane_rd_en[lane] = issue && ((inside_a && turn_a[2:1] == lane) || (inside_b && take_b));
+      wire take_b = (lane_b == lane);
+      assign lane_rd_en[lane] = issue && ((inside_a && lane_a == lane) || (inside_b && take_b));
       assign lane_rd_x[10*lane+:10] = left_x;
       assign lane_rd_word[7*lane+:7] = take_b ? word_b[6:0] : word_a[6:0];
     end
@@ -216,21 +256,9 @@ module jv_fme_fetch (
   end
   wire [4:0] lane_base = (kind_reg == KIND_8) ? {1'b0, lane_slot, 2'd0} : 5'd0;
 
-  // Report a unit fetched as early as its load may start. The load of a single-visit unit reads block j of
-  // its footprint in cycle j of the load, and the last rows of block j land eight cycles after the first
-  // read of the block plus three, so the report may come (last block - 3) cycles before the last read. A
-  // multi-visit unit is reported two cycles before its last rows land.
-  wire [2:0] lane_total = {2'd0, lanes_reg[0]} + {2'd0, lanes_reg[1]} + {2'd0, lanes_reg[2]} + {2'd0, lanes_reg[3]};
-  wire [3:0] last_block = (kind_reg == KIND_8) ? {lane_total, 1'b0} - 4'd1 : 4'd2;
-  wire [2:0] lanes_after = lane_total - {1'b0, lane_slot} - 3'd1;
-  wire [5:0] reads_left = (kind_reg == KIND_8) ? {lanes_after, 3'd0} + cycles_left : cycles_left;
-  wire single = (kind_reg == KIND_8) || (kind_reg == KIND_16);
-  wire early_done = issue && single && last_block >= 4'd3 &&
-      reads_left == {2'd0, last_block} - 6'd3;
+  // Report a unit fetched two cycles before its last rows land, so that a load started at once reads them
   wire unit_end = issue && last_read && !more_lanes;
-  reg near_pipe;
-  reg [1:0] late_pipe;
-  assign unit_done = early_done || near_pipe || late_pipe[1] || end_pipe[2];
+  assign unit_done = end_pipe[2];
   // Place the rows of both words in the footprint: row g of the unit is row g mod 8 of block base + g / 8
   wire [7:0] row_base = {1'b0, lane_base, 2'd0};
   wire [6:0] unit_rows [0:3];
@@ -262,16 +290,12 @@ module jv_fme_fetch (
       pend_valid_a <= 4'd0;
       pend_valid_b <= 4'd0;
       end_pipe     <= 3'd0;
-      near_pipe    <= 1'b0;
-      late_pipe    <= 2'd0;
     end else begin
       pend_valid_a <= {pend_valid_a[2:0], issue && inside_a && (keep_a != 2'b00)};
       pend_valid_b <= {pend_valid_b[2:0], issue && inside_b && (keep_b != 2'b00)};
-      end_pipe     <= {end_pipe[1:0], unit_end && !single};
-      near_pipe    <= unit_end && single && last_block == 4'd2;
-      late_pipe    <= {late_pipe[0], unit_end && single && last_block == 4'd1};
+      end_pipe     <= {end_pipe[1:0], unit_end};
     end
-    pend_lane0  <= {turn_b[2:1], turn_a[2:1]};
+    pend_lane0  <= {lane_b, lane_a};
     pend_lane1  <= pend_lane0;
     pend_row0   <= {unit_rows[2][2:0], unit_rows[0][2:0]};
     pend_row1   <= pend_row0;
