@@ -56,6 +56,7 @@ module jv_fme_fetch (
   reg fresh_reg;
   reg [WORDS-1:0] pending_reg;
   reg [2:0] end_pipe;
+  reg end_next_reg;
 
   // Footprint of the current lane: S + 8 rows from the top window row, 72 samples from the left sample
   reg [5:0] reads;
@@ -105,8 +106,10 @@ module jv_fme_fetch (
   end
 
   // Read on lane 1 and one neighbor, never on lanes 0 and 2 together, because their words are four apart and
-  // would write the same banks. Take the neighbor pair that reads more words, then the one with the lowest
-  // word, which keeps a footprint within one cycle of half its words.
+  // would write the same banks. Take the neighbor pair that reads more words. On a tie a single-visit unit
+  // takes lane 0, whose word next comes around in four cycles, which reads an 8x8 footprint in four cycles at
+  // any phase. A larger footprint takes the pair with the lowest word, which keeps it within two cycles of
+  // half its words.
   wire [5:0] candidate0 = candidates[0+:6];
   wire [5:0] candidate1 = candidates[6+:6];
   wire [5:0] candidate2 = candidates[12+:6];
@@ -115,7 +118,8 @@ module jv_fme_fetch (
   wire valid2 = candidate2 != NONE;
   wire [5:0] lowest_low = (candidate0 < candidate1) ? candidate0 : candidate1;
   wire [5:0] lowest_high = (candidate2 < candidate1) ? candidate2 : candidate1;
-  wire low_pair = (valid0 && !valid2) || ((valid0 || !valid2) && lowest_low <= lowest_high);
+  wire single = (kind_reg == KIND_8) || (kind_reg == KIND_16);
+  wire low_pair = (valid0 && !valid2) || ((valid0 || !valid2) && (single || lowest_low <= lowest_high));
   wire [5:0] index_a = candidate1;
   wire [5:0] index_b = low_pair ? candidate0 : candidate2;
   wire read_a = valid1;
@@ -256,9 +260,14 @@ module jv_fme_fetch (
   end
   wire [4:0] lane_base = (kind_reg == KIND_8) ? {1'b0, lane_slot, 2'd0} : 5'd0;
 
-  // Report a unit fetched two cycles before its last rows land, so that a load started at once reads them
+  // Report a unit fetched two cycles before its last rows land, so that a load started at once reads them.
+  // The load of an 8x8 unit reads the blocks of its last PU last, two blocks a PU from its third cycle, so an
+  // 8x8 unit of three or four PUs is reported at its last read and one of two PUs a cycle later.
   wire unit_end = issue && last_read && !more_lanes;
-  assign unit_done = end_pipe[2];
+  wire [2:0] lane_total = {2'd0, lanes_reg[0]} + {2'd0, lanes_reg[1]} + {2'd0, lanes_reg[2]} + {2'd0, lanes_reg[3]};
+  wire end_now = (kind_reg == KIND_8) && lane_total >= 3'd3;
+  wire end_next = (kind_reg == KIND_8) && lane_total == 3'd2;
+  assign unit_done = (unit_end && end_now) || end_next_reg || end_pipe[2];
   // Place the rows of both words in the footprint: row g of the unit is row g mod 8 of block base + g / 8
   wire [7:0] row_base = {1'b0, lane_base, 2'd0};
   wire [6:0] unit_rows [0:3];
@@ -290,10 +299,12 @@ module jv_fme_fetch (
       pend_valid_a <= 4'd0;
       pend_valid_b <= 4'd0;
       end_pipe     <= 3'd0;
+      end_next_reg <= 1'b0;
     end else begin
       pend_valid_a <= {pend_valid_a[2:0], issue && inside_a && (keep_a != 2'b00)};
       pend_valid_b <= {pend_valid_b[2:0], issue && inside_b && (keep_b != 2'b00)};
-      end_pipe     <= {end_pipe[1:0], unit_end};
+      end_pipe     <= {end_pipe[1:0], unit_end && !end_now && !end_next};
+      end_next_reg <= unit_end && end_next;
     end
     pend_lane0  <= {lane_b, lane_a};
     pend_lane1  <= pend_lane0;
