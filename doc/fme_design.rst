@@ -10,8 +10,8 @@ specification, section "Motion search results".
 
 The unit is built around one datapath that scores one position of one 16x16 group a cycle: four 8x8 luma
 interpolations (256 samples), four residuals and four 8x8 Hadamard transforms. The reference comes from
-window lanes 0, 2 and 4 into a local footprint buffer, one row-pair word a cycle, while the datapath works on the unit
-fetched before.
+window lanes 0, 2 and 4 into a local footprint buffer, two row-pair words a cycle, while the datapath works on
+the unit fetched before.
 
 The predictions that mode decision asks of ``jv_fme`` (microarchitecture specification, section "Predictions
 for mode decision") are not built yet. The 4-tap chroma interpolation that they will use exists as
@@ -143,7 +143,7 @@ Reference fetch and the footprint buffer
 
 Every position of a PU lies within three quarter samples of ``mv0 = 4 * v``, so the 8-tap filter reads only
 samples from ``v - 4`` to ``v + S + 3`` around the PU, a square of ``S + 8`` samples. The fetch reads this
-footprint once per PU, two window rows a cycle, and shifts the 72 samples starting at its left edge out of
+footprint once per PU, two window words a cycle, and shifts the 72 samples starting at its left edge out of
 each 192-sample row (by eight samples, then by one, in two stages).
 
 The footprint buffer is a ring of 27 blocks of eight rows, row ``k`` of a block in bank ``k``, with each of
@@ -151,27 +151,53 @@ the eight banks a ``jv_ram_1r1w`` of 27 words of 720 bits, so the fetch writes w
 The sequencer gives each unit consecutive blocks when it takes the unit for the fetch: two for each 8x8 PU
 with a vector, 3, 5 and 9 for the 16x16, 32x32 and 64x64 PUs. A unit takes the fetch only when its blocks are
 free and the queue of eight units has room, and its blocks are free again once its last block is loaded. The
-two rows of a write are consecutive, so they always fall in different banks. The queue holds the units in
-post-order from the take, and a unit's entry is complete when its fetch is, early enough that a load started
-at once reads every block in the cycle after its last row lands (up to four reads before the last read of an
-8x8 unit). Block ``j`` of a footprint is complete four reads before block ``j + 1`` whatever the parity of its
-top row, so the report keeps its place counted from the end of the unit's reads. Markers are complete as they enter.
+queue holds the units in post-order from the take. The fetch reports a unit three cycles after its last read,
+and a load that starts on the report reads the buffer in the cycle after the unit's last rows are written.
+The load of an 8x8 unit reads the two blocks of each PU in turn, so the blocks of its last PU come last. An 8x8
+unit of two PUs is therefore reported one cycle after its last read, one of three PUs at its last read, and
+one of four PUs two cycles after its last footprint starts, because an 8x8 footprint takes at most six cycles.
+The checker holds that bound. Markers are complete as they enter.
 
 A read names the footprint's left sample ``x0 - 64 * n`` and one row-pair word, and the lane returns the 72
 samples from ``x0`` of both rows. A footprint of ``S + 8`` rows from window row ``k0`` takes the words
-``floor(k0 / 2)`` upward, ``(S + 8) / 2`` of them, one more when ``k0`` is odd. A word outside words 0 to 82 is
-not read, and a footprint row outside the footprint is not written. Such rows belong only to positions outside
-the search range, which are never allowed.
+``floor(k0 / 2)`` upward, ``N = (S + 8) / 2`` of them, one more when ``k0`` is odd. A word outside words 0 to
+82 takes its turn but is not read, and a footprint row outside the footprint is not written. Such rows belong
+only to positions outside the search range, which are never allowed.
 
-Under the phase rule, window lane ``l`` may read word ``w`` only when ``(w - win_phase) mod 8 = l + 2``. A
-run starts in the first cycle where its first word falls to lane 0, 2 or 4, at most three cycles after it
-could. When that is lane 0 or 2, the run reads words 0 and 2 of the footprint in its first cycle and words 1
-and 3 in the next, on that lane and the one two above, and then one word a cycle on the upper lane. When it is
-lane 4, the run reads one word a cycle on lane 4. The four rows of a pair read are two consecutive pairs four
-rows apart, so they go to four different banks of the buffer. Either way the first block of a footprint is
-complete at least four cycles before the run's last read, as the early report of an 8x8 unit needs, and a run
-takes two cycles less than its words in the first case. Lanes 1, 3 and 5 are left to the prediction
-service.
+Under the phase rule, window lane ``l`` may read word ``w`` only when ``(w - win_phase) mod 8 = l + 2``. The
+fetch keeps a mask of the footprint's unread words. In every cycle it finds, for each of lanes 0, 2 and 4,
+the lowest unread word that the lane may read, and reads on lane 2 and one neighbor, the neighbor pair that
+reads more words. On a tie, a single-visit unit reads on lane 0, whose word next comes around in four cycles,
+and a 32x32 or 64x64 unit takes the pair with the lower word. Lanes 0 and 4 never read together, because
+their words are four apart and their rows would fall in the same banks. The two words of a cycle are two apart
+modulo 8, so their four rows go to four different banks. The fetch needs no phase to start. Worked through for
+each of the eight phases, the rule reads a footprint of ``N`` words in at most ``N / 2 + 2`` cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - PU
+     - Words
+     - Cycles, at most
+     - Cycles, mean over the eight phases
+   * - 8x8
+     - 8 or 9
+     - 4 or 6
+     - 4.0 or 5.5
+   * - 16x16
+     - 12 or 13
+     - 6 or 8
+     - 6.0 or 7.5
+   * - 32x32
+     - 20 or 21
+     - 10 or 12
+     - 10.0 or 11.5
+   * - 64x64
+     - 36 or 37
+     - 18 or 20
+     - 18.0 or 19.5
+
+Lanes 1, 3 and 5 are left to the prediction service.
 
 Feeding the datapath
 --------------------
@@ -240,52 +266,50 @@ every PU inside the picture holding a vector:
      - Measured
      - Figure of the schedule table, plus 64
    * - Full (``noise8_s1``)
-     - 1,430
+     - 1,356
      - 1,472
    * - 56 lines (``pan_bl_s5``)
-     - 829
+     - 787
      - 856
    * - 48 lines (``cut48_s15``)
-     - 755
+     - 712
      - 768
    * - 8 samples wide, 64 or 56 lines (``pan_br_s6``)
-     - 145
+     - 139
      - 152
    * - 56 samples wide, 40 lines (``wide56x40_s22``)
-     - 553
+     - 504
      - 548
    * - 24 samples wide, 24 lines (``square24_s21``)
-     - 170
+     - 168
      - 174
    * - 40 samples wide, 64 lines (``narrow40_s16``)
-     - 691
+     - 648
      - 680
    * - 40 samples wide, 48 lines (``narrow40x48_s20``)
-     - 536
+     - 465
      - 482
    * - 64 samples wide, 24 lines (``short24_s17``)
-     - 344
+     - 291
      - 328
    * - 24 samples wide, 32 lines (``small24_s18``)
-     - 230
+     - 189
      - 196
    * - 16 by 16 samples (``tiny16_s19``)
-     - 115
+     - 105
      - 108
 
-The counts do not depend on the sample values, only on which PUs have a vector. Runs of small units are bound by
-the fetch, and the fetch catches up while a 32x32 or 64x64 unit is evaluated. A full CTU starts its first position
-about 50 cycles after the accept (the words, 32 cycles of fetch and the load) and ends about 20 cycles after
-its last position (the datapath, the decision and four result words).
+The counts do not depend on the sample values. They depend on which PUs have a vector, on the rows where the
+footprints start (an odd row adds a word) and on the window phase at each read. Runs of small units were bound
+by the fetch when it read one word a cycle. At two words a cycle the fetch of a 16x16 group (four 8x8
+footprints and one 16x16 footprint) takes about 28 cycles against the 34 of its positions, so the fetch stays
+ahead after the first unit and catches up further while a 32x32 or 64x64 unit is evaluated. A full CTU starts
+its first position once its first words, the fetch of its first unit and the load are done, and ends about 20
+cycles after its last position (the datapath, the decision and four result words).
 
-Narrow and short CTUs miss their figure by 4 to 15 cycles (the five known failing runs of the table). The
-checker stops each of them at the miss, after every word compared so far has matched the model. Their figure leaves
-little beyond the 64 cycles of fill and drain, and this design needs about 70 for them: the words and the
-first 8x8 unit's 32 cycles of fetch before the first position, and the datapath and the result words after the
-last one. The half-decision wait of a unit that has no other unit to overlap with comes on top, for the last
-unit of a CTU and for every 32x32 unit, which runs alone after the single-visit units before it have drained.
-Running the half passes of the next single-visit units in that wait would need the loader to take units
-behind the 32x32 unit in the queue and a second copy of the issue registers.
+The smallest CTUs have the least margin, because their figure leaves little beyond the 64 cycles of fill and
+drain and the half-decision wait of the last unit has no other unit to overlap with. Their counts move by a few
+cycles with the window phase at the start of the CTU.
 
 Chroma interpolation
 --------------------
@@ -298,30 +322,48 @@ the prediction five cycles after its inputs.
 Storage
 -------
 
+Arrays over 4,096 bits are macros behind the RAM wrappers. The lane tiles and their sources stay in flops,
+because each lane's interpolation takes its whole tile in every cycle (10,240 bits a cycle over four lanes)
+and the SATD takes its source with it, which no macro port delivers. Every other flop array is under 4,096
+bits.
+
 .. list-table::
    :header-rows: 1
 
    * - Storage
-     - Size
+     - Bits
      - Implementation
-   * - Footprint buffer
-     - 8 banks x 27 blocks x 720 bits
-     - ``jv_ram_1r1w``
-   * - Source copy
-     - 4 banks x 16 groups x 640 bits
-     - ``jv_ram_sp``
-   * - Result store
-     - 85 words of 49 bits, in two parts of 25 and 24 bits
-     - ``jv_ram_1r1w``
-   * - Integer vectors
-     - 85 x 17 bits and ``c2``
-     - registers
-   * - Lane tiles and source of three sets
-     - 3 x 4 x 2,560 bits and 3 x 2,560 bits
-     - registers
-   * - Queue of units
-     - 8 x 110 bits
-     - registers
+   * - Footprint buffer, 8 banks of 27 blocks x 720 bits
+     - 155,520
+     - ``jv_ram_1r1w``, 16 ``fakeregfile_32x46`` macros a bank, 128 in all
+   * - Source copy, 4 banks of 16 groups x 640 bits
+     - 40,960
+     - ``jv_ram_sp``, 3 ``fakeram7_64x256`` macros a bank, 12 in all
+   * - Lane tiles, 3 sets x 4 lanes x 2,560 bits
+     - 30,720
+     - Flops, written one 160-bit row at a time
+   * - Source of the three sets, 3 x 2,560 bits
+     - 7,680
+     - Flops
+   * - Result store, 85 words in parts of 25 and 24 bits
+     - 2,125 and 2,040
+     - ``jv_ram_1r1w``, flops (each part under 4,096 bits)
+   * - Integer vectors, 85 x 17 bits, and ``c2``
+     - 1,461
+     - Flops, five words read a cycle by the sequencer
+   * - Queue of units, 8 x 110 bits
+     - 880
+     - Flops
+   * - Unit records of the three sets, 3 x 110 bits
+     - 330
+     - Flops
+   * - Written flags of the result store
+     - 85
+     - Flops
+
+Every select of a wide register uses a constant index or a case over a small index, because a variable
+part-select of a packed vector becomes a barrel shifter as wide as the vector in synthesis. The integer
+vectors and the queue are arrays, which synthesis maps to flops with one read multiplexer per port.
 
 Abort and reset
 ---------------
@@ -340,9 +382,9 @@ cycles after the read, unknown data and an error for a word read outside its pha
 integer-motion words, all from files that ``gen.py`` writes with the reference model's ``picture_motion``. It
 reads every word of every CTU through ``fmv_rd_*`` and compares it with the model's ``fme()``. It also feeds
 ``jv_fme_chroma`` 64 windows of the reference per run and compares with the model's ``chroma_pred()``. The
-checker ``jv_fme_chk`` holds the phase rule of the three lanes, the window word and sample range, reads only while granted, source reads
-only in granted cycles, the count order, quiet outputs in reset, the 3,000-cycle bound and the schedule figure
-of each CTU.
+checker ``jv_fme_chk`` holds the phase rule of the three lanes, the window word and sample range, reads only
+while granted, the six-cycle bound of the last footprint of a four-PU 8x8 unit, source reads only in granted
+cycles, the count order, quiet outputs in reset, the 3,000-cycle bound and the schedule figure of each CTU.
 
 .. list-table::
    :header-rows: 1
@@ -370,5 +412,9 @@ of each CTU.
    * - ``wide56x40_s22``, ``square24_s21``
      - Single cut CTUs of 56 by 40 and 24 by 24 samples
    * - ``narrow40_s16``, ``narrow40x48_s20``, ``short24_s17``, ``small24_s18``, ``tiny16_s19``
-     - Narrow and short CTUs (40 by 64, 40 by 48, 64 by 24, 24 by 32, 16 by 16). Known failing on the schedule
-       figure
+     - Narrow and short CTUs (40 by 64, 40 by 48, 64 by 24, 24 by 32, 16 by 16)
+   * - ``tiny16_grant0_s100``, ``tiny16_grant1_s101``, ``tiny16_grant4_s104``, ``tiny16_grant7_s107``,
+       ``small24_grant0_s108``, ``square24_grant7_s123``, ``narrow40x48_grant4_s128``,
+       ``wide56x40_grant1_s141``
+     - The same cut CTUs with the window grant 0 to 7 cycles after the request, so that their reads start at
+       other window phases

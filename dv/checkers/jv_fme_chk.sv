@@ -127,6 +127,22 @@ module jv_fme_chk (
   assert property (stat_valid |-> int'(stat_cycles) <= figure)
   else $error("jv_fme_chk: %0d busy cycles, above the schedule figure %0d", stat_cycles, figure);
 
+  // Four-PU 8x8 units are reported two cycles into their last footprint, which must end within six cycles
+  int footprint_age = -1;
+  always @(posedge clk) begin
+    if (!rst_n || aborting || u_fetch.unit_end) begin
+      footprint_age <= -1;
+    end else if (u_fetch.last_start) begin
+      footprint_age <= 1;
+    end else if (footprint_age >= 0) begin
+      footprint_age <= footprint_age + 1;
+    end
+  end
+
+  a_early_report :
+  assert property (footprint_age <= 5)
+  else $error("jv_fme_chk: last 8x8 footprint of a reported unit still read %0d cycles after its start", footprint_age);
+
   // Abort ends in idle
   a_abort_idle :
   assert property (aborting |=> idle)

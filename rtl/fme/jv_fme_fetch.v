@@ -57,6 +57,7 @@ module jv_fme_fetch (
   reg [WORDS-1:0] pending_reg;
   reg [2:0] end_pipe;
   reg end_next_reg;
+  reg [1:0] early_pipe;
 
   // Footprint of the current lane: S + 8 rows from the top window row, 72 samples from the left sample
   reg [5:0] reads;
@@ -262,12 +263,15 @@ module jv_fme_fetch (
 
   // Report a unit fetched two cycles before its last rows land, so that a load started at once reads them.
   // The load of an 8x8 unit reads the blocks of its last PU last, two blocks a PU from its third cycle, so an
-  // 8x8 unit of three or four PUs is reported at its last read and one of two PUs a cycle later.
+  // 8x8 unit of three PUs is reported at its last read and one of two PUs a cycle later. One of four PUs is
+  // reported two cycles into its last footprint, which takes at most six cycles.
   wire unit_end = issue && last_read && !more_lanes;
   wire [2:0] lane_total = {2'd0, lanes_reg[0]} + {2'd0, lanes_reg[1]} + {2'd0, lanes_reg[2]} + {2'd0, lanes_reg[3]};
-  wire end_now = (kind_reg == KIND_8) && lane_total >= 3'd3;
+  wire end_early = (kind_reg == KIND_8) && lane_total == 3'd4;
+  wire end_now = (kind_reg == KIND_8) && lane_total == 3'd3;
   wire end_next = (kind_reg == KIND_8) && lane_total == 3'd2;
-  assign unit_done = (unit_end && end_now) || end_next_reg || end_pipe[2];
+  wire last_start = issue && fresh_reg && !more_lanes && end_early;
+  assign unit_done = early_pipe[1] || (unit_end && end_now) || end_next_reg || end_pipe[2];
   // Place the rows of both words in the footprint: row g of the unit is row g mod 8 of block base + g / 8
   wire [7:0] row_base = {1'b0, lane_base, 2'd0};
   wire [6:0] unit_rows [0:3];
@@ -300,11 +304,13 @@ module jv_fme_fetch (
       pend_valid_b <= 4'd0;
       end_pipe     <= 3'd0;
       end_next_reg <= 1'b0;
+      early_pipe   <= 2'b00;
     end else begin
       pend_valid_a <= {pend_valid_a[2:0], issue && inside_a && (keep_a != 2'b00)};
       pend_valid_b <= {pend_valid_b[2:0], issue && inside_b && (keep_b != 2'b00)};
-      end_pipe     <= {end_pipe[1:0], unit_end && !end_now && !end_next};
+      end_pipe     <= {end_pipe[1:0], unit_end && !end_early && !end_now && !end_next};
       end_next_reg <= unit_end && end_next;
+      early_pipe   <= {early_pipe[0], last_start};
     end
     pend_lane0  <= {lane_b, lane_a};
     pend_lane1  <= pend_lane0;
