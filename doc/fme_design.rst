@@ -266,50 +266,49 @@ every PU inside the picture holding a vector:
      - Measured
      - Figure of the schedule table, plus 64
    * - Full (``noise8_s1``)
-     - 1,356
+     - 1,350
      - 1,472
    * - 56 lines (``pan_bl_s5``)
-     - 787
+     - 781
      - 856
    * - 48 lines (``cut48_s15``)
-     - 712
+     - 706
      - 768
    * - 8 samples wide, 64 or 56 lines (``pan_br_s6``)
-     - 139
+     - 136
      - 152
-   * - 56 samples wide, 40 lines (``wide56x40_s22``)
-     - 504
+   * - 56 samples wide, 40 lines (``wide56x40_s22``, ``wide56x40_grant1_s141``)
+     - 498, 502
      - 548
-   * - 24 samples wide, 24 lines (``square24_s21``)
-     - 168
+   * - 24 samples wide, 24 lines (``square24_s21``, ``square24_grant7_s123``)
+     - 162, 164
      - 174
    * - 40 samples wide, 64 lines (``narrow40_s16``)
-     - 648
+     - 642
      - 680
-   * - 40 samples wide, 48 lines (``narrow40x48_s20``)
-     - 465
+   * - 40 samples wide, 48 lines (``narrow40x48_s20``, ``narrow40x48_grant4_s128``)
+     - 459, 458
      - 482
    * - 64 samples wide, 24 lines (``short24_s17``)
-     - 291
+     - 287
      - 328
-   * - 24 samples wide, 32 lines (``small24_s18``)
-     - 189
+   * - 24 samples wide, 32 lines (``small24_s18``, ``small24_grant0_s108``)
+     - 183, 184
      - 196
-   * - 16 by 16 samples (``tiny16_s19``)
-     - 105
+   * - 16 by 16 samples (``tiny16_s19`` and the four ``tiny16_grant`` runs)
+     - 98 to 104
      - 108
 
 The counts do not depend on the sample values. They depend on which PUs have a vector, on the rows where the
-footprints start (an odd row adds a word) and on the window phase at each read. Runs of small units were bound
-by the fetch when it read one word a cycle. At two words a cycle the fetch of a 16x16 group (four 8x8
-footprints and one 16x16 footprint) takes about 28 cycles against the 34 of its positions, so the fetch stays
-ahead after the first unit and catches up further while a 32x32 or 64x64 unit is evaluated. A full CTU starts
-its first position once its first words, the fetch of its first unit and the load are done, and ends about 20
-cycles after its last position (the datapath, the decision and four result words).
+footprints start (an odd row adds a word) and on the window phase at each read. The fetch of a 16x16 group
+(four 8x8 footprints of 4 to 6 cycles and a 16x16 footprint of 6 to 8) takes no longer than the 34 cycles of
+its positions, so the fetch keeps up after the first unit and gets ahead while a 32x32 or 64x64 unit is
+evaluated. A CTU starts its first position once the first unit's words, fetch and load are done, and ends
+about 20 cycles after its last position (the datapath, the decision and the result words).
 
 The smallest CTUs have the least margin, because their figure leaves little beyond the 64 cycles of fill and
-drain and the half-decision wait of the last unit has no other unit to overlap with. Their counts move by a few
-cycles with the window phase at the start of the CTU.
+drain, and the half-decision wait of the last unit has no other unit to overlap with. Their counts move with
+the window phase and the footprint rows, by six cycles for the 16x16 CTU.
 
 Chroma interpolation
 --------------------
