@@ -22,6 +22,12 @@ TAIL_LINES = 30
 BUILD_TOKENS = 4
 RUN_PRIORITY = 1000
 
+# C++ optimization of the model code. The testbenches of the shipped builds compile with optimization, because
+# their runs take far longer than their compile
+UNIT_OPT = "-O0"
+TOP_OPT = "-O1"
+TOP_BUILDS = {"top", "top_stream"}
+
 
 class Run:
     def __init__(self, test, name, plusargs, xfail):
@@ -94,6 +100,7 @@ class Runner:
         self.timeout = args.timeout
         self.build_timeout = args.build_timeout
         self.opt = args.opt
+        self.top_opt = args.top_opt
         self.build_only = args.build_only
         self.reuse = Path(args.reuse).resolve() if args.reuse else None
         self.version = verilator_version()
@@ -148,17 +155,29 @@ class Runner:
         log = folder / "build.log"
         log.write_text("")
         threads = min(self.jobs, BUILD_TOKENS)
-        options = [
+        common = [
             "--cc", "--exe", "--main", "--timing", "--assert",
             "--x-assign", "unique", "--x-initial", "unique",
             "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
+        ]
+        options = [
+            *common,
             "--top-module", f"tb_{bench.name}",
             "+incdir+rtl/include", f"+incdir+dv/tests/{bench.name}", "+incdir+dv/bfm",
             "-f", f"dv/tests/{bench.name}/test.f",
             "--output-groups", str(BUILD_TOKENS),
         ]
-        make_options = [f"OPT_FAST={self.opt}"]
-        stamp = "\n".join([self.version, *options, *make_options]) + "\n"
+        # Compile through a makefile that sets the optimization. The root module holds the test programs, whose
+        # coroutines take many minutes to optimize and little time to run, so it compiles as the slow code does,
+        # unoptimized and with the slow precompiled header, which matches those flags
+        level = self.top_opt if bench.name in TOP_BUILDS else self.opt
+        root = f"Vtb_{bench.name}___024root%.o"
+        makefile = (f"include Vtb_{bench.name}.mk\n"
+                    f"OPT_FAST = {level}\n"
+                    f"{root}: OPT_FAST = $(OPT_SLOW)\n"
+                    f"{root}: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n")
+        stamp = "\n".join([self.version, *options, makefile])
+        runtime_stamp = "\n".join([self.version, *common]) + "\n"
 
         # Verilate on one CPU slot, since Verilator runs mostly on one thread, then compile on several
         self.tokens.acquire(1, self.rank_of(1 + bench.rank))
@@ -177,17 +196,17 @@ class Runner:
                 handle.write(f"{reused} generated files unchanged, their objects kept\n")
             shutil.rmtree(stage)
             self.say(f"build {bench.name} verilated ({time.monotonic() - began:.1f} s, {reused} files unchanged)")
-            self.share_runtime(obj, stamp, False)
+            self.share_runtime(obj, runtime_stamp, False)
+            (obj / "build.mk").write_text(makefile)
             self.tokens.acquire(threads, self.rank_of(1 + bench.rank))
             try:
                 remaining = self.build_timeout - (time.monotonic() - began)
-                rc, timed_out = self.execute(["make", "-C", str(obj), "-f", f"Vtb_{bench.name}.mk",
-                                              "-j", str(threads), *make_options],
+                rc, timed_out = self.execute(["make", "-C", str(obj), "-f", "build.mk", "-j", str(threads)],
                                              self.root, log, remaining)
             finally:
                 self.tokens.release(threads)
             if rc == 0:
-                self.share_runtime(obj, stamp, True)
+                self.share_runtime(obj, runtime_stamp, True)
         seconds = time.monotonic() - began
         binary = obj / f"Vtb_{bench.name}"
         if rc == 0 and binary.exists():
@@ -228,7 +247,8 @@ class Runner:
                 shutil.copyfile(source, target)
         return reused
 
-    # Compile Verilator's runtime library once for all tests, since every build uses the same options
+    # Compile Verilator's runtime library once for all tests. Its objects depend only on the common options
+    # and take OPT_GLOBAL, never OPT_FAST, so every build shares them
     def share_runtime(self, obj, stamp, publish):
         shared = self.root / "build" / "tests" / "runtime"
         with self.runtime_lock:
@@ -455,8 +475,10 @@ def main():
     parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit per run in seconds")
     parser.add_argument("--build-timeout", type=float, default=1800.0, help="wall-clock limit per build")
     parser.add_argument("--root", default=str(Path(__file__).resolve().parents[1]), help="repository root")
-    parser.add_argument("--opt", default="-O0",
-                        help="C++ optimization of the model code (default -O0, because builds outweigh runs)")
+    parser.add_argument("--opt", default=UNIT_OPT,
+                        help=f"C++ optimization of the unit testbenches (default {UNIT_OPT}, as builds outweigh runs)")
+    parser.add_argument("--top-opt", default=TOP_OPT,
+                        help=f"C++ optimization of the testbenches {', '.join(sorted(TOP_BUILDS))} (default {TOP_OPT})")
     parser.add_argument("--reuse", help="repository root whose test builds seed new build folders")
     parser.add_argument("--build-only", action="store_true", help="build the selected tests without running them")
     parser.add_argument("--summary", help="write the outcome of every run to this JSON file")

@@ -17,7 +17,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from draw import ROOT, TABLE, read_table  # noqa: E402
-from run_tests import Runner, Tokens, build_name, discover, source_size  # noqa: E402
+from run_tests import TOP_OPT, UNIT_OPT, Runner, Tokens, build_name, discover, source_size  # noqa: E402
 
 SUMMARY = ROOT / "build" / "mutants" / "summary.json"
 OUTCOMES = {"passed": "survived", "failed": "killed", "timeout": "timeout", "build-error": "build-error"}
@@ -92,7 +92,7 @@ def run_mutant(row, timeout, pool):
     # shares the CPU slots of every mutant, so a compile takes several slots and no slot stays idle
     say(f"{row['id']} started: {row['file']}:{row['line']} against {row['test']}/{row['run']}")
     options = argparse.Namespace(root=str(folder), jobs=pool.jobs, timeout=timeout, build_timeout=1800.0,
-                                 opt=pool.opt, build_only=False, reuse=str(ROOT))
+                                 opt=pool.opt, top_opt=pool.top_opt, build_only=False, reuse=str(ROOT))
     with open(folder / "mutant.log", "w") as log:
         runner = Runner(options, tokens=pool.tokens, out=log, active=pool.active)
         runner.priority = row["rank"]
@@ -143,7 +143,9 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--only", action="append", help="mutant id (repeatable)")
     parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit per run in seconds")
-    parser.add_argument("--opt", default="-O0", help="C++ optimization of the model code, as for the test builds")
+    parser.add_argument("--opt", default=UNIT_OPT, help="C++ optimization of the unit testbenches, as for the tests")
+    parser.add_argument("--top-opt", default=TOP_OPT,
+                        help="C++ optimization of the top-level testbenches, as for the tests")
     args = parser.parse_args()
 
     rows = read_table()
@@ -176,7 +178,7 @@ def main():
     for rank, row in enumerate(order):
         row["rank"] = rank
     pool = argparse.Namespace(tokens=Tokens(max(1, args.jobs)), jobs=max(1, args.jobs), opt=args.opt,
-                              active=set())
+                              top_opt=args.top_opt, active=set())
 
     def interrupt(number, frame):
         for pid in list(pool.active):

@@ -1,3 +1,5 @@
+// Fail the build on a combinational loop anywhere in the design, across unit boundaries included
+-Werror-UNOPTFLAT
 -f rtl/jv_frame.f
 dv/tests/top/tb.vlt
 dv/bfm/jv_tb_pkg.sv

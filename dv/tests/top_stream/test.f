@@ -1,3 +1,5 @@
+// Fail the build on a combinational loop anywhere in the design, across unit boundaries included
+-Werror-UNOPTFLAT
 +define+JV_TOP_STREAM
 -f rtl/jv_stream.f
 dv/tests/top/tb.vlt
