@@ -44,10 +44,15 @@ optional ``gen.py`` writes the run's input files. It is called as ``python3 dv/t
 
 ``make test`` builds and runs everything, and ``python3 dv/run_tests.py --only <name>`` runs one testbench. The
 runner generates C++ with ``verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique``
-and the include paths ``rtl/include``, ``dv/bfm`` and the test folder, and compiles it at ``-O0`` (``--opt``
-changes the level), because compiling takes far longer than the runs. It recompiles only the generated files
-that changed. A run passes when the simulator exits with status 0,
-printed a line that starts with ``TEST PASSED`` and printed no line with ``TEST FAILED``, ``%Error`` or
+and the include paths ``rtl/include``, ``dv/bfm`` and the test folder. A unit testbench compiles at ``-O0``
+(``--opt`` changes the level), because its compile takes far longer than its runs. The top-level testbenches
+``dv/tests/top`` and ``dv/tests/top_stream`` compile at ``-O1`` (``--top-opt``), because their runs take several
+times longer than at ``-O0``. In every build the root module, which holds the test programs, compiles
+unoptimized, because its coroutines take many CPU minutes to optimize and run no faster for it. The runner
+recompiles only the generated files that changed. Both top-level builds turn Verilator's combinational-loop
+warning (``UNOPTFLAT``) into an error in their ``test.f``, so ``make test`` fails on a loop anywhere in
+``jv_frame`` or ``jv_stream``, across unit boundaries included. A run passes when the simulator exits with
+status 0, printed a line that starts with ``TEST PASSED`` and printed no line with ``TEST FAILED``, ``%Error`` or
 ``%Fatal``. Build folders are ``build/tests/<name>``, and each run's log is ``build/tests/<name>/<run>/sim.log``.
 
 A test folder may also hold a file ``long_runs`` in the format of ``runs``, for runs too long for CI. ``make

@@ -171,11 +171,12 @@ class Runner:
         # coroutines take many minutes to optimize and little time to run, so it compiles as the slow code does,
         # unoptimized and with the slow precompiled header, which matches those flags
         level = self.top_opt if bench.name in TOP_BUILDS else self.opt
-        root = f"Vtb_{bench.name}___024root%.o"
+        root = f"Vtb_{bench.name}___024root"
         makefile = (f"include Vtb_{bench.name}.mk\n"
                     f"OPT_FAST = {level}\n"
-                    f"{root}: OPT_FAST = $(OPT_SLOW)\n"
-                    f"{root}: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n")
+                    f"{root}%.o: OPT_FAST = $(OPT_SLOW)\n"
+                    f"{root}%.o: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n"
+                    f"$(filter {root}%,$(VK_OBJS_FAST)): $(VK_PCH_H).slow.gch\n")
         stamp = "\n".join([self.version, *options, makefile])
         runtime_stamp = "\n".join([self.version, *common]) + "\n"
 
