@@ -189,8 +189,8 @@ says why.
        The predictions that mode decision asks of jv_fme need far more rows and get their own design with the
        inter candidates.
      - ``refc`` runs compare second-lane reads with the model, and ``fme`` runs read two rows a cycle under the
-       checker's phase assertions. jv_fme still misses its schedule term for another reason, listed as a known
-       issue
+       checker's phase assertions and meet the jv_fme term of the schedule on full and cut CTUs, at every window
+       phase in the ``*_grant*`` runs
    * - A decimated sample left of the picture is the decimation of luma column ``x = 0`` repeated, which
        differs from the nearest stored decimated sample (0 against 767 for a step between ``x = 0`` and
        ``x = 1``).
@@ -210,3 +210,16 @@ says why.
        transfer. The target holds for the sizes the requirements name, and the miss is a known issue.
      - The reference model's read-ratio test measures 3840x2160 and 1920x1080, and ``refc`` compares the
        requested bytes with the model on every run
+   * - The worst prediction request mix of a full CTU (three merge scores for each of the 85 CUs, then one pass 1
+       and one pass 2 sample request per CU) on the three window lanes that jv_fme leaves the prediction
+       service, with two result slots, takes 3,058 cycles from the first request to the last result, more than
+       DECIDE's 2,900-cycle budget before the lead and the closing decision are counted.
+     - High: inter candidates of the last CUs are never evaluated, or DECIDE overruns its budget on inter
+       content
+     - The service reads on lanes 1, 3 and 5, and on all six lanes from jv_fme's done until DECIDE ends the CTU.
+       DECIDE holds window port 2 until the service is idle, and the service keeps three result buffers behind
+       its two slots.
+     - ``pred/mix_share_s22`` (2,600 cycles with the lanes lent from 1,430 cycles), ``pred/share8_s20`` and
+       ``pred/share10_s21`` (results over lent lanes compared with the model, with an abort), and the DECIDE
+       checker ``jv_decide_chk`` bound in every top-level run, which asserts that jv_fme and the service never
+       read one lane in the same cycle
