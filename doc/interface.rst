@@ -848,7 +848,9 @@ until the next ``tuser[0]``.
 
 ``s_axis_tready`` is low only while the store is full or the logic is in reset. The store is full while the first
 beat of a CTU row, a ``tuser[0]`` beat included, finds both row-store halves still held by rows that are not yet
-loaded. During an abort ``s_axis_tready`` is high and every beat is dropped.
+loaded. The rows of a picture cut by an early ``tuser[0]`` take their halves before the new picture does, so the
+``tuser[0]`` beat waits, as for a full store, until the cut picture's last row has a half. During an abort
+``s_axis_tready`` is high and every beat is dropped.
 
 Errors
 ------
