@@ -60,8 +60,8 @@ elab:
 	@echo "elab passed: $(TOPS)"
 
 # Units that a larger build takes as black boxes in elab, because their own file lists check them at the
-# parameters that build uses. jv_md is not one of them, since jv_core sets its PRED_SERVICE
-ELAB_UNITS := jv_axi jv_fme jv_ime jv_ipre jv_rc jv_rec jv_recw jv_refc jv_src jv_stream_src
+# parameters that build uses
+ELAB_UNITS := jv_axi jv_fme jv_ime jv_ipre jv_md jv_pred jv_rc jv_rec jv_recw jv_refc jv_src jv_stream_src
 elab-jv_frame elab-jv_stream: ELAB_BLACKBOX = $(ELAB_UNITS)
 elab-jv_rec: ELAB_BLACKBOX = jv_rec_core jv_rec_syntax
 

@@ -49,7 +49,7 @@ units carry them:
 | `jv_ime` | SEARCH, REFINE | Decimated full search and full-pel refinement of all 85 partitions, with the coarse and integer-motion rings |
 | `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, from footprints read on window lanes 0, 2 and 4 |
 | `jv_md` | DECIDE | Mode decision from the intra candidates on transform engine A, with the decision ring, and the merge and AMVP candidates of P-picture CUs with their scores |
-| `jv_pred` | DECIDE | Prediction service of mode decision: luma SATD and the SSE of each plane, or the prediction samples in two slots, for a CU and a quarter-sample vector, read on window lanes (built and tested on its own, not yet connected) |
+| `jv_pred` | DECIDE | Prediction service of mode decision: luma SATD and the SSE of each plane, or the prediction samples in two slots, for a CU and a quarter-sample vector, read on window lanes 1, 3 and 5 and on all six once `jv_fme` is done with the CTU. `jv_decide_pred` in `jv_core` writes its source store from the reads of block port 2 |
 | `jv_rec` | RECON | Exact intra and inter reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers and motion compensation from window port 3 |
 | `jv_rec_syntax`, `jv_rec_side`, `jv_rec_mv` | RECON | Syntax records, QpY per CU with the modular QP delta, exact merge and AMVP coding of inter CUs, deblocking side data with the vector rule |
 | `jv_recw` | RECON | Recon-out ring, reconstruction (ID 2) and side-data (ID 3) writes, done records |
@@ -78,7 +78,7 @@ after LOAD), with this unit as its LOAD stage:
 
 | Unit | Stage | Contents |
 | --- | --- | --- |
-| `jv_stream_src` | LOAD | The stream build's source: `s_axis_*` intake, two-CTU-row store, above-line ring of three pairs, and LOAD into the same source slots as `jv_src` |
+| `jv_stream_src` | LOAD | The stream build's source: `s_axis_*` intake, two-CTU-row store, a fill engine that pads short lines and cut pictures beside the stream, above-line ring of three pairs, and LOAD into the same source slots as `jv_src` |
 
 `top_stream` runs the picture checks of `top_intra` and `top_p` on `jv_stream` with the source on `s_axis_*`,
 and measures the latency of every CTU row.
