@@ -68,10 +68,14 @@ Each unit has its own testbench. `top_intra` compares every output of `jv_frame`
 pictures, and `top_p` does the same on P pictures and also compares every motion word at the rings. `top_p` also
 sweeps the column intra refresh across narrow pictures, holds every vector of a clean CTU against the clean
 edge, and runs the design-review cases of P pictures (abort, reset, AXI errors, a sink stall, reference rows
-reported late and out of order, and P commands carried out as I). The reference model in `dv/model` covers
-transforms, quantization, intra preselection, motion search, mode decision with inter candidates, and RECON with
-inter CUs, and writes the expected files of the top-level tests. For the P pictures of the top-level tests it is
-told to decide from intra candidates only, as `jv_md` does today.
+reported late and out of order, and P commands carried out as I). Every `top_p` picture prints its skip, merge,
+AMVP and intra CUs and its CTU QPs against the model's, and its bits beside those of the picture before. The
+shared top-level environment checks the availability of every TU's neighbors with constrained intra prediction,
+the motion neighbors of every inter CU in z-order, the reconstruction of every TU and every stage's busy bound.
+The reference model in `dv/model` covers transforms, quantization, intra preselection, motion search, mode
+decision with inter candidates, and RECON with inter CUs, and writes the expected files of the top-level tests.
+A run's `+decide` setting tells it to make the full decisions (`full`, the default) or to decide P pictures from
+intra candidates only (`intra`).
 
 The stream build `jv_stream` is built from the same `jv_core` as `jv_frame` (`jv_ctl`, `jv_axi` and every stage
 after LOAD), with this unit as its LOAD stage:
@@ -96,18 +100,35 @@ build share one testbench build, `dv/tests/top`, and `top_stream` has its own.
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang (Verilog-2005, warnings as errors) on every file list `rtl/<top>.f` |
-| `make test` | The reference model's unit tests (one process per test class, two at a time) beside every testbench in `dv/tests/` on its fixed seeds, with assertions on and random initial state. Testbenches compile at -O0 and recompile only changed generated files. `make test T=name` runs one |
-| `make elab` | Yosys reads each file list and fails on a latch, a combinational loop, an undriven or a multiply driven net. Lint and elab run the builds in parallel |
+| `make test` | The reference model's unit tests (one process per test class, two at a time) beside every testbench in `dv/tests/` on its fixed seeds, with assertions on and random initial state. Unit testbenches compile at -O0 and the two top-level testbenches at -O1, and a build recompiles only changed generated files. The top-level builds fail on a combinational loop. `make test T=name` runs one |
+| `make elab` | Yosys reads each file list and fails on a latch, a combinational loop, an undriven or a multiply driven net. In `jv_frame`, `jv_stream` and `jv_rec`, the units that their own file lists check are black boxes. Lint and elab run the builds in parallel |
 | `make test-long` | The runs of each test's `long_runs` file, outside CI (`make test-long T=name` for one test) |
 | `make formal` | The SymbiYosys proofs in `dv/formal/` (outside CI) |
 | `make synth` | Synthesis and pre-placement timing of each unit with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc` (outside CI, `TOP=<unit>` for one) |
+| `make synth-top` | Timing of `jv_frame` or `jv_stream` (`TOP=`) assembled from the unit netlists of `make synth`, at both corners (outside CI) |
 | `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs the one named run of its test, built from the unmutated test's objects. The mutants share the CPUs, so a compile runs on several, and the longest of the last run start first. A row counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent` |
 
-On an 8-core machine with 23 GB of memory, `.ci/run` took 48 minutes 49 seconds on a clean clone (`make ci`
-2,927 s: lint 83 s, test 1,827 s with elab beside it, elab 1,900 s, mutants 944 s; 366 runs passed and 16 known
-failing, 162 model tests, 80 mutants as expected). The aim is ten minutes, which this misses by a factor of
-about five. Elaboration of `jv_frame` and of `jv_stream`, each flattened by Yosys, runs beside `make test` and
-sets its end, and the top-level runs take 2 to 9 minutes each at -O0.
+Each fault that the structural checks reject is found by the tool and build below. A unit build is the file
+list `rtl/<unit>.f` of a unit. In `jv_frame` and `jv_stream` the units `jv_axi`, `jv_fme`, `jv_ime`, `jv_ipre`,
+`jv_md`, `jv_pred`, `jv_rc`, `jv_rec`, `jv_recw`, `jv_refc`, `jv_src` and `jv_stream_src` are black boxes,
+because their own lists check them at the parameters that the builds use. The rest is elaborated in full
+there: `jv_ctl`, `jv_core` and its glue (`jv_decide_pred`, `jv_decide_sync` and the stage joins). In the same
+way `jv_rec` takes `jv_rec_core` and `jv_rec_syntax` as black boxes and checks the connections between them.
+
+| Fault | Inside a unit | In `jv_ctl` and the glue of `jv_core` | Between units |
+| --- | --- | --- | --- |
+| Latch | Yosys on the unit build (`make elab`) | Yosys on `jv_frame` and `jv_stream` (`make elab`) | Yosys on `jv_frame` and `jv_stream`, which elaborate the connections in full |
+| Combinational loop | Yosys on the unit build | Yosys on `jv_frame` and `jv_stream` | Verilator, with `UNOPTFLAT` as an error, in the builds of `dv/tests/top` (`jv_frame`) and `dv/tests/top_stream` (`jv_stream`) in `make test` |
+| Undriven net | Yosys on the unit build | Yosys on `jv_frame` and `jv_stream` | Yosys on `jv_frame` and `jv_stream`, from the port directions of the black boxes |
+| Multiply driven net | Yosys on the unit build | Yosys on `jv_frame` and `jv_stream` | Yosys on `jv_frame` and `jv_stream`, from the port directions of the black boxes |
+
+Each check was shown to find its fault on a scratch copy outside the repository, one planted fault a copy: a
+latch, a loop, an undriven and a multiply driven net in `jv_rc` and in `jv_ctl` (found by `make elab` on the
+unit and on both shipped builds), an open and a doubly connected output of `jv_rc` in `jv_core` (found by
+`make elab` on both shipped builds), and a loop through `jv_rec_syntax` and `jv_rc` (found only by the builds of
+both top-level testbenches, as `%Error-UNOPTFLAT`).
+
+CI_TIME_PLACEHOLDER
 
 The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
 pictures is in its test's `long_runs` file, and every requirement that a long run measures also has a short run
@@ -122,12 +143,7 @@ in `make test`:
 | `top_stream`: `uhd_3840x176_8b_q30` | Row latency of a 3840-wide stream picture on the 4K60 line timing, with a 48-line last row | `top_stream/uhd_timing_48_8b_q30`, `top_stream/uhd_timing_p_10b_q30` |
 | `top_p`: `refresh_w1_wide_8b_q30` | Refresh column swept one column a picture across three CTU columns | `top_p/refresh_w1_8b_q30` (two columns) |
 | `period`: `lat_default_8b_q30`, `lat576_8b_q30`, `pan_lat576_8b_q30` | CTU period of P pictures at the default and at 576 cycles of read latency | `period/intra_640_8b_q30`, `refc/period_576_s10` |
-
-The runs added to `top_p` for the refresh sweep, rate control across the refresh column and the P-picture review
-cases simulate 30,660 to 100,958 cycles each and took 128 to 429 CPU seconds each at -O0 (Verilator's own count,
-without `gen.py`, on a loaded machine), about 230 cycles a CPU second. `make test` and `make mutants` were not
-timed again after these changes, because the machine ran at a load of 10 to 28 on 8 cores at the time, so a wall
-time would not compare with the figure above. No mutant row or the run that a row names changed.
+| `top_p`: `rc_p_512x320_8b_q30` | Rate control over an I picture and three P pictures of 40 CTUs: bits of each picture against PIC_BITS and the QP of every CTU | `top_p/refresh_rc_8b_q30`, `top_p/abort_lag_rc_10b_q30` |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and SciPy, and
 ffmpeg.
