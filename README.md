@@ -179,14 +179,16 @@ slow corner for setup and fast corner for hold).
 | Forward transform against SciPy's orthonormal DCT (model tests) | epsilon 0.034 | 0.0182 |
 | Transpose mapping conflict-free and a permutation (`make formal`, `tpm`) | proof | pass, bounded at depth 3 with every index free |
 | Ring slot ownership (`make formal`, `ring`) | proof | pass, k-induction |
-| Row half and above-line pair ownership of the stream source (`make formal`, `stream`) | proof | pass, k-induction at depth 12 |
+| Row half and above-line pair ownership of the stream source with its fill engine (`make formal`, `stream`) | proof | pass, k-induction at depth 12 |
+| Cycles with `s_axis_tready` low while the store is not full, a source that never pauses, short lines and early starts of frame (`stream`, runs `ready_short_s22` to `sof_padding_s30` and `mid_cut_*`) | 0 | 0 |
 | LOAD busy cycles per CTU, stream build (`stream`) | `3 * n8 + 32` plus 64, and 3,000 | 223 on a full CTU, 37 on an 8x8 CTU, at most 63 over the figure (32x64 CTU) |
 | Reference reads per P picture, 3840x2160 and 1920x1080 at 8 and 10 bits (model test `test_read_ratio`) | under 2.6 times the reference | 2.547 and 2.501 |
 | Reference reads of `jv_refc` on a 1920x1080 picture at 10 bits (`refc`, run `fast_1080p_s9`) | under 2.6 times the reference | 2.501, equal to the model's bytes |
 | Largest window grant wait once the pipeline is full, 576-cycle read latency (`refc`, run `period_576_s10`) | | 2 cycles, RECON period 3,006 cycles for 3,000 of work |
 | Busy cycles per stage in `jv_frame` on P pictures, worst of every run (`top_p`) | 3,000 each | LOAD 430, SEARCH 1,759, REFINE 2,406, DECIDE 2,733, RECON 2,597 |
-| Bits of each picture with rate control on, against its budget, with a sink that counts 32 bits a record (`top_intra`, runs `rc_on_8b_q30` and `rc_on_10b_q22`; counts from the reference model, which the records match) | PIC_BITS | 91,264 against 20,000 (6 CTUs); 109,824 and 108,672 against 30,000 (8 CTUs). These pictures are too short for the QP, which moves at most 2 a CTU and reacts after 3 CTUs, to reach the budget |
-| CTU period of `jv_frame` once the pipeline is full, I picture of ten CTUs a row: interval between CTUs at every stage boundary and mean interval of the done records (`period`, run `intra_640_8b_q30`) | 3,137 cycles | 2,874 to 2,878 at every boundary, done records 2,860 on average (single gaps 2,587 to 3,182) |
+| Bits of each picture with rate control on, against its budget, with a sink that counts 32 bits a record (`top_intra`, run `rc_on_8b_q30`, and `make test-long T=top_intra`, run `rc_on_10b_q22`; counts from the reference model, which the records match) | PIC_BITS | 91,264 against 20,000 (6 CTUs); 111,008 and 111,648 against 30,000 (8 CTUs). These pictures are too short for the QP, which moves at most 2 a CTU and reacts after 3 CTUs, to reach the budget |
+| CTU period of `jv_frame` once the pipeline is full, I picture of ten CTUs a row: interval between CTUs at every stage boundary and mean interval of the done records (`period`, run `intra_640_8b_q30`) | 3,137 cycles | DECIDE 2,730 to 2,734, done records 2,434 to 2,974 |
+| CTU period of P pictures once the pipeline is full, 42 CTUs, default and 576-cycle read latency (`make test-long T=period`, runs `lat_default_8b_q30`, `lat576_8b_q30`), and two pictures of 28 CTUs at 576 cycles (run `pan_lat576_8b_q30`) | 3,137 cycles | every stage boundary 2,730 to 2,734 cycles (mean 2,731), done records mean 2,746, 2,746 and 2,755, window grant wait at most 1 cycle |
 | Integer-motion and fractional-motion words of every CTU in `jv_frame` against the model (`top_p`, every run) | equal | equal, 0 differing words |
 | Reference reads of `jv_frame` on a P picture (`top_p`, runs `lines120_8b_q30` and `late_rows_10b_q22_three`) | under 2.6 times the reference, equal to the model's bytes | 1.844 (128x120) and 1.792 (128x128), equal to the model's bytes |
 | Integer and fractional vectors of clean CTUs past the clean edge of the encoding specification, luma 8-tap and chroma 4-tap footprints (`top_p`, runs `refresh_w1_8b_q30`, `refresh_w2_10b_q22` and `refresh_rc_8b_q30`) | none | 0 of 934, 436 of them within 8 samples of the edge |
@@ -194,11 +196,12 @@ slow corner for setup and fast corner for hold).
 | RECON busy cycles with inter CUs, every CU of one size and TU split, noise at QP 0 (`rec`, runs `inter_cu*`) | 3,000 (schedule 2,560) | 8x8: 2,602 and 2,599 (4x4 TUs); 16x16: 1,416 and 2,609 (8x8 TUs); 32x32: 1,073 and 1,434; 64x64: 1,073 and 1,440 |
 | SEARCH busy cycles of `jv_ime`, full, 56-line and 8-line CTUs (`ime`) | 3,000 (schedule 1,694 + 64) | 1,699, 1,694, 1,697 |
 | REFINE busy cycles of `jv_ime`, full and 56-line CTUs (`ime`) | 3,000 (schedule 2,376 + 64) | 2,406 |
-| DECIDE busy cycles of `jv_fme`, full, 56-line, 48-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792, 704 and 88, each + 64) | 1,430, 829, 755, 145 |
-| DECIDE busy cycles of `jv_fme`, 40x64, 40x48, 64x24, 24x32 and 16x16 CTUs (`fme`) | 3,000 (schedule 616, 418, 264, 132 and 44, each + 64) | 691, 536, 344, 230, 115 (known issue) |
-| Worst prediction request mix of a full CTU, three merge scores for each of the 85 CUs and then the pass 1 and pass 2 sample requests, on four lanes (`pred`, run `mix_s17`) | within DECIDE's 2,900 cycles beside `jv_fme` and the closing decision | 2,664 cycles from the first request to the last result |
+| DECIDE busy cycles of `jv_fme`, full, 56-line, 48-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792, 704 and 88, each + 64) | 1,350, 781, 706, 136 |
+| DECIDE busy cycles of `jv_fme`, 56x40, 40x64, 40x48, 64x24, 24x32 and 16x16 CTUs (`fme`, the smallest also at every window phase in the `*_grant*` runs) | 3,000 (schedule 484, 616, 418, 264, 132 and 44, each + 64) | 498, 642, 459, 287, 183 to 185, 98 to 104 |
+| Worst prediction request mix of a full CTU, three merge scores for each of the 85 CUs and then the pass 1 and pass 2 sample requests (`pred`, runs `mix_s17` and `mix_share_s22`) | within DECIDE's 2,900 cycles beside `jv_fme` and the closing decision | 2,971 cycles on lanes 1, 3 and 5 alone; 2,600 with `jv_fme`'s lanes lent from 1,430 cycles after the first request |
 | CTU row latency of `jv_stream` on the 4K60 line timing, 256x112 with a 48-line last row, two I pictures (`top_stream`, run `uhd_timing_48_8b_q30`) | (CTUs per row + 4) x 3,000 = 24,000 cycles | 14,768 at most, 13,433 on the 48-line row |
 | The same with a 10,000-cycle sink stall in the second row (`top_stream`, run `sink_stall_uhd_8b_q30`) | 24,000 cycles | 20,089 |
+| CTU row latency of `jv_stream` on the 4K60 line timing, I then P picture of 256x112 at 10 bits, P picture decided from intra candidates (`top_stream`, run `uhd_timing_p_10b_q30`) | 24,000 cycles | P picture 17,748 at most, 16,821 on the 48-line row; I picture 15,501 and 14,565 |
 | CTU row latency of a 3840x176 stream picture on the 4K60 line timing (`make test-long T=top_stream`, run `uhd_3840x176_8b_q30`, taken before the mode-decision lead grew to 240 cycles and the window moved to eight banks) | 192,000 cycles | 175,845 at most, 166,131 on the 48-line row |
 
 Synthesis and pre-placement timing, one unit at a time (`make synth TOP=<unit>`, 2.6 ns, slow corner for setup
