@@ -205,23 +205,23 @@ slow corner for setup and fast corner for hold).
 | CTU row latency of a 3840x176 stream picture on the 4K60 line timing (`make test-long T=top_stream`, run `uhd_3840x176_8b_q30`, taken before the mode-decision lead grew to 240 cycles and the window moved to eight banks) | 192,000 cycles | 175,845 at most, 166,131 on the 48-line row |
 
 Synthesis and pre-placement timing, one unit at a time (`make synth TOP=<unit>`, 2.6 ns, slow corner for setup
-and fast corner for hold; area includes macros):
+and fast corner for hold; area includes macros). The rows marked as earlier were taken on an earlier revision of
+the unit, and the units missing from the table have no figure (see the known issues):
 
-| Unit | Cells | Area (um2) | Macros | WC setup slack (ps) | BC hold slack (ps) |
-| --- | --- | --- | --- | --- | --- |
-| `jv_ring` | 29 | 4 | 0 | +1645.7 | +20.1 |
-| `jv_axi` | 47,494 | 6,696 | 0 | +675.1 | +19.2 |
-| `jv_rc` (with rate control) | 11,301 | 2,202 | 3 | +744.8 | +4.5 |
-| `jv_src` (hierarchical mapping) | 331,805 | 95,228 | 192 | +171.7 | +19.2 |
-| `jv_rec_syntax` | 40,068 | 11,916 | 24 | +807.7 | +13.4 |
-| `jv_quant` | 138,553 | 16,954 | 0 | +734.6 | +19.2 |
-| `jv_x4` | 187,273 | 22,440 | 0 | +107.9 | +19.2 |
-| `jv_xfm` (hierarchical mapping) | 437,330 | 58,635 | 0 | +923.3 | +19.6 |
-| `jv_refc` | 568,916 | 253,552 | 130 | +386.6 | +19.5 |
-| `jv_ime` | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 |
-| `jv_recw` | 698,849 | 96,219 | 0 | +677.3 | +19.6 |
-| `jv_stream_src` (hierarchical mapping) | 355,607 | 588,759 | 366 | +172.0 | +19.2 |
-| `jv_frame` before the stages after LOAD were connected | 27,772 | 3,825 | 0 | +870.0 | +19.6 |
+| Unit | Cells | Area (um2) | Macros | WC setup slack (ps) | BC hold slack (ps) | Run time, peak memory |
+| --- | --- | --- | --- | --- | --- | --- |
+| `jv_recw`, recon-out banks in masked register-file macros | 25,526 (4,177 flops) | 8,380 | 18 | +102.6 | +12.7 | 236 s, 351 MB |
+| `jv_rec_syntax` | 71,703 | 17,146 | 29 | +797.2 | -1.9 (flop into a macro data pin) | 887 s, 0.57 GB |
+| `jv_ring` | 29 | 4 | 0 | +1645.7 | +20.1 | |
+| `jv_axi` | 47,494 | 6,696 | 0 | +675.1 | +19.2 | |
+| `jv_rc` (with rate control) | 11,301 | 2,202 | 3 | +744.8 | +4.5 | |
+| `jv_quant` | 138,553 | 16,954 | 0 | +734.6 | +19.2 | |
+| `jv_x4` | 187,273 | 22,440 | 0 | +107.9 | +19.2 | |
+| `jv_xfm` (hierarchical mapping) | 437,330 | 58,635 | 0 | +923.3 | +19.6 | |
+| `jv_src` (hierarchical mapping), earlier, before its neighbor banks moved to macros | 331,805 | 95,228 | 192 | +171.7 | +19.2 | |
+| `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
+| `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
+| `jv_stream_src` (hierarchical mapping), earlier, before the fill engine | 355,607 | 588,759 | 366 | +172.0 | +19.2 | |
 
 ## Known issues
 
