@@ -50,10 +50,14 @@ module tb_top_stream;
     end
     if ($fgets(line, fd) == 0 || $sscanf(line, "pictures %d", count) != 1) fail("plan.txt starts badly");
     for (int i = 0; i < count; i++) begin
-      found = $fgets(line, fd) == 0 ? 0 :
-              $sscanf(line, "picture %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", fields[0], fields[1],
-                      fields[2], fields[3], fields[4], fields[5], fields[6], fields[7], fields[8], fields[9],
-                      fields[10], fields[11], fields[12], fields[13], fields[14], fields[15]);
+      // Read the intra flow's two leading fields alone, because a format longer than the line ends the scan
+      // without a count of the fields it did match
+      if ($fgets(line, fd) == 0) found = 0;
+      else if (flow == "p")
+        found = $sscanf(line, "picture %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", fields[0], fields[1],
+                        fields[2], fields[3], fields[4], fields[5], fields[6], fields[7], fields[8], fields[9],
+                        fields[10], fields[11], fields[12], fields[13], fields[14], fields[15]);
+      else found = $sscanf(line, "picture %d %d", fields[0], fields[1]);
       if (found < 2 || fields[0] != i || (flow == "p" && found != 16)) begin
         fail($sformatf("plan.txt line %0d unreadable", i + 2));
         break;
