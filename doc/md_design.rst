@@ -8,11 +8,10 @@ encoding specification, closes the CU quadtree and writes one decision word per 
 ring for RECON. Every decision follows the encoding specification's section on mode decision bit for bit, so
 the unit's words, ``R_ctu`` and pass counts equal those of the reference model's ``md_ctu``.
 
-This version decides from intra candidates only. For a CTU of a P picture outside the refresh column it also
-forms the merge and AMVP candidates of every CU and scores the merge candidates on the prediction service, but
-the ranking, the evaluations and the closing decision do not use them yet. A CTU that is not intra-only is
-therefore decided as if it were, and its words differ from the model's where the model chooses an inter
-candidate.
+In a CTU of a P picture outside the refresh column the unit also forms the merge and AMVP candidates of every
+CU, scores the merge candidates on the prediction service ``jv_pred``, ranks them with the intra candidates,
+evaluates the inter candidates that the passes pick from prediction samples of the service, and gives every
+merge candidate its skip option in the closing decision.
 
 Structure
 ---------
@@ -33,9 +32,14 @@ Structure
      - Rows ``4i + 3`` and columns ``4j + 3`` of every plane, the only lines that a TU inside the CTU uses as
        neighbors
    * - ``jv_md_rank``
-     - Candidate words, estimated MPM lists, ``R_hdr``, ``J_satd`` ranking and the pass lists
+     - Candidate words, estimated MPM lists, ``R_hdr``, ``J_satd`` ranking of the eight candidates and the
+       pass lists
    * - ``jv_md_seq``
      - Passes 1 to 3, the time counter and the budget checks
+   * - ``jv_md_fill``
+     - Sample requests of the inter evaluations, and the copy of each result slot into the prediction ring
+   * - ``jv_md_copy``
+     - Prediction ring of 128 units of 8 rows by 16 samples
    * - ``jv_md_tugen``
      - Expands each evaluation into its TUs
    * - ``jv_md_ref``
@@ -43,7 +47,8 @@ Structure
    * - ``jv_md_pred``, ``jv_md_lane``
      - Prediction and residual, 16 lanes, and the beat feed of engine A
    * - ``jv_md_eval``
-     - ``D_tr`` and ``R_coef`` sums, ``J`` of each evaluation and the best option of every CU
+     - ``D_tr`` and ``R_coef`` sums, ``J`` of each evaluation, and the best option of every CU among the
+       evaluations and the skip options
    * - ``jv_md_close``
      - Closing decision, decision words, ``R_ctu`` and the neighbor updates
    * - ``jv_md_nbr``
@@ -80,12 +85,58 @@ Ranking and passes
 of each PU is clause 8.4.2 on the estimated neighbors: the left CTU's final decision from the left-column
 buffer, jv_ipre's rank 1 mode of the same-size CU inside the CTU, the candidate's own PU modes inside an NxN
 candidate, and DC above the CTU row. Post-order brings every same-size left and above neighbor before the CU
-that needs it. The candidates are ordered by ``(J_satd, index)`` and the CU is appended to three lists: all CUs
-in post-order (pass 1), the CUs whose rank 1 is not NxN (pass 2), and all CUs by size in z-order (pass 3).
+that needs it. The intra costs and header bits of each CU are kept in a table.
 
-``jv_md_seq`` walks the lists with the time counter ``t``, starting at ``T_lead`` = 240, and checks
-``t + cycles + T_close <= B_eff`` before each pass 2 and pass 3 evaluation exactly as the specification states.
-The checks use the counter, not results, so the sequencer runs ahead of engine A by up to four evaluations.
+In a CTU with motion, the ``J_satd`` of the merge and AMVP candidates of each CU arrive from ``jv_md_score`` in
+post-order and wait in an eight-entry queue until the CU's intra candidates are ranked, which they always are
+well before, because the intra walk takes one CU a cycle. In any other CTU the intra pipeline feeds the final
+ranking directly. The final ranking takes all eight candidates of one CU in three stages: it registers the
+costs with a mask of the existing candidates, compares every pair (a lower index wins a tie, and a missing
+candidate loses every comparison), and counts the candidates ahead of each one. Rank 1 has none ahead and
+rank 2 has one. The CU is then appended to two lists: all CUs in post-order, and all CUs by size in z-order.
+
+``jv_md_seq`` walks the CUs in post-order and issues each CU's pass 1 evaluation and, right after it, its pass 2
+evaluation, so that both read one prediction. The time counter ``t`` therefore starts at ``T_lead`` plus the
+pass 1 cycles of every CU inside the CTU (6, 24, 96 and 384 for the four CU sizes), which is the value it has
+after pass 1 in the specification's order. Each pass 2 check ``t + cycles + T_close <= B_eff`` is then made
+with exactly the value of ``t`` that the specification gives it, and the first failing check stops pass 2
+and rules out pass 3, while the pass 1 evaluations of the remaining CUs still go out. Pass 3 follows on the
+size list with its own checks. The checks use the counter, not results, so the sequencer runs ahead of engine
+A by up to 16 evaluations, and the final counter, the pass counts and every decision equal the
+specification's. Only the order in which engine A sees the evaluations differs, which the specification
+allows.
+
+Inter evaluations
+~~~~~~~~~~~~~~~~~
+
+An inter evaluation codes the merge candidate or the AMVP vector that the pass picks, with the luma and chroma
+prediction of the whole CU from ``jv_pred``. When ``jv_md_seq`` issues a pass 1 or pass 3 inter evaluation, it
+also puts the CU and vector into the 16-entry queue of ``jv_md_fill``. A pass 2 evaluation reuses the
+prediction of the pass 1 evaluation just before it and sends no request.
+
+The predictions wait in a ring of 128 units (``jv_md_copy``). A unit holds 8 rows of 16 samples of one plane,
+in two sets of four banks (rows 0 to 3 and rows 4 to 7), each bank a 4x4 sub-block placed by its column in the
+CTU as in the source copy, so that the lane selection of the source serves the prediction too. A CU takes its
+luma units, then its Cb and Cr units: 3, 4, 12 and 48 units from the 8x8 to the 64x64 CU.
+
+``jv_md_fill`` sends the sample request of the oldest waiting entry once the ring has room for the CU, and
+allocates the units in request order. A result therefore always finds its place, and the slot it sits in is
+emptied at once, because a slot that waits would hold up the score requests behind it in the service. Sample
+requests share the request port with the score requests of ``jv_md_score`` and go first, because an evaluation
+waits for its samples while a score only ranks a later CU.
+
+The results come back in request order. For the oldest complete slot ``jv_md_fill`` reads every block of the
+CU, one a cycle (luma, then Cb and Cr), and writes each block two cycles later into its unit. The chroma of an
+8x8 CU is the top-left 4x4 of its block and is written as one sub-block. The slot is released in the cycle
+after its last read, and the next slot is taken one cycle later, when ``pred_valid`` shows the release. The
+units of a CU are freed when the last evaluation that reads them has issued its last residual half-beat.
+
+``jv_md_tugen`` holds the first TU of an inter evaluation until its prediction is written, and keeps the same
+running ring address as ``jv_md_fill``. Every TU carries the CU's place, size and ring address, and whether it
+belongs to the last reader. ``jv_md_pred`` reads the unit of the TU's row band and 16-sample column in the
+issue cycle, at the same time as the source copy, and each lane subtracts the prediction sample instead of its
+own intra prediction. Every TU of an inter evaluation uses the DCT, and the quantizer takes the inter rounding
+offset from a user bit of the block.
 
 Transform units and beats
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -116,11 +167,17 @@ Results and closing
 ``jv_md_eval`` adds the estimates of each evaluation into ``D_Y``, ``R_Y``, ``D_C`` and ``R_C`` (distortions
 saturate at 40 bits), keeps the chroma terms of pass 1 for pass 2 of the same CU, and forms
 ``J = sat40(D_Y + D_C + rnd(lambda_sse, R_hdr + R_tt + R_Y + R_C))`` in five pipeline stages. The best option
-of each CU is the one with the lowest ``J``, ties to the smaller (candidate index, variant).
+of each CU is the one with the lowest ``J``, ties to the smaller (candidate index, variant). The skip options
+enter the same comparison: ``jv_md`` takes the lowest ``J_skip`` of each CU's merge candidates (ties to the
+lower index) as the skip option with variant 0 and rate ``1 + TU(i)``, and ``jv_md_eval`` queues it until a
+cycle without an evaluation result.
 
 Once the last result is in, ``jv_md_close`` closes the 16 16x16 nodes, then the four 32x32 nodes, then the
 64x64 node, applying the forced splits of nodes not wholly in the picture. It then writes the decision words
-of four 8x8 blocks a cycle, adds ``R_ctu`` and updates the neighbor buffers. ``jv_md`` commits the decision
+of four 8x8 blocks a cycle, adds ``R_ctu`` and updates the neighbor buffers. A leaf whose best option is a skip
+or merge option carries the merge candidate's vector and its index in the estimated list, and an AMVP leaf
+carries ``mv_p`` with merge index 0. RECON derives ``merge_flag``, ``mvp_l0_flag``, ``MvdL0`` and
+``rqt_root_cbf`` from the word and its own exact lists, so the decision word keeps its format. ``jv_md`` commits the decision
 slot, pulses ``rctu_valid`` and ``cand_release``, reports the busy cycles and offers the CTU to RECON.
 
 Inter candidates
@@ -147,8 +204,7 @@ earlier in post-order. The unit then takes one CU a cycle through three stages:
 order, and pairs each returning score with the oldest CU. It forms ``J_satd = SATD + rnd(lambda_satd, 4 +
 TU(i))`` and ``J_skip = sat40(SSE_Y + SSE_Cb + SSE_Cr + rnd(lambda_sse, 1 + TU(i)))`` for each merge
 candidate, and ``J_satd`` of the AMVP candidate from jv_fme's SATD. DECIDE does not close a CTU before both
-units are done. A build without the prediction service sets ``PRED_SERVICE`` to 0, which scores nothing, so
-that DECIDE never waits for a service that is not there.
+units are done.
 
 Schedule
 ~~~~~~~~
@@ -239,7 +295,8 @@ Ports
      - out and in
      - as the service
      - Prediction service of the DECIDE stage (section "Predictions for mode decision" of the
-       microarchitecture). This version sends score requests only and never reads a slot
+       microarchitecture): score requests of the merge candidates and sample requests of the inter
+       evaluations
    * - ``dec_rd_en``, ``dec_rd_slot``, ``dec_rd_block``, ``dec_rd_data``
      - in, in, in, out
      - 1, 1, 6, 64
@@ -265,16 +322,6 @@ Ports
 unit works on a CTU it waits only for ``jv_fme`` and the prediction service, which belong to DECIDE, so only
 the wait for ``out_ready`` is left out of the busy count.
 
-.. list-table:: Parameter
-   :header-rows: 1
-
-   * - Name
-     - Default
-     - Description
-   * - ``PRED_SERVICE``
-     - 1
-     - 0 in a build that has no prediction service: the merge candidates are then not scored
-
 Decision ring and neighbor buffers
 ----------------------------------
 
@@ -286,7 +333,7 @@ The left-column buffer holds the final decision (kind, mode and vector) of each 
 CTU's last 4x4 column, which is the left neighbor of the next CTU in the row. The above-line buffer holds the
 last 4x4 row of every CTU in one word per 16 columns of a picture up to 3,840 samples wide. Only the merge and
 AMVP candidates read the above line, because the MPM estimate takes DC above the CTU row by clause 8.4.2.
-Because every decision is still intra, the closing decision writes the intra kind and a zero vector.
+The closing decision writes the kind (intra or inter), the intra modes and the vector of every leaf.
 
 Abort and reset
 ---------------
@@ -303,9 +350,12 @@ Verification
 The testbench ``tb_md`` stands in for ``jv_src``'s read and neighbor ports and ``jv_ipre``'s candidate port,
 serving a picture and the reference model's candidate words. For every CTU it compares each beat that enters
 engine A with the model's residual in the order above, every decision word, ``R_ctu``, the pass counts, the
-output descriptor and slots, and it checks the busy cycles against ``t_end + T_close + 64`` from the model and
-that engine A misses no row cycle. The expected values come from ``ipre_ctu`` and ``md_ctu`` through the
-test's generator.
+output descriptor and slots, and it checks the busy cycles against ``t_end + T_close + 64`` from the model. In
+a CTU without motion it also checks that engine A misses no row cycle. Inter evaluations wait for the
+prediction service, whose latency the time counter does not model, so for a CTU with motion the testbench
+reports the idle row cycles and holds the CTU to the busy bound only. The expected values come from
+``ipre_ctu`` and ``md_ctu`` through the test's generator, and the generator puts the evaluations in the issue
+order of ``jv_md_seq`` (pass 1 and 2 of each CU in post-order, then pass 3).
 
 For P pictures with motion (the run options ``ref``, ``pan`` and ``refresh``), the generator searches a panned,
 unrelated or noise reference with the model's ``picture_motion`` and decides each CTU with ``md_ctu`` on that
@@ -321,19 +371,24 @@ slot that holds no result. The testbench compares every CU's merge and AMVP cand
 
    * - Figure
      - Value
-   * - Occupancy of a score request
-     - ``2 + 3 * S * S / 128`` cycles for an ``S`` x ``S`` CU, one request after another
+   * - Occupancy of a score request, one request after another
+     - 4, 6, 12 and 48 cycles for the 8x8 to 64x64 CU
    * - Occupancy of a sample request
-     - ``4 + 3 * S * S / 128`` cycles
-   * - Latency after the occupancy
-     - 24 cycles
-   * - Requests taken before ``pred_req_ready`` falls
-     - 4
+     - 7, 7, 12 and 48 cycles
+   * - Latency of a score after its occupancy
+     - 29, 29, 38 and 41 cycles
+   * - Latency of a sample result after its occupancy
+     - 18, 20, 30 and 33 cycles
+   * - Requests taken and not yet answered before ``pred_req_ready`` falls (a sample result that waits for a
+       slot is not answered)
+     - 16 score requests, as the service allows, or 4 sample requests
    * - Run options
      - ``pred_slow`` multiplies every figure, ``pred_stall`` drops ``pred_req_ready`` in that percentage of
        cycles
 
-These figures stand in for the service's own until its design note gives them.
+The occupancies are the stream figures of the service in the microarchitecture specification (section
+"Predictions for mode decision"), rounded up, and the latencies are its single-request figures less the
+occupancy. Slot reads return the block in the second cycle after the read, as the service does.
 
 .. list-table::
    :header-rows: 1
@@ -355,18 +410,19 @@ These figures stand in for the service's own until its design note gives them.
        followed by the whole picture again
    * - P pictures (``p_*``)
      - Panned, unrelated and noise references, 8 and 10 bits, QP 0, -12 and 51, cut CTUs, budgets 1,872 and
-       2,900, a clean CTU and a refresh-column CTU, a slow service. These runs are known to fail until the
-       inter candidates are ranked, evaluated and decided
+       2,900, a clean CTU and a refresh-column CTU, a slow service
    * - Candidates (``lists_*``)
      - Single-CTU pictures (full and 56x40) and a clean CTU left of the refresh column, compared on candidates
        and costs only (``lists_only``), including abort and reset in the middle of the CTU
 
 The bound checker ``jv_md_chk`` asserts the handshakes, the alternating source reads, one release and one rate
 per commit, the time counter within ``B_eff - T_close``, the busy cycles within ``t_end + T_close + 64`` and
-3,000, the engine fed in every row cycle while beats remain, and the room of every queue. ``jv_md_score_chk``
+3,000, the engine fed in every row cycle while beats remain in a CTU without motion, a slot released only while
+``pred_valid`` is high, and the room of every queue (evaluations, sample requests, inter costs and skip
+options). ``jv_md_score_chk``
 asserts that a score request is held until it is taken, that the CU queue never overflows, and that a score is
 taken only while it is valid.
 
-The ``lists_*`` runs compare candidates only on CTUs whose neighbors in earlier CTUs are not inter, because
-the left-column and above-line buffers hold jv_md's own final decisions, which are still intra. The paths from
-those buffers into the candidates are therefore exercised only by the known failing ``p_*`` runs.
+The ``lists_*`` runs compare candidates and costs only, on single CTUs. The ``p_*`` runs compare everything on
+pictures of two to six CTUs, so the paths from the left-column and above-line buffers into the candidates of
+later CTUs are exercised there.

@@ -37,7 +37,16 @@ module jv_md_chk (
     input logic        eval_full,
     input logic        info_push,
     input logic        info_full,
-    input logic [6:0]  blocks
+    input logic [6:0]  blocks,
+    input logic        ctu_motion,
+    input logic        sample_push,
+    input logic        sample_full,
+    input logic        pred_valid,
+    input logic        pred_release,
+    input logic        skip_valid,
+    input logic        skip_full,
+    input logic        score_valid,
+    input logic        score_full
 );
 
   localparam int T_CLOSE = 96;
@@ -100,7 +109,9 @@ module jv_md_chk (
     else if (xfm_valid && xfm_ready) beats_started <= 1'b1;
   end
 
-  a_engine_fed: assert property (@(posedge clk) disable iff (!rst_n || abort) beats_started && more_beats && xfm_ready |-> xfm_valid)
+  // Inter evaluations wait for their predictions, so a CTU with motion is held only to the busy bound
+  a_engine_fed: assert property (@(posedge clk) disable iff (!rst_n || abort || ctu_motion)
+    beats_started && more_beats && xfm_ready |-> xfm_valid)
     else $error("jv_md_chk: engine A idle in a row cycle while beats remain");
 
   // Queues never overflow
@@ -110,6 +121,15 @@ module jv_md_chk (
     else $error("jv_md_chk: evaluation record pushed into a full queue");
   a_blocks_bounded: assert property (@(posedge clk) disable iff (!rst_n) blocks < 7'd64)
     else $error("jv_md_chk: %0d blocks in engine A and its quantizer", blocks);
+
+  a_sample_room: assert property (@(posedge clk) disable iff (!rst_n) sample_push |-> !sample_full)
+    else $error("jv_md_chk: sample request pushed into a full queue");
+  a_skip_room: assert property (@(posedge clk) disable iff (!rst_n) skip_valid |-> !skip_full)
+    else $error("jv_md_chk: skip option pushed into a full queue");
+  a_score_room: assert property (@(posedge clk) disable iff (!rst_n) score_valid |-> !score_full)
+    else $error("jv_md_chk: inter costs pushed into a full queue");
+  a_release_valid: assert property (@(posedge clk) disable iff (!rst_n || abort) pred_release |-> pred_valid)
+    else $error("jv_md_chk: prediction slot released while pred_valid is low");
 
   // Idle means nothing left in the engine
   a_idle_empty: assert property (@(posedge clk) disable iff (!rst_n) idle |-> (blocks == 7'd0 && pred_idle))
@@ -174,7 +194,16 @@ bind jv_md jv_md_chk u_jv_md_chk (
     .eval_full    (eval_full),
     .info_push    (info_push),
     .info_full    (info_full),
-    .blocks       (blocks_reg)
+    .blocks       (blocks_reg),
+    .ctu_motion   (ctu_motion),
+    .sample_push  (sample_push),
+    .sample_full  (sample_full),
+    .pred_valid   (pred_valid),
+    .pred_release (pred_release),
+    .skip_valid   (skip_valid),
+    .skip_full    (u_eval.skip_full),
+    .score_valid  (score_valid),
+    .score_full   (u_rank.score_full)
 );
 
 bind jv_md_pred jv_md_pred_chk u_jv_md_pred_chk (

@@ -336,11 +336,11 @@
 `define JV_PRED_INTRA_NXN  3'd4
 
 // Mode decision: ranking of one CU, rank table to pass sequencer
-`define JV_MD_RANK_W            14
-`define JV_MD_RANK_FIRST        1:0
-`define JV_MD_RANK_SECOND       3:2
-`define JV_MD_RANK_HDR_FIRST    8:4
-`define JV_MD_RANK_HDR_SECOND   13:9
+`define JV_MD_RANK_W            18
+`define JV_MD_RANK_FIRST        2:0
+`define JV_MD_RANK_SECOND       5:3
+`define JV_MD_RANK_HDR_FIRST    11:6
+`define JV_MD_RANK_HDR_SECOND   17:12
 
 // Mode decision: CUs per size in the pass lists
 `define JV_MD_SIZES_W           16
@@ -355,11 +355,17 @@
 `define JV_MD_PASSES_2          19:10
 `define JV_MD_PASSES_3          29:20
 
-// Mode decision: candidate number, 4 to 7 for the intra ranks
+// Mode decision: candidate number, merge 0 to 2, AMVP 3, intra ranks 4 to 6, NxN 7
 `define JV_MD_CAND_W            3
+`define JV_MD_CAND_AMVP         3'd3
+
+// Mode decision: vector of a candidate, quarter samples, mvy and mvx signed
+`define JV_MD_VEC_W             20
+`define JV_MD_VEC_X             10:0
+`define JV_MD_VEC_Y             19:11
 
 // Mode decision: one evaluation, pass sequencer to TU generator
-`define JV_MD_EVAL_W            53
+`define JV_MD_EVAL_W            55
 `define JV_MD_EVAL_PU           6:0
 `define JV_MD_EVAL_LEVEL        8:7
 `define JV_MD_EVAL_X8           11:9
@@ -371,6 +377,8 @@
 `define JV_MD_EVAL_CAND         44:42
 `define JV_MD_EVAL_HEADER       50:45
 `define JV_MD_EVAL_PASS         52:51
+`define JV_MD_EVAL_INTER        53
+`define JV_MD_EVAL_KEEP         54
 
 // Mode decision: what the results need of one evaluation
 `define JV_MD_INFO_W            19
@@ -384,6 +392,7 @@
 `define JV_MD_KEY_W             5
 `define JV_MD_KEY_VARIANT       1:0
 `define JV_MD_KEY_CAND          4:2
+`define JV_MD_VARIANT_SKIP      2'd0
 `define JV_MD_VARIANT_WHOLE     2'd1
 `define JV_MD_VARIANT_SPLIT     2'd2
 `define JV_MD_CAND_NXN          3'd7
@@ -394,7 +403,7 @@
 `define JV_MD_LINES_LEFT        9:5
 
 // Mode decision: one transform unit, TU generator to reference and prediction
-`define JV_MD_TU_W              25
+`define JV_MD_TU_W              42
 `define JV_MD_TU_PLANE          1:0
 `define JV_MD_TU_X              7:2
 `define JV_MD_TU_Y              13:8
@@ -403,6 +412,12 @@
 `define JV_MD_TU_DST            22
 `define JV_MD_TU_SECOND         23
 `define JV_MD_TU_EVAL_LAST      24
+`define JV_MD_TU_INTER          25
+`define JV_MD_TU_FREE           26
+`define JV_MD_TU_CU_LEVEL       28:27
+`define JV_MD_TU_CU_X8          31:29
+`define JV_MD_TU_CU_Y8          34:32
+`define JV_MD_TU_BASE           41:35
 
 // Mode decision: reference values of one TU, with four partial DC sums
 `define JV_MD_SCALARS_W         76
@@ -412,10 +427,11 @@
 `define JV_MD_DC_PART_W         14
 
 // Mode decision: engine A user bits of a block
-`define JV_MD_USER_W            3
+`define JV_MD_USER_W            4
 `define JV_MD_USER_CHROMA       0
 `define JV_MD_USER_LAST         1
 `define JV_MD_USER_PAIR         2
+`define JV_MD_USER_INTER        3
 
 // Mode decision: intra modes of a leaf CU, ranks 1 to 3 and the four NxN modes
 `define JV_MD_WORD_W            42

@@ -2,9 +2,7 @@
 
 `include "jv_defs.vh"
 
-module jv_md #(
-    parameter PRED_SERVICE = 1
-) (
+module jv_md (
     input  wire                         clk,
     input  wire                         rst_n,
     // verilator lint_off SYMRSVDWORD
@@ -135,6 +133,9 @@ module jv_md #(
   wire [8:0]                 evals_done;
   wire                       close_done;
   wire                       pred_idle;
+  wire                       fill_idle;
+  wire                       rank_done;
+  wire                       eval_idle;
   wire [`JV_RCTU_W-1:0]      close_rctu;
   wire [`JV_MD_PASSES_W-1:0] pass_counts;
 
@@ -147,6 +148,14 @@ module jv_md #(
   wire [3:0]  width8      = ctu_width[6:3];
   wire [3:0]  height8     = ctu_height[6:3];
   wire [6:0]  blocks8     = width8 * height8;
+  wire [6:0]  cus16       = {4'd0, width8[3:1]} * {4'd0, height8[3:1]};
+  wire [6:0]  cus32       = {5'd0, width8[3:2]} * {5'd0, height8[3:2]};
+  wire        ctu_whole   = (width8 == 4'd8) && (height8 == 4'd8);
+  wire [6:0]  ctu_cus     = blocks8 + cus16 + cus32 + {6'd0, ctu_whole};
+
+  // Pass 1 cycles of every CU inside: 6, 24, 96 and 384 per 8x8, 16x16, 32x32 and 64x64 CU
+  wire [12:0] pass1_cycles = ({6'd0, blocks8} * 13'd6) + ({6'd0, cus16} * 13'd24) + ({6'd0, cus32} * 13'd96)
+                             + (ctu_whole ? 13'd384 : 13'd0);
   wire [`JV_DIM_W-1:0] ctu_x0 = {ctu_col, 6'd0};
   wire [`JV_DIM_W-1:0] ctu_y0 = {ctu_row, 6'd0};
   wire [`JV_DIM_W-1:0] width_rest = pic_width - ctu_x0;
@@ -155,7 +164,8 @@ module jv_md #(
   // Stage control
   wire accept = in_valid && in_ready;
   wire start  = (state_reg == STATE_SETUP);
-  wire run_end = (state_reg == STATE_RUN) && seq_done && (evals_done == evals_issued) && mvp_done && score_idle;
+  wire run_end = (state_reg == STATE_RUN) && seq_done && (evals_done == evals_issued) && mvp_done && score_idle
+                 && eval_idle && fill_idle && rank_done;
   wire commit = (state_reg == STATE_WORDS) && close_done;
 
   assign in_ready = running_reg && (state_reg == STATE_IDLE) && ring_ready && !abort;
@@ -235,15 +245,6 @@ module jv_md #(
   assign rctu_valid   = rctu_valid_reg;
   assign rctu_value   = rctu_reg;
   assign md_passes    = passes_reg;
-
-  // Evaluations of inter candidates are not built yet, so jv_md asks only for scores and reads no slot
-  assign pred_req_score   = 1'b1;
-  assign pred_rd_en       = 1'b0;
-  assign pred_rd_slot     = 1'b0;
-  assign pred_rd_plane    = `JV_PRED_PLANE_LUMA;
-  assign pred_rd_block_x  = 3'd0;
-  assign pred_rd_block_y  = 3'd0;
-  assign pred_release     = 1'b0;
 
   // Lambdas of the CTU's QP, held from the setup cycle on
   wire [28:0] lambda_sse_table;
@@ -451,8 +452,54 @@ module jv_md #(
       .done           (mvp_done)
   );
 
-  // J_satd and J_skip of the merge candidates from the prediction service's scores. A build without the
-  // service (PRED_SERVICE 0) scores nothing, so that DECIDE never waits for an answer
+  // Vectors of the merge and AMVP candidates of every CU
+  reg [4*`JV_MD_VEC_W-1:0] vectors_reg[0:84];
+
+  // Keep the fields of the allowed range, 11 bits of mvx and 9 of mvy
+  wire [4*`JV_MD_MV_W-1:0] cu_vectors = {mvp_amvp_mv, mvp_merge_mv};
+  wire [4*`JV_MD_VEC_W-1:0] cu_compact;
+
+  genvar candidate;
+  generate
+    for (candidate = 0; candidate < 4; candidate = candidate + 1) begin : g_compact
+      wire [`JV_MD_MV_W-1:0] mv = cu_vectors[`JV_MD_MV_W*candidate+:`JV_MD_MV_W];
+
+      assign cu_compact[`JV_MD_VEC_W*candidate+:`JV_MD_VEC_W] = {mv[16+:9], mv[0+:11]};
+      wire unused_mv = &{1'b0, mv[31:25], mv[15:11]};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (mvp_valid) begin
+      vectors_reg[mvp_pu] <= cu_compact;
+    end
+  end
+
+  // Score and sample requests share the service port; sample requests go first
+  wire                        score_req_valid;
+  wire                        score_req_ready;
+  wire [`JV_PRED_POS_W-1:0]   score_req_x;
+  wire [`JV_PRED_POS_W-1:0]   score_req_y;
+  wire [`JV_PRED_SIZE_W-1:0]  score_req_size;
+  wire [`JV_PRED_MVX_W-1:0]   score_req_mvx;
+  wire [`JV_PRED_MVY_W-1:0]   score_req_mvy;
+  wire                        sample_req_valid;
+  wire [`JV_PRED_POS_W-1:0]   sample_req_x;
+  wire [`JV_PRED_POS_W-1:0]   sample_req_y;
+  wire [`JV_PRED_SIZE_W-1:0]  sample_req_size;
+  wire [`JV_PRED_MVX_W-1:0]   sample_req_mvx;
+  wire [`JV_PRED_MVY_W-1:0]   sample_req_mvy;
+
+  assign pred_req_valid  = sample_req_valid || score_req_valid;
+  assign pred_req_score  = !sample_req_valid;
+  assign pred_req_x      = sample_req_valid ? sample_req_x : score_req_x;
+  assign pred_req_y      = sample_req_valid ? sample_req_y : score_req_y;
+  assign pred_req_size   = sample_req_valid ? sample_req_size : score_req_size;
+  assign pred_req_mvx    = sample_req_valid ? sample_req_mvx : score_req_mvx;
+  assign pred_req_mvy    = sample_req_valid ? sample_req_mvy : score_req_mvy;
+  assign score_req_ready = pred_req_ready && !sample_req_valid;
+
+  // J_satd and J_skip of the merge candidates from the prediction service's scores
   wire                       score_valid;
   wire [`JV_PU_W-1:0]        score_pu;
   wire [2:0]                 score_merge_exists;
@@ -460,6 +507,7 @@ module jv_md #(
   wire [3*40-1:0]            score_skip_cost;
   wire                       score_amvp_valid;
   wire [28:0]                score_amvp_cost;
+  wire [5:0]                 score_amvp_header;
 
   jv_md_score u_score (
       .clk              (clk),
@@ -468,7 +516,7 @@ module jv_md #(
       .start            (start),
       .lambda_satd      (lambda_satd),
       .lambda_sse       (lambda_sse),
-      .cu_valid         (mvp_valid && (PRED_SERVICE != 0)),
+      .cu_valid         (mvp_valid),
       .cu_pu            (mvp_pu),
       .cu_place         (mvp_place),
       .cu_merge_exists  (mvp_merge_exists),
@@ -477,13 +525,13 @@ module jv_md #(
       .cu_amvp_satd     (mvp_amvp_satd),
       .cu_amvp_header   (mvp_amvp_header),
       .cu_space         (mvp_space),
-      .pred_req_valid   (pred_req_valid),
-      .pred_req_ready   (pred_req_ready),
-      .pred_req_x       (pred_req_x),
-      .pred_req_y       (pred_req_y),
-      .pred_req_size    (pred_req_size),
-      .pred_req_mvx     (pred_req_mvx),
-      .pred_req_mvy     (pred_req_mvy),
+      .pred_req_valid   (score_req_valid),
+      .pred_req_ready   (score_req_ready),
+      .pred_req_x       (score_req_x),
+      .pred_req_y       (score_req_y),
+      .pred_req_size    (score_req_size),
+      .pred_req_mvx     (score_req_mvx),
+      .pred_req_mvy     (score_req_mvy),
       .pred_score_valid (pred_score_valid),
       .pred_score_ready (pred_score_ready),
       .pred_score_satd  (pred_score_satd),
@@ -497,18 +545,26 @@ module jv_md #(
       .out_skip_cost    (score_skip_cost),
       .out_amvp_valid   (score_amvp_valid),
       .out_amvp_cost    (score_amvp_cost),
+      .out_amvp_header  (score_amvp_header),
       .idle             (score_idle)
   );
 
+  // Best skip option of each CU, ties to the lower merge index
+  wire [39:0] skip0 = score_skip_cost[0+:40];
+  wire [39:0] skip1 = score_skip_cost[40+:40];
+  wire [39:0] skip2 = score_skip_cost[80+:40];
+  wire        skip1_wins = score_merge_exists[1] && (!score_merge_exists[0] || skip1 < skip0);
+  wire [39:0] skip01 = skip1_wins ? skip1 : skip0;
+  wire        skip2_wins = score_merge_exists[2] && (score_merge_exists[1:0] == 2'b00 || skip2 < skip01);
+  wire [1:0]  skip_index = skip2_wins ? 2'd2 : skip1_wins ? 2'd1 : 2'd0;
+  wire [39:0] skip_j = skip2_wins ? skip2 : skip01;
+  wire        skip_valid = score_valid && (score_merge_exists != 3'b000);
+
   // Candidate ranking
-  wire                       rank_done;
   wire [6:0]                 post_count;
-  wire [6:0]                 split_count;
   wire [`JV_MD_SIZES_W-1:0]  size_counts;
   wire [6:0]                 post_index;
   wire [6:0]                 post_pu;
-  wire [6:0]                 split_index;
-  wire [6:0]                 split_pu;
   wire [6:0]                 size_index;
   wire [6:0]                 size_pu;
   wire [6:0]                 walk_pu;
@@ -528,20 +584,25 @@ module jv_md #(
       .ctu_height8  (height8),
       .ctu_left_edge(ctu_col == 6'd0),
       .inter_picture(pic_inter),
+      .motion       (ctu_motion),
       .lambda_satd  (lambda_satd),
       .left_units   (left_modes),
+      .score_valid       (score_valid),
+      .score_pu          (score_pu),
+      .score_merge_exists(score_merge_exists),
+      .score_merge_cost  (score_merge_cost),
+      .score_amvp_valid  (score_amvp_valid),
+      .score_amvp_cost   (score_amvp_cost),
+      .score_amvp_header (score_amvp_header),
       .cand_rd_en   (cand_rd_en),
       .cand_rd_slot (cand_rd_slot),
       .cand_rd_pu   (cand_rd_pu),
       .cand_rd_data (cand_rd_data),
       .rank_done    (rank_done),
       .post_count   (post_count),
-      .split_count  (split_count),
       .size_counts  (size_counts),
       .post_index   (post_index),
       .post_pu      (post_pu),
-      .split_index  (split_index),
-      .split_pu     (split_pu),
       .size_index   (size_index),
       .size_pu      (size_pu),
       .walk_pu      (walk_pu),
@@ -553,13 +614,15 @@ module jv_md #(
   );
 
   // Passes and the time counter
+  wire                     sample_push;
+  wire                     sample_full;
   wire                     eval_push;
   wire [`JV_MD_EVAL_W-1:0] eval_data;
   wire                     eval_full;
   wire                     eval_empty;
   wire                     eval_pop;
   wire [`JV_MD_EVAL_W-1:0] eval_head;
-  wire [2:0]               eval_count;
+  wire [4:0]               eval_count;
   wire [12:0]              time_count;
 
   jv_md_seq u_seq (
@@ -568,32 +631,90 @@ module jv_md #(
       .flush       (abort),
       .start       (start),
       .budget_eff  (budget_eff_reg),
-      .rank_done   (rank_done),
+      .ctu_cus     (ctu_cus),
+      .pass1_cycles(pass1_cycles),
       .post_count  (post_count),
-      .split_count (split_count),
       .size_counts (size_counts),
       .post_index  (post_index),
       .post_pu     (post_pu),
-      .split_index (split_index),
-      .split_pu    (split_pu),
       .size_index  (size_index),
       .size_pu     (size_pu),
       .walk_pu     (walk_pu),
       .walk_info   (walk_info),
       .walk_modes  (walk_modes),
       .walk_nxn    (walk_nxn),
+      .walk_vectors(vectors_reg[walk_pu]),
       .eval_push   (eval_push),
       .eval_data   (eval_data),
       .eval_full   (eval_full),
+      .sample_push (sample_push),
+      .sample_full (sample_full),
       .done        (seq_done),
       .pass_counts (pass_counts),
       .time_count  (time_count),
       .evals_issued(evals_issued)
   );
 
+  // Prediction requests of the inter evaluations and the fill of the prediction ring
+  wire [6:0]    inter_units;
+  wire [7:0]    copy_wr_en;
+  wire [6:0]    copy_wr_addr;
+  wire [1279:0] copy_wr_data;
+  wire [8:0]    copies_filled;
+  wire          inter_done;
+
+  jv_md_fill u_fill (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (abort),
+      .start          (start),
+      .eval_push      (sample_push),
+      .eval_data      (eval_data),
+      .eval_full      (sample_full),
+      .req_valid      (sample_req_valid),
+      .req_ready      (pred_req_ready),
+      .req_x          (sample_req_x),
+      .req_y          (sample_req_y),
+      .req_size       (sample_req_size),
+      .req_mvx        (sample_req_mvx),
+      .req_mvy        (sample_req_mvy),
+      .pred_valid     (pred_valid),
+      .pred_slot      (pred_slot),
+      .pred_rd_en     (pred_rd_en),
+      .pred_rd_slot   (pred_rd_slot),
+      .pred_rd_plane  (pred_rd_plane),
+      .pred_rd_block_x(pred_rd_block_x),
+      .pred_rd_block_y(pred_rd_block_y),
+      .pred_rd_data   (pred_rd_data),
+      .pred_release   (pred_release),
+      .copy_wr_en     (copy_wr_en),
+      .copy_wr_addr   (copy_wr_addr),
+      .copy_wr_data   (copy_wr_data),
+      .filled         (copies_filled),
+      .consumed       (inter_done),
+      .consumed_units (inter_units),
+      .idle           (fill_idle)
+  );
+
+  wire         copy_rd_en;
+  wire [6:0]   copy_rd_addr;
+  wire         copy_rd_lower;
+  wire [639:0] copy_rd_data;
+
+  jv_md_copy u_copy (
+      .clk      (clk),
+      .wr_en    (copy_wr_en),
+      .wr_addr  (copy_wr_addr),
+      .wr_data  (copy_wr_data),
+      .rd_en    (copy_rd_en),
+      .rd_addr  (copy_rd_addr),
+      .rd_lower (copy_rd_lower),
+      .rd_data  (copy_rd_data)
+  );
+
   jv_md_fifo #(
       .WIDTH(`JV_MD_EVAL_W),
-      .DEPTH(4)
+      .DEPTH(16)
   ) u_evals (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -620,12 +741,14 @@ module jv_md #(
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (abort),
+      .start        (start),
       .eval_valid   (!eval_empty),
       .eval_data    (eval_head),
       .eval_pop     (eval_pop),
       .groups_loaded(groups_loaded),
       .lines_loaded (lines_loaded),
       .lines_last   (lines_last),
+      .filled       (copies_filled),
       .tu_valid     (tu_valid),
       .tu_ready     (tu_ready),
       .tu_data      (tu_data),
@@ -692,6 +815,12 @@ module jv_md #(
       .store_rd_en  (store_rd_en),
       .store_rd_addr(store_rd_addr),
       .store_rd_data(store_rd_data),
+      .copy_rd_en   (copy_rd_en),
+      .copy_rd_addr (copy_rd_addr),
+      .copy_rd_lower(copy_rd_lower),
+      .copy_rd_data (copy_rd_data),
+      .inter_done   (inter_done),
+      .inter_units  (inter_units),
       .xfm_valid    (xfm_in_valid),
       .xfm_ready    (xfm_in_ready),
       .xfm_data     (xfm_in_data),
@@ -761,7 +890,7 @@ module jv_md #(
       .s_qp         (ctu_qp),
       .s_chroma     (xfm_out_user[`JV_MD_USER_CHROMA]),
       .s_ten_bit    (xfm_out_ten_bit),
-      .s_intra      (1'b1),
+      .s_intra      (!xfm_out_user[`JV_MD_USER_INTER]),
       .m_valid      (quant_valid),
       .m_level      (quant_level),
       .m_dequant    (quant_dequant),
@@ -792,7 +921,6 @@ module jv_md #(
   wire [85*40-1:0]           best_j;
   wire [85*`JV_MD_KEY_W-1:0] best_key;
   wire [85*20-1:0]           best_rate;
-  wire                       eval_idle;
 
   jv_md_eval u_eval (
       .clk       (clk),
@@ -807,6 +935,10 @@ module jv_md #(
       .est_rate  (est_rate),
       .est_dist  (est_dist),
       .est_user  (est_user),
+      .skip_valid(skip_valid),
+      .skip_pu   (score_pu),
+      .skip_index(skip_index),
+      .skip_j    (skip_j),
       .best_j    (best_j),
       .best_key  (best_key),
       .best_rate (best_rate),
@@ -831,6 +963,8 @@ module jv_md #(
       .best_rate     (best_rate),
       .word_pu       (word_pu),
       .word_modes    (word_modes),
+      .word_vectors  ({vectors_reg[word_pu[21+:7]], vectors_reg[word_pu[14+:7]], vectors_reg[word_pu[7+:7]],
+                       vectors_reg[word_pu[0+:7]]}),
       .dec_wr_en     (dec_wr_en),
       .dec_wr_row    (dec_wr_row),
       .dec_wr_data   (dec_wr_data),
@@ -899,11 +1033,11 @@ module jv_md #(
       .stat_cycles(stat_cycles)
   );
 
-  assign idle = running_reg && (state_reg == STATE_IDLE) && (blocks_reg == 7'd0) && pred_idle;
+  assign idle = running_reg && (state_reg == STATE_IDLE) && (blocks_reg == 7'd0) && pred_idle && fill_idle;
 
   wire unused_ok = &{1'b0, ring_cons_valid, ring_cons_slot, ring_count, quant_valid,
                      quant_level, quant_dequant, quant_last, quant_size, quant_user, est_nonzero, xfm_out_inverse,
-                     xfm_out_dst, eval_idle, tugen_idle, time_count, eval_count, ctu_width[2:0], ctu_height[2:0],
+                     xfm_out_dst, tugen_idle, time_count, eval_count, ctu_width[2:0], ctu_height[2:0],
                      width_rest[2:0], budget_scaled[18], budget_scaled[5:0]};
 
 endmodule

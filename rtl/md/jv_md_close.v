@@ -19,6 +19,7 @@ module jv_md_close (
     // Modes of the leaf CUs
     output wire [4*`JV_PU_W-1:0]       word_pu,
     input  wire [4*`JV_MD_WORD_W-1:0]  word_modes,
+    input  wire [16*`JV_MD_VEC_W-1:0]  word_vectors,
 
     // Decision words, four 8x8 blocks a row
     output wire                        dec_wr_en,
@@ -40,6 +41,7 @@ module jv_md_close (
   localparam [39:0] SAT40 = 40'hFF_FFFF_FFFF;
   localparam [1:0]  KIND_NONE  = 2'd0;
   localparam [1:0]  KIND_INTRA = 2'd1;
+  localparam [1:0]  KIND_INTER = 2'd2;
 
   function [39:0] sat40(input [42:0] value);
     begin
@@ -257,20 +259,27 @@ module jv_md_close (
       wire [`JV_MD_KEY_W-1:0]  key        = best_key[`JV_MD_KEY_W*leaf+:`JV_MD_KEY_W];
       wire [`JV_MD_CAND_W-1:0] candidate  = key[`JV_MD_KEY_CAND];
       wire                     nxn        = (candidate == `JV_MD_CAND_NXN);
+      wire                     inter      = !candidate[2];
+      wire                     skip       = (key[`JV_MD_KEY_VARIANT] == `JV_MD_VARIANT_SKIP);
       wire [`JV_MD_WORD_W-1:0] modes      = word_modes[`JV_MD_WORD_W*block+:`JV_MD_WORD_W];
       wire [17:0]              rank_modes = modes[`JV_MD_WORD_RANKS];
       wire [23:0]              nxn_modes  = modes[`JV_MD_WORD_NXN];
-      wire [5:0]               mode_2nx2n = rank_modes[`JV_MODE_W*candidate[1:0]+:`JV_MODE_W];
+      wire [5:0]               mode_2nx2n = inter ? 6'd0 : rank_modes[`JV_MODE_W*candidate[1:0]+:`JV_MODE_W];
       wire [23:0]              pu_modes   = nxn ? nxn_modes : {18'd0, mode_2nx2n};
-      wire [2:0]               prediction = nxn ? `JV_PRED_INTRA_NXN : `JV_PRED_INTRA;
+      wire [2:0]               prediction = nxn ? `JV_PRED_INTRA_NXN : !inter ? `JV_PRED_INTRA :
+                                            skip ? `JV_PRED_SKIP :
+                                            (candidate == `JV_MD_CAND_AMVP) ? `JV_PRED_AMVP : `JV_PRED_MERGE;
+      wire [`JV_MD_VEC_W-1:0]  vector     = word_vectors[`JV_MD_VEC_W*(4*block+{30'd0, candidate[1:0]})+:`JV_MD_VEC_W];
+      wire [15:0]              mv_x       = inter ? {{5{vector[10]}}, vector[`JV_MD_VEC_X]} : 16'd0;
+      wire [15:0]              mv_y       = inter ? {{7{vector[19]}}, vector[`JV_MD_VEC_Y]} : 16'd0;
       wire [`JV_DEC_W-1:0]     word;
 
       assign word[`JV_DEC_SIZE]      = level;
       assign word[`JV_DEC_PRED]      = prediction;
       assign word[`JV_DEC_TU_SPLIT]  = (key[`JV_MD_KEY_VARIANT] == `JV_MD_VARIANT_SPLIT);
-      assign word[`JV_DEC_MERGE_IDX] = 2'd0;
-      assign word[`JV_DEC_MV_X]      = 16'd0;
-      assign word[`JV_DEC_MV_Y]      = 16'd0;
+      assign word[`JV_DEC_MERGE_IDX] = (inter && candidate != `JV_MD_CAND_AMVP) ? candidate[1:0] : 2'd0;
+      assign word[`JV_DEC_MV_X]      = mv_x;
+      assign word[`JV_DEC_MV_Y]      = mv_y;
       assign word[`JV_DEC_MODE0]     = pu_modes[0+:`JV_MODE_W];
       assign word[`JV_DEC_MODE1]     = pu_modes[`JV_MODE_W+:`JV_MODE_W];
       assign word[`JV_DEC_MODE2]     = pu_modes[2*`JV_MODE_W+:`JV_MODE_W];
@@ -283,19 +292,19 @@ module jv_md_close (
       wire [5:0] mode_top_right = nxn ? nxn_modes[`JV_MODE_W+:`JV_MODE_W] : mode_2nx2n;
       wire [5:0] mode_bottom_left = nxn ? nxn_modes[2*`JV_MODE_W+:`JV_MODE_W] : mode_2nx2n;
       wire [5:0] mode_bottom_right = nxn ? nxn_modes[3*`JV_MODE_W+:`JV_MODE_W] : mode_2nx2n;
-      wire [1:0] kind = present ? KIND_INTRA : KIND_NONE;
+      wire [1:0] kind = !present ? KIND_NONE : inter ? KIND_INTER : KIND_INTRA;
 
       assign unit_top[block][`JV_MD_LEFT_MODE]    = mode_top_right;
       assign unit_top[block][`JV_MD_LEFT_KIND]    = kind;
-      assign unit_top[block][`JV_MD_LEFT_MV]      = 32'd0;
+      assign unit_top[block][`JV_MD_LEFT_MV]      = {mv_y, mv_x};
       assign unit_bottom[block][`JV_MD_LEFT_MODE] = mode_bottom_right;
       assign unit_bottom[block][`JV_MD_LEFT_KIND] = kind;
-      assign unit_bottom[block][`JV_MD_LEFT_MV]   = 32'd0;
+      assign unit_bottom[block][`JV_MD_LEFT_MV]   = {mv_y, mv_x};
 
       assign above_entry[block][`JV_MD_ABOVE_MODE_RIGHT] = mode_bottom_right;
       assign above_entry[block][`JV_MD_ABOVE_MODE_LEFT]  = mode_bottom_left;
       assign above_entry[block][`JV_MD_ABOVE_KIND]       = kind;
-      assign above_entry[block][`JV_MD_ABOVE_MV]         = 32'd0;
+      assign above_entry[block][`JV_MD_ABOVE_MV]         = {mv_y, mv_x};
 
       // Rate of the leaf, counted at its first block, and the coded split_cu_flag of each node reached
       wire [5:0] leaf_blocks = (level == 2'd3) ? 6'd63 : (level == 2'd2) ? 6'd15 : (level == 2'd1) ? 6'd3 : 6'd0;

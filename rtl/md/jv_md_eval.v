@@ -20,6 +20,12 @@ module jv_md_eval (
     input  wire [2*`JV_DIST_W-1:0]    est_dist,
     input  wire [`JV_MD_USER_W-1:0]   est_user,
 
+    // Best skip option of a CU
+    input  wire                       skip_valid,
+    input  wire [`JV_PU_W-1:0]        skip_pu,
+    input  wire [1:0]                 skip_index,
+    input  wire [39:0]                skip_j,
+
     // Best option of every CU: J, key and its rate
     output wire [85*40-1:0]           best_j,
     output wire [85*`JV_MD_KEY_W-1:0] best_key,
@@ -196,7 +202,7 @@ module jv_md_eval (
 
   // Stage 3: rnd(lambda_sse, R)
   wire [48:0] product = {10'd0, e3_low_reg} + {e3_high_reg, 10'd0};
-  wire        unused_ok = &{1'b0, product[14:0], info_count};
+  wire        unused_ok = &{1'b0, product[14:0], info_count, est_user[`JV_MD_USER_INTER]};
 
   reg              e4_valid_reg;
   reg [ITEM_W-1:0] e4_info_reg;
@@ -233,12 +239,47 @@ module jv_md_eval (
     e5_j_reg    <= sat40({2'b00, e4_dist_reg} + {8'd0, e4_rounded_reg});
   end
 
+  // Skip options wait for a cycle without an evaluation result
+  localparam SKIP_PU    = 0;
+  localparam SKIP_INDEX = SKIP_PU + `JV_PU_W;
+  localparam SKIP_J     = SKIP_INDEX + 2;
+  localparam SKIP_W     = SKIP_J + 40;
+
+  wire [SKIP_W-1:0] skip_entry = {skip_j, skip_index, skip_pu};
+  wire [SKIP_W-1:0] skip_head;
+  wire              skip_empty;
+  wire              skip_full;
+  wire [3:0]        skip_count;
+  wire              skip_take = !e5_valid_reg && !skip_empty;
+  wire              unused_skip = &{1'b0, skip_full, skip_count};
+
+  jv_md_fifo #(
+      .WIDTH(SKIP_W),
+      .DEPTH(8)
+  ) u_skips (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .push     (skip_valid),
+      .push_data(skip_entry),
+      .pop      (skip_take),
+      .head     (skip_head),
+      .empty    (skip_empty),
+      .full     (skip_full),
+      .count    (skip_count)
+  );
+
   // Stage 5: keep the option with the lowest J, ties to the smaller (candidate, variant)
-  wire [6:0]              e5_pu = e5_info_reg[ITEM_PU+:`JV_PU_W];
+  wire [1:0]              skip_index_head = skip_head[SKIP_INDEX+:2];
+  wire [6:0]              e5_pu = skip_take ? skip_head[SKIP_PU+:`JV_PU_W] : e5_info_reg[ITEM_PU+:`JV_PU_W];
+  wire [39:0]             e5_j = skip_take ? skip_head[SKIP_J+:40] : e5_j_reg;
+  wire [19:0]             e5_rate = skip_take ? ((skip_index_head == 2'd0) ? 20'd2 : 20'd3) : e5_rate_reg;
+  wire                    e5_update = e5_valid_reg || skip_take;
   wire [`JV_MD_KEY_W-1:0] e5_key;
 
-  assign e5_key[`JV_MD_KEY_CAND]    = e5_info_reg[ITEM_CAND+:`JV_MD_CAND_W];
-  assign e5_key[`JV_MD_KEY_VARIANT] = e5_info_reg[ITEM_SPLIT] ? `JV_MD_VARIANT_SPLIT : `JV_MD_VARIANT_WHOLE;
+  assign e5_key[`JV_MD_KEY_CAND]    = skip_take ? {1'b0, skip_index_head} : e5_info_reg[ITEM_CAND+:`JV_MD_CAND_W];
+  assign e5_key[`JV_MD_KEY_VARIANT] = skip_take ? `JV_MD_VARIANT_SKIP :
+                                      e5_info_reg[ITEM_SPLIT] ? `JV_MD_VARIANT_SPLIT : `JV_MD_VARIANT_WHOLE;
 
   reg [40*85-1:0] best_j_reg;
   reg [5*85-1:0]  best_key_reg;
@@ -248,13 +289,13 @@ module jv_md_eval (
 
   wire [39:0] old_j   = best_j_reg[40*e5_pu+:40];
   wire [4:0]  old_key = best_key_reg[5*e5_pu+:5];
-  wire        better  = !has_reg[e5_pu] || (e5_j_reg < old_j) || (e5_j_reg == old_j && e5_key < old_key);
+  wire        better  = !has_reg[e5_pu] || (e5_j < old_j) || (e5_j == old_j && e5_key < old_key);
 
   always @(posedge clk) begin
-    if (e5_valid_reg && better) begin
-      best_j_reg[40*e5_pu+:40]    <= e5_j_reg;
+    if (e5_update && better) begin
+      best_j_reg[40*e5_pu+:40]    <= e5_j;
       best_key_reg[5*e5_pu+:5]    <= e5_key;
-      best_rate_reg[20*e5_pu+:20] <= e5_rate_reg;
+      best_rate_reg[20*e5_pu+:20] <= e5_rate;
     end
   end
 
@@ -262,9 +303,13 @@ module jv_md_eval (
     if (!rst_n || flush || start) begin
       has_reg  <= 85'd0;
       done_reg <= 9'd0;
-    end else if (e5_valid_reg) begin
-      has_reg[e5_pu] <= 1'b1;
-      done_reg <= done_reg + 9'd1;
+    end else begin
+      if (e5_update) begin
+        has_reg[e5_pu] <= 1'b1;
+      end
+      if (e5_valid_reg) begin
+        done_reg <= done_reg + 9'd1;
+      end
     end
   end
 
@@ -278,6 +323,6 @@ module jv_md_eval (
   endgenerate
 
   assign evals_done = done_reg;
-  assign idle = info_empty && !e1_valid_reg && !e2_valid_reg && !e3_valid_reg && !e4_valid_reg && !e5_valid_reg;
+  assign idle = info_empty && skip_empty && !e1_valid_reg && !e2_valid_reg && !e3_valid_reg && !e4_valid_reg && !e5_valid_reg;
 
 endmodule

@@ -21,6 +21,8 @@ module jv_md_lane #(
     input  wire [9:0]   corner,
     input  wire [9:0]   source,
     input  wire         ten_bit,
+    input  wire         inter,
+    input  wire [9:0]   prediction,
 
     // Stage 5: residual, sign-extended to a transform lane
     output wire [15:0]  residual
@@ -234,6 +236,8 @@ module jv_md_lane #(
   reg        s3_boundary_reg;
   reg [11:0] s3_edge_reg;
   reg [9:0]  s3_source_reg;
+  reg        s3_inter_reg;
+  reg [9:0]  s3_copy_reg;
   reg        s3_ten_bit_reg;
 
   always @(posedge clk) begin
@@ -246,6 +250,8 @@ module jv_md_lane #(
     s3_boundary_reg  <= (s2_op_reg == OP_BOUNDARY);
     s3_edge_reg      <= edge_value;
     s3_source_reg    <= source;
+    s3_inter_reg     <= inter;
+    s3_copy_reg      <= prediction;
     s3_ten_bit_reg   <= ten_bit;
   end
 
@@ -261,7 +267,7 @@ module jv_md_lane #(
   reg [9:0] s4_source_reg;
 
   always @(posedge clk) begin
-    s4_prediction_reg <= s3_boundary_reg ? edge_clipped : scaled[9:0];
+    s4_prediction_reg <= s3_inter_reg ? s3_copy_reg : s3_boundary_reg ? edge_clipped : scaled[9:0];
     s4_source_reg     <= s3_source_reg;
   end
 

@@ -20,6 +20,14 @@ module jv_md_pred (
     output wire [6:0]                  store_rd_addr,
     input  wire [639:0]                store_rd_data,
 
+    // Prediction copies of the inter evaluations
+    output wire                        copy_rd_en,
+    output wire [6:0]                  copy_rd_addr,
+    output wire                        copy_rd_lower,
+    input  wire [639:0]                copy_rd_data,
+    output wire                        inter_done,
+    output wire [6:0]                  inter_units,
+
     // Residual beats to engine A
     output wire                        xfm_valid,
     input  wire                        xfm_ready,
@@ -49,6 +57,8 @@ module jv_md_pred (
   localparam META_DST       = 3;
   localparam META_EVAL_LAST = 4;
   localparam META_CHROMA    = 5;
+  localparam META_INTER     = 6;
+  localparam META_W         = 7;
 
   // Issue one half-beat of 16 samples a cycle; a beat needs a FIFO entry reserved by its first half
   wire [1:0] tu_plane = ref_tu[`JV_MD_TU_PLANE];
@@ -59,6 +69,12 @@ module jv_md_pred (
   wire       tu_dst = ref_tu[`JV_MD_TU_DST];
   wire       tu_second = ref_tu[`JV_MD_TU_SECOND];
   wire       tu_eval_last = ref_tu[`JV_MD_TU_EVAL_LAST];
+  wire       tu_inter = ref_tu[`JV_MD_TU_INTER];
+  wire       tu_free = ref_tu[`JV_MD_TU_FREE];
+  wire [1:0] cu_level = ref_tu[`JV_MD_TU_CU_LEVEL];
+  wire [2:0] cu_x8 = ref_tu[`JV_MD_TU_CU_X8];
+  wire [2:0] cu_y8 = ref_tu[`JV_MD_TU_CU_Y8];
+  wire [6:0] cu_base = ref_tu[`JV_MD_TU_BASE];
 
   reg  [5:0] half_reg;
   reg  [2:0] inflight_reg;
@@ -104,8 +120,28 @@ module jv_md_pred (
   assign store_rd_en   = issue;
   assign store_rd_addr = plane_base + row_base + {5'd0, column[5:4]};
 
+  // Inter TUs read the same samples from the CU's prediction: unit (row band, 16-sample column) of the plane
+  // inside the CU, after the luma and Cb units of the CU
+  wire       luma_tu       = (tu_plane == 2'd0);
+  wire [5:0] origin_row    = luma_tu ? {cu_y8, 3'b000} : {1'b0, cu_y8, 2'b00};
+  wire [5:0] origin_column = luma_tu ? {cu_x8, 3'b000} : {1'b0, cu_x8, 2'b00};
+  wire [5:0] inside_row    = row - origin_row;
+  wire [5:0] inside_column = column - origin_column;
+  wire [1:0] width_shift   = luma_tu ? ((cu_level == 2'd3) ? 2'd2 : (cu_level == 2'd2) ? 2'd1 : 2'd0)
+                                     : ((cu_level == 2'd3) ? 2'd1 : 2'd0);
+  wire [5:0] luma_units    = (cu_level == 2'd3) ? 6'd32 : (cu_level == 2'd2) ? 6'd8 : (cu_level == 2'd1) ? 6'd2 : 6'd1;
+  wire [5:0] chroma_units  = (cu_level == 2'd3) ? 6'd8 : (cu_level == 2'd2) ? 6'd2 : 6'd1;
+  wire [5:0] plane_units   = (tu_plane == 2'd0) ? 6'd0 : (tu_plane == 2'd1) ? luma_units : luma_units + chroma_units;
+  wire [5:0] unit          = plane_units + ({3'd0, inside_row[5:3]} << width_shift) + {4'd0, inside_column[5:4]};
+
+  assign copy_rd_en    = issue && tu_inter;
+  assign copy_rd_addr  = cu_base + {1'b0, unit};
+  assign copy_rd_lower = row[2];
+  assign inter_done    = issue && tu_end && tu_eval_last && tu_free;
+  assign inter_units   = {1'b0, luma_units} + {chroma_units, 1'b0};
+
   // Stage 1: keep the TU's reference and values with the half
-  wire [5:0] meta;
+  wire [META_W-1:0] meta;
 
   assign meta[META_PAIR]      = (tu_size == 2'd0);
   assign meta[META_HALF]      = beat_half;
@@ -113,6 +149,7 @@ module jv_md_pred (
   assign meta[META_DST]       = tu_dst;
   assign meta[META_EVAL_LAST] = tu_eval_last;
   assign meta[META_CHROMA]    = (tu_plane != 2'd0);
+  assign meta[META_INTER]     = tu_inter;
 
   reg                        s1_valid_reg;
   reg [969:0]                s1_ref_reg;
@@ -120,7 +157,7 @@ module jv_md_pred (
   reg [1:0]                  s1_size_reg;
   reg [5:0]                  s1_half_reg;
   reg [5:0]                  s1_x_reg;
-  reg [5:0]                  s1_meta_reg;
+  reg [META_W-1:0]           s1_meta_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -140,6 +177,7 @@ module jv_md_pred (
 
   // Pick each lane's source sample from the four banks
   wire [159:0] lane_source;
+  wire [159:0] lane_copy;
 
   genvar lane;
   generate
@@ -170,6 +208,7 @@ module jv_md_pred (
       end
 
       assign lane_source[10*lane+:10] = store_rd_data[160*{30'd0, bank}+10*(4*{30'd0, bank_row}+{30'd0, L[1:0]})+:10];
+      assign lane_copy[10*lane+:10]   = copy_rd_data[160*{30'd0, bank}+10*(4*{30'd0, bank_row}+{30'd0, L[1:0]})+:10];
     end
   endgenerate
 
@@ -188,8 +227,9 @@ module jv_md_pred (
   reg [9:0]   s2_top_n_reg;
   reg [9:0]   s2_left_n_reg;
   reg [9:0]   s2_corner_reg;
-  reg [5:0]   s2_meta_reg;
+  reg [META_W-1:0] s2_meta_reg;
   reg [159:0] s2_source_reg;
+  reg [159:0] s2_copy_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -203,6 +243,7 @@ module jv_md_pred (
     s2_corner_reg  <= s1_ref_reg[329:320];
     s2_meta_reg    <= s1_meta_reg;
     s2_source_reg  <= lane_source;
+    s2_copy_reg    <= lane_copy;
   end
 
   // Lanes
@@ -224,6 +265,8 @@ module jv_md_pred (
           .left_n    (s2_left_n_reg),
           .corner    (s2_corner_reg),
           .source    (s2_source_reg[10*lane+:10]),
+          .inter     (s2_meta_reg[META_INTER]),
+          .prediction(s2_copy_reg[10*lane+:10]),
           .ten_bit   (ten_bit),
           .residual  (lane_residual[16*lane+:16])
       );
@@ -232,7 +275,7 @@ module jv_md_pred (
 
   // Carry the half's attributes to the lane outputs
   reg [LATENCY-3:0] valid_pipe_reg;
-  reg [5:0]         meta_pipe_reg[0:LATENCY-3];
+  reg [META_W-1:0]  meta_pipe_reg[0:LATENCY-3];
   reg [1:0]         size_pipe_reg[0:LATENCY-2];
   integer           stage;
 
@@ -252,7 +295,7 @@ module jv_md_pred (
   end
 
   wire       out_valid = valid_pipe_reg[LATENCY-3];
-  wire [5:0] out_meta  = meta_pipe_reg[LATENCY-3];
+  wire [META_W-1:0] out_meta = meta_pipe_reg[LATENCY-3];
   wire [1:0] out_size  = size_pipe_reg[LATENCY-2];
   wire       out_half  = out_meta[META_HALF];
   wire       out_last  = out_meta[META_LAST];
@@ -263,6 +306,7 @@ module jv_md_pred (
   assign out_user[`JV_MD_USER_PAIR]   = out_meta[META_PAIR];
   assign out_user[`JV_MD_USER_LAST]   = out_meta[META_EVAL_LAST];
   assign out_user[`JV_MD_USER_CHROMA] = out_meta[META_CHROMA];
+  assign out_user[`JV_MD_USER_INTER]  = out_meta[META_INTER];
 
   // Pair the halves into beats
   reg [255:0] first_half_reg;
@@ -345,6 +389,7 @@ module jv_md_pred (
   assign idle = !open_reg && fifo_empty && (inflight_reg == 3'd0) && !s1_valid_reg && !s2_valid_reg
                 && (valid_pipe_reg == {(LATENCY - 2){1'b0}}) && (half_reg == 6'd0);
 
+  wire unused_inside = &{1'b0, inside_row[2:0], inside_column[3:0]};
   wire unused_ok = &{1'b0, fifo_full, s1_half_reg[5:3], s1_x_reg[5:4], s1_x_reg[1:0]};
 
 endmodule

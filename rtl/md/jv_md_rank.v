@@ -1,4 +1,4 @@
-// Intra candidate lists and ranking
+// Candidate lists and ranking
 
 `include "jv_defs.vh"
 
@@ -12,6 +12,7 @@ module jv_md_rank (
     input  wire [3:0]                 ctu_height8,
     input  wire                       ctu_left_edge,
     input  wire                       inter_picture,
+    input  wire                       motion,
     input  wire [22:0]                lambda_satd,
 
     // Final decisions of the left CTU per 4-row unit
@@ -23,18 +24,24 @@ module jv_md_rank (
     output wire [`JV_PU_W-1:0]        cand_rd_pu,
     input  wire [`JV_CAND_W-1:0]      cand_rd_data,
 
-    // CUs in the picture as they are ranked: in post-order, in post-order without the CUs whose rank 1 is
-    // NxN, and by size in z-order (8x8 from entry 0, 16x16 from 64, 32x32 from 80, 64x64 at 84)
+    // CUs in the picture as they are ranked: in post-order, and by size in z-order (8x8 from entry 0, 16x16
+    // from 64, 32x32 from 80, 64x64 at 84)
     output wire                       rank_done,
     output wire [6:0]                 post_count,
-    output wire [6:0]                 split_count,
     output wire [`JV_MD_SIZES_W-1:0]  size_counts,
     input  wire [6:0]                 post_index,
     output wire [`JV_PU_W-1:0]        post_pu,
-    input  wire [6:0]                 split_index,
-    output wire [`JV_PU_W-1:0]        split_pu,
     input  wire [6:0]                 size_index,
     output wire [`JV_PU_W-1:0]        size_pu,
+
+    // J_satd of the merge and AMVP candidates of each CU in post-order, in CTUs with motion
+    input  wire                       score_valid,
+    input  wire [`JV_PU_W-1:0]        score_pu,
+    input  wire [2:0]                 score_merge_exists,
+    input  wire [3*29-1:0]            score_merge_cost,
+    input  wire                       score_amvp_valid,
+    input  wire [28:0]                score_amvp_cost,
+    input  wire [5:0]                 score_amvp_header,
 
     // Ranking of one CU for the pass sequencer
     input  wire [`JV_PU_W-1:0]        walk_pu,
@@ -358,95 +365,217 @@ module jv_md_rank (
     end
   end
 
-  // Stage 5: order by (J_satd, index), ties to the lower index
-  wire [28:0] cost0 = r4_costs_reg[28:0];
-  wire [28:0] cost1 = r4_costs_reg[57:29];
-  wire [28:0] cost2 = r4_costs_reg[86:58];
-  wire [28:0] cost3 = r4_costs_reg[115:87];
-  wire        has_nxn = (r4_level_reg == 2'd0);
-
-  wire before01 = (cost0 <= cost1);
-  wire before02 = (cost0 <= cost2);
-  wire before03 = (cost0 <= cost3);
-  wire before12 = (cost1 <= cost2);
-  wire before13 = (cost1 <= cost3);
-  wire before23 = (cost2 <= cost3);
-
-  wire [1:0] place0 = {1'b0, !before01} + {1'b0, !before02} + {1'b0, has_nxn && !before03};
-  wire [1:0] place1 = {1'b0, before01} + {1'b0, !before12} + {1'b0, has_nxn && !before13};
-  wire [1:0] place2 = {1'b0, before02} + {1'b0, before12} + {1'b0, has_nxn && !before23};
-  wire [1:0] place3 = has_nxn ? ({1'b0, before03} + {1'b0, before13} + {1'b0, before23}) : 2'd3;
-
-  reg [1:0] first;
-  reg [1:0] second;
-
-  always @(*) begin
-    first  = 2'd0;
-    second = 2'd0;
-    if (place0 == 2'd0) first = 2'd0;
-    if (place1 == 2'd0) first = 2'd1;
-    if (place2 == 2'd0) first = 2'd2;
-    if (place3 == 2'd0) first = 2'd3;
-    if (place0 == 2'd1) second = 2'd0;
-    if (place1 == 2'd1) second = 2'd1;
-    if (place2 == 2'd1) second = 2'd2;
-    if (place3 == 2'd1) second = 2'd3;
-  end
-
-  // Rank tables, indexed by PU
-  reg [13:0] info_reg[0:84];
-  reg [17:0] modes_reg[0:84];
-  reg [23:0] nxn_reg[0:63];
+  // Stage 5: keep the intra costs and header bits of every PU for the final ranking
+  reg [4*29-1:0] intra_cost_reg[0:84];
+  reg [19:0]     intra_header_reg[0:84];
+  reg [84:0]     intra_done_reg;
+  reg [17:0]     modes_reg[0:84];
+  reg [23:0]     nxn_reg[0:63];
 
   wire [6:0] nxn_index = r4_pu_reg - 7'd21;
-
-  wire [`JV_MD_RANK_W-1:0] ranking;
-
-  assign ranking[`JV_MD_RANK_FIRST]      = first;
-  assign ranking[`JV_MD_RANK_SECOND]     = second;
-  assign ranking[`JV_MD_RANK_HDR_FIRST]  = r4_headers_reg[5*first+:5];
-  assign ranking[`JV_MD_RANK_HDR_SECOND] = r4_headers_reg[5*second+:5];
+  wire       r4_nxn    = (r4_level_reg == 2'd0);
 
   always @(posedge clk) begin
     if (r4_valid_reg) begin
-      info_reg[r4_pu_reg]  <= ranking;
-      modes_reg[r4_pu_reg] <= r4_modes_reg;
-      if (has_nxn) begin
+      intra_cost_reg[r4_pu_reg]   <= r4_costs_reg;
+      intra_header_reg[r4_pu_reg] <= r4_headers_reg;
+      modes_reg[r4_pu_reg]        <= r4_modes_reg;
+      if (r4_nxn) begin
         nxn_reg[nxn_index[5:0]] <= r4_nxn_reg;
       end
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      intra_done_reg <= 85'd0;
+    end else if (r4_valid_reg) begin
+      intra_done_reg[r4_pu_reg] <= 1'b1;
+    end
+  end
+
+  // Queue the inter costs of each CU until its intra candidates are ranked
+  localparam SCORE_PU     = 0;
+  localparam SCORE_EXISTS = SCORE_PU + `JV_PU_W;
+  localparam SCORE_MERGE  = SCORE_EXISTS + 3;
+  localparam SCORE_AMVP   = SCORE_MERGE + 3 * 29;
+  localparam SCORE_COST   = SCORE_AMVP + 1;
+  localparam SCORE_HEADER = SCORE_COST + 29;
+  localparam SCORE_W      = SCORE_HEADER + 6;
+
+  wire [SCORE_W-1:0] score_entry;
+  wire [SCORE_W-1:0] score_head;
+  wire               score_empty;
+  wire               score_full;
+  wire [3:0]         score_count;
+
+  assign score_entry[SCORE_PU+:`JV_PU_W]  = score_pu;
+  assign score_entry[SCORE_EXISTS+:3]     = score_merge_exists;
+  assign score_entry[SCORE_MERGE+:3*29]   = score_merge_cost;
+  assign score_entry[SCORE_AMVP]          = score_amvp_valid;
+  assign score_entry[SCORE_COST+:29]      = score_amvp_cost;
+  assign score_entry[SCORE_HEADER+:6]     = score_amvp_header;
+
+  wire [6:0] head_pu    = score_head[SCORE_PU+:`JV_PU_W];
+  wire       head_ready = motion && !score_empty && intra_done_reg[head_pu];
+
+  jv_md_fifo #(
+      .WIDTH(SCORE_W),
+      .DEPTH(8)
+  ) u_scores (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush || start),
+      .push     (score_valid),
+      .push_data(score_entry),
+      .pop      (head_ready),
+      .head     (score_head),
+      .empty    (score_empty),
+      .full     (score_full),
+      .count    (score_count)
+  );
+
+  // Stage 6: all eight candidates of one CU, from the intra pipeline or from the inter queue
+  function [1:0] pu_level(input [6:0] pu);
+    begin
+      pu_level = (pu < 7'd1) ? 2'd3 : (pu < 7'd5) ? 2'd2 : (pu < 7'd21) ? 2'd1 : 2'd0;
+    end
+  endfunction
+
+  wire       take_intra = r4_valid_reg && !motion;
+  wire       take_inter = head_ready;
+  wire [6:0] final_pu   = take_inter ? head_pu : r4_pu_reg;
+  wire [1:0] final_level = pu_level(final_pu);
+  wire [4*29-1:0] final_intra_cost = take_inter ? intra_cost_reg[head_pu] : r4_costs_reg;
+  wire [19:0]     final_intra_header = take_inter ? intra_header_reg[head_pu] : r4_headers_reg;
+
+  reg            f1_valid_reg;
+  reg [6:0]      f1_pu_reg;
+  reg [1:0]      f1_level_reg;
+  reg [7:0]      f1_exists_reg;
+  reg [8*29-1:0] f1_cost_reg;
+  reg [8*6-1:0]  f1_header_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      f1_valid_reg <= 1'b0;
+    end else begin
+      f1_valid_reg <= take_intra || take_inter;
+    end
+    f1_pu_reg     <= final_pu;
+    f1_level_reg  <= final_level;
+    f1_exists_reg <= {final_level == 2'd0, 3'b111, take_inter && score_head[SCORE_AMVP],
+                      take_inter ? score_head[SCORE_EXISTS+:3] : 3'b000};
+    f1_cost_reg   <= {final_intra_cost, score_head[SCORE_COST+:29], score_head[SCORE_MERGE+:3*29]};
+    for (c = 0; c < 4; c = c + 1) begin
+      f1_header_reg[6*(4+c)+:6] <= {1'b0, final_intra_header[5*c+:5]};
+    end
+    f1_header_reg[0+:6]  <= 6'd5;
+    f1_header_reg[6+:6]  <= 6'd6;
+    f1_header_reg[12+:6] <= 6'd6;
+    f1_header_reg[18+:6] <= score_head[SCORE_HEADER+:6];
+  end
+
+  // Stage 7: pairwise order by (J_satd, index); a missing candidate comes after every other one
+  reg        f2_valid_reg;
+  reg [6:0]  f2_pu_reg;
+  reg [1:0]  f2_level_reg;
+  reg [7:0]  f2_exists_reg;
+  reg [47:0] f2_header_reg;
+  reg [63:0] f2_before_reg;
+
+  integer i;
+  integer j;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      f2_valid_reg <= 1'b0;
+    end else begin
+      f2_valid_reg <= f1_valid_reg;
+    end
+    f2_pu_reg     <= f1_pu_reg;
+    f2_level_reg  <= f1_level_reg;
+    f2_exists_reg <= f1_exists_reg;
+    f2_header_reg <= f1_header_reg;
+    for (i = 0; i < 8; i = i + 1) begin
+      for (j = 0; j < 8; j = j + 1) begin
+        if (i == j) begin
+          f2_before_reg[8*i+j] <= 1'b0;
+        end else if (j < i) begin
+          f2_before_reg[8*i+j] <= f1_exists_reg[j] && (f1_cost_reg[29*j+:29] <= f1_cost_reg[29*i+:29]);
+        end else begin
+          f2_before_reg[8*i+j] <= f1_exists_reg[j] && (f1_cost_reg[29*j+:29] < f1_cost_reg[29*i+:29]);
+        end
+      end
+    end
+  end
+
+  // Stage 8: the candidates with no and with one candidate before them
+  reg [2:0] first;
+  reg [2:0] second;
+  reg [2:0] place;
+
+  integer p;
+  integer q;
+
+  always @(*) begin
+    first  = 3'd4;
+    second = 3'd5;
+    for (p = 0; p < 8; p = p + 1) begin
+      place = 3'd0;
+      for (q = 0; q < 8; q = q + 1) begin
+        place = place + {2'b00, f2_before_reg[8*p+q]};
+      end
+      if (f2_exists_reg[p] && place == 3'd0) first = p[2:0];
+      if (f2_exists_reg[p] && place == 3'd1) second = p[2:0];
+    end
+  end
+
+  // Rank table, indexed by PU
+  reg [`JV_MD_RANK_W-1:0] info_reg[0:84];
+
+  wire [`JV_MD_RANK_W-1:0] ranking;
+
+  assign ranking[`JV_MD_RANK_FIRST]      = first;
+  assign ranking[`JV_MD_RANK_SECOND]     = second;
+  assign ranking[`JV_MD_RANK_HDR_FIRST]  = f2_header_reg[6*first+:6];
+  assign ranking[`JV_MD_RANK_HDR_SECOND] = f2_header_reg[6*second+:6];
+
+  always @(posedge clk) begin
+    if (f2_valid_reg) begin
+      info_reg[f2_pu_reg] <= ranking;
+    end
+  end
+
   // Append each ranked CU to the pass lists
-  wire pipe_busy = info1_valid_reg || info2_valid_reg || r1_valid_reg || r2_valid_reg || r3_valid_reg || r4_valid_reg;
+  wire pipe_busy = info1_valid_reg || info2_valid_reg || r1_valid_reg || r2_valid_reg || r3_valid_reg || r4_valid_reg
+                   || f1_valid_reg || f2_valid_reg;
 
   reg [6:0] post_list_reg[0:84];
-  reg [6:0] split_list_reg[0:84];
   reg [6:0] size_list_reg[0:84];
   reg [6:0] post_count_reg;
-  reg [6:0] split_count_reg;
+  reg [6:0] intra_count_reg;
   reg [6:0] count8_reg;
   reg [4:0] count16_reg;
   reg [2:0] count32_reg;
   reg       count64_reg;
   reg       done_reg;
 
-  wire [6:0] size_slot = (r4_level_reg == 2'd0) ? count8_reg :
-                         (r4_level_reg == 2'd1) ? 7'd64 + {2'd0, count16_reg} :
-                         (r4_level_reg == 2'd2) ? 7'd80 + {4'd0, count32_reg} : 7'd84;
+  wire [6:0] size_slot = (f2_level_reg == 2'd0) ? count8_reg :
+                         (f2_level_reg == 2'd1) ? 7'd64 + {2'd0, count16_reg} :
+                         (f2_level_reg == 2'd2) ? 7'd80 + {4'd0, count32_reg} : 7'd84;
 
   always @(posedge clk) begin
-    if (r4_valid_reg) begin
-      post_list_reg[post_count_reg] <= r4_pu_reg;
-      split_list_reg[split_count_reg] <= r4_pu_reg;
-      size_list_reg[size_slot] <= r4_pu_reg;
+    if (f2_valid_reg) begin
+      post_list_reg[post_count_reg] <= f2_pu_reg;
+      size_list_reg[size_slot] <= f2_pu_reg;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n || flush || start) begin
       post_count_reg  <= 7'd0;
-      split_count_reg <= 7'd0;
+      intra_count_reg <= 7'd0;
       count8_reg      <= 7'd0;
       count16_reg     <= 5'd0;
       count32_reg     <= 3'd0;
@@ -454,18 +583,18 @@ module jv_md_rank (
       done_reg        <= 1'b0;
     end else begin
       if (r4_valid_reg) begin
+        intra_count_reg <= intra_count_reg + 7'd1;
+      end
+      if (f2_valid_reg) begin
         post_count_reg <= post_count_reg + 7'd1;
-        if (first != 2'd3) begin
-          split_count_reg <= split_count_reg + 7'd1;
-        end
-        case (r4_level_reg)
+        case (f2_level_reg)
           2'd0: count8_reg <= count8_reg + 7'd1;
           2'd1: count16_reg <= count16_reg + 5'd1;
           2'd2: count32_reg <= count32_reg + 3'd1;
           default: count64_reg <= 1'b1;
         endcase
       end
-      if (!walk_active_reg && !pipe_busy) begin
+      if (!walk_active_reg && !pipe_busy && post_count_reg == intra_count_reg) begin
         done_reg <= 1'b1;
       end
     end
@@ -473,14 +602,12 @@ module jv_md_rank (
 
   assign rank_done   = done_reg;
   assign post_count  = post_count_reg;
-  assign split_count = split_count_reg;
 
   assign size_counts[`JV_MD_SIZES_8]  = count8_reg;
   assign size_counts[`JV_MD_SIZES_16] = count16_reg;
   assign size_counts[`JV_MD_SIZES_32] = count32_reg;
   assign size_counts[`JV_MD_SIZES_64] = count64_reg;
   assign post_pu     = post_list_reg[post_index];
-  assign split_pu    = split_list_reg[split_index];
   assign size_pu     = size_list_reg[size_index];
 
   // Read ports
@@ -504,6 +631,6 @@ module jv_md_rank (
     end
   endgenerate
 
-  wire unused_ok = &{1'b0, nxn_index[6], walk_nxn_index[6], cand_rd_data[`JV_CAND_VALID]};
+  wire unused_ok = &{1'b0, nxn_index[6], walk_nxn_index[6], cand_rd_data[`JV_CAND_VALID], score_full, score_count};
 
 endmodule

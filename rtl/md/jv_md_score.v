@@ -44,6 +44,7 @@ module jv_md_score (
     output wire [3*40-1:0]             out_skip_cost,
     output wire                        out_amvp_valid,
     output wire [28:0]                 out_amvp_cost,
+    output wire [5:0]                  out_amvp_header,
     output wire                        idle
 );
 
@@ -80,6 +81,7 @@ module jv_md_score (
   reg [3*MV_W-1:0]         mv_reg[0:DEPTH-1];
   reg                      amvp_valid_reg[0:DEPTH-1];
   reg [28:0]               amvp_cost_reg[0:DEPTH-1];
+  reg [5:0]                amvp_header_reg[0:DEPTH-1];
 
   wire [28:0] amvp_product = {6'd0, lambda_satd} * {23'd0, cu_amvp_header};
   wire [12:0] amvp_term    = amvp_product[28:16] + {12'd0, amvp_product[15]};
@@ -92,6 +94,7 @@ module jv_md_score (
       mv_reg[tail_reg]         <= cu_merge_mv;
       amvp_valid_reg[tail_reg] <= cu_amvp_valid;
       amvp_cost_reg[tail_reg]  <= {1'b0, cu_amvp_satd} + {16'd0, amvp_term};
+      amvp_header_reg[tail_reg] <= cu_amvp_header;
     end
   end
 
@@ -148,6 +151,7 @@ module jv_md_score (
   reg [3*40-1:0]       out_skip_reg;
   reg                  out_amvp_valid_reg;
   reg [28:0]           out_amvp_reg;
+  reg [5:0]            out_header_reg;
 
   wire head_retire = head_done && (pending_reg != 3'd0);
 
@@ -161,6 +165,7 @@ module jv_md_score (
     out_exists_reg     <= head_exists;
     out_amvp_valid_reg <= amvp_valid_reg[head_reg];
     out_amvp_reg       <= amvp_cost_reg[head_reg];
+    out_header_reg     <= amvp_header_reg[head_reg];
     for (m = 0; m < 3; m = m + 1) begin
       out_merge_reg[29*m+:29] <= (take_score && head_pick == m[1:0]) ? merge_cost : merge_cost_reg[m];
       out_skip_reg[40*m+:40]  <= (take_score && head_pick == m[1:0]) ? skip_cost : skip_cost_reg[m];
@@ -206,6 +211,7 @@ module jv_md_score (
   assign out_skip_cost    = out_skip_reg;
   assign out_amvp_valid   = out_amvp_valid_reg;
   assign out_amvp_cost    = out_amvp_reg;
+  assign out_amvp_header  = out_header_reg;
   assign idle             = (fill_reg == 3'd0) && !out_valid_reg;
 
   // Allowed vectors fit the request fields, and the low product bits only round

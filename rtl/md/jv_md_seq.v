@@ -8,29 +8,32 @@ module jv_md_seq (
     input  wire                       flush,
     input  wire                       start,
     input  wire [11:0]                budget_eff,
+    input  wire [6:0]                 ctu_cus,
+    input  wire [12:0]                pass1_cycles,
 
     // Pass lists of the ranking
-    input  wire                       rank_done,
     input  wire [6:0]                 post_count,
-    input  wire [6:0]                 split_count,
     input  wire [`JV_MD_SIZES_W-1:0]  size_counts,
     output wire [6:0]                 post_index,
     input  wire [6:0]                 post_pu,
-    output wire [6:0]                 split_index,
-    input  wire [6:0]                 split_pu,
     output wire [6:0]                 size_index,
     input  wire [6:0]                 size_pu,
 
-    // Rank table
+    // Rank and vector tables
     output wire [6:0]                 walk_pu,
     input  wire [`JV_MD_RANK_W-1:0]   walk_info,
     input  wire [17:0]                walk_modes,
     input  wire [23:0]                walk_nxn,
+    input  wire [4*`JV_MD_VEC_W-1:0]  walk_vectors,
 
     // Evaluations in issue order
     output wire                       eval_push,
     output wire [`JV_MD_EVAL_W-1:0]   eval_data,
     input  wire                       eval_full,
+
+    // Prediction requests of the inter evaluations
+    output wire                       sample_push,
+    input  wire                       sample_full,
 
     output wire                       done,
     output wire [`JV_MD_PASSES_W-1:0] pass_counts,
@@ -69,7 +72,9 @@ module jv_md_seq (
   endfunction
 
   reg        active_reg;
-  reg [1:0]  pass_reg;
+  reg        sizes_reg;
+  reg        second_reg;
+  reg        stopped_reg;
   reg [1:0]  level_reg;
   reg [6:0]  index_reg;
   reg [12:0] time_reg;
@@ -78,31 +83,32 @@ module jv_md_seq (
   reg [9:0]  count3_reg;
   reg [8:0]  issued_reg;
 
-  // Fetch: the next entry of the pass list with its ranking
+  // Fetch: the next CU in post-order for passes 1 and 2, then by size in z-order for pass 3
   wire [6:0] level_count = (level_reg == 2'd0) ? size_counts[`JV_MD_SIZES_8] :
                            (level_reg == 2'd1) ? {2'd0, size_counts[`JV_MD_SIZES_16]} :
                            (level_reg == 2'd2) ? {4'd0, size_counts[`JV_MD_SIZES_32]} :
                            {6'd0, size_counts[`JV_MD_SIZES_64]};
   wire [6:0] level_base  = (level_reg == 2'd0) ? 7'd0 : (level_reg == 2'd1) ? 7'd64 :
                            (level_reg == 2'd2) ? 7'd80 : 7'd84;
-  wire [6:0] list_count  = (pass_reg == PASS_1) ? post_count : (pass_reg == PASS_2) ? split_count : level_count;
-  wire [6:0] list_pu     = (pass_reg == PASS_1) ? post_pu : (pass_reg == PASS_2) ? split_pu : size_pu;
+  wire [6:0] list_count  = sizes_reg ? level_count : post_count;
+  wire [6:0] list_pu     = sizes_reg ? size_pu : post_pu;
   wire       list_more   = (index_reg < list_count);
+  wire       list_done   = sizes_reg ? !list_more : (index_reg == ctu_cus);
 
   assign post_index  = index_reg;
-  assign split_index = index_reg;
   assign size_index  = level_base + index_reg;
 
-  reg                     entry_valid_reg;
-  reg [6:0]               entry_pu_reg;
-  reg [`JV_MD_RANK_W-1:0] entry_info_reg;
-  reg [17:0]              entry_modes_reg;
-  reg [23:0]              entry_nxn_reg;
+  reg                      entry_valid_reg;
+  reg [6:0]                entry_pu_reg;
+  reg [`JV_MD_RANK_W-1:0]  entry_info_reg;
+  reg [17:0]               entry_modes_reg;
+  reg [23:0]               entry_nxn_reg;
+  reg [4*`JV_MD_VEC_W-1:0] entry_vectors_reg;
 
   wire consume;
   wire stop;
   wire fetch = active_reg && !stop && list_more && (!entry_valid_reg || consume);
-  wire list_end = active_reg && !list_more && !entry_valid_reg && ((pass_reg != PASS_1) || rank_done);
+  wire list_end = active_reg && list_done && !entry_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush || start) begin
@@ -113,10 +119,11 @@ module jv_md_seq (
       entry_valid_reg <= 1'b0;
     end
     if (fetch) begin
-      entry_pu_reg    <= list_pu;
-      entry_info_reg  <= walk_info;
-      entry_modes_reg <= walk_modes;
-      entry_nxn_reg   <= walk_nxn;
+      entry_pu_reg      <= list_pu;
+      entry_info_reg    <= walk_info;
+      entry_modes_reg   <= walk_modes;
+      entry_nxn_reg     <= walk_nxn;
+      entry_vectors_reg <= walk_vectors;
     end
   end
 
@@ -130,67 +137,98 @@ module jv_md_seq (
                      (level == 2'd2) ? {z[1], 2'b00} : 3'd0;
   wire       unused_ok = &{1'b0, z[6]};
 
-  // Candidate of this pass: rank 2 in pass 3, rank 1 otherwise
-  wire [1:0]  rank1  = entry_info_reg[`JV_MD_RANK_FIRST];
-  wire [1:0]  rank2  = entry_info_reg[`JV_MD_RANK_SECOND];
-  wire [1:0]  choice = (pass_reg == PASS_3) ? rank2 : rank1;
-  wire [4:0]  header = (pass_reg == PASS_3) ? entry_info_reg[`JV_MD_RANK_HDR_SECOND] :
-                                              entry_info_reg[`JV_MD_RANK_HDR_FIRST];
-  wire        nxn    = (choice == 2'd3);
-  wire        split  = (pass_reg == PASS_2);
-  wire [5:0]  mode   = entry_modes_reg[6*choice+:6];
-  wire [23:0] modes  = nxn ? entry_nxn_reg : {4{mode}};
-  wire [5:0]  header_tree = {1'b0, header} + {3'b000, tree_bits(level, split, nxn)};
+  // Pass of this evaluation: 1 then 2 for each CU in post-order, 3 by size
+  wire [1:0]  pass   = sizes_reg ? PASS_3 : second_reg ? PASS_2 : PASS_1;
+  wire [2:0]  rank1  = entry_info_reg[`JV_MD_RANK_FIRST];
+  wire [2:0]  rank2  = entry_info_reg[`JV_MD_RANK_SECOND];
+  wire [2:0]  choice = (pass == PASS_3) ? rank2 : rank1;
+  wire [5:0]  header = (pass == PASS_3) ? entry_info_reg[`JV_MD_RANK_HDR_SECOND] :
+                                          entry_info_reg[`JV_MD_RANK_HDR_FIRST];
+  wire        inter  = !choice[2];
+  wire        nxn    = (choice == `JV_MD_CAND_NXN);
+  wire        split  = (pass == PASS_2);
+  wire [5:0]  mode   = entry_modes_reg[6*choice[1:0]+:6];
+  wire [19:0] vector = entry_vectors_reg[`JV_MD_VEC_W*choice[1:0]+:`JV_MD_VEC_W];
+  wire [23:0] modes  = inter ? {4'd0, vector} : nxn ? entry_nxn_reg : {4{mode}};
+  wire [5:0]  header_tree = header + {3'b000, tree_bits(level, split, nxn)};
 
-  // Evaluate the entry, or stop everything when passes 2 and 3 overrun the effective budget
-  wire [12:0] cycles = pass_cycles(pass_reg, level);
-  wire        fits   = (time_reg + cycles + T_CLOSE <= {1'b0, budget_eff});
-  wire        step   = active_reg && entry_valid_reg && !eval_full;
-  wire        issue  = step && ((pass_reg == PASS_1) || fits);
+  // The time counter starts with every pass 1 evaluation already counted, so the pass 2 check of a CU can be
+  // made right after its pass 1 evaluation; the checks and the counter equal those of the pass order
+  wire [12:0] cycles2 = pass_cycles(PASS_2, level);
+  wire [12:0] cycles  = pass_cycles(pass, level);
+  wire        fits    = (time_reg + cycles + T_CLOSE <= {1'b0, budget_eff});
+  wire        follows = !stopped_reg && !nxn && (time_reg + cycles2 + T_CLOSE <= {1'b0, budget_eff});
+  wire        step    = active_reg && entry_valid_reg && !eval_full && !(inter && !split && sample_full);
+  wire        issue   = step && ((pass == PASS_1) || fits);
 
-  assign stop    = step && !issue;
-  assign consume = issue;
+  // A pass 2 evaluation reuses the prediction copy of the CU's pass 1 evaluation
+  wire        keep    = inter && (pass == PASS_1) && follows;
+
+  assign stop    = step && !issue && sizes_reg;
+  assign consume = (issue && !(pass == PASS_1 && follows)) || (step && !issue && !sizes_reg);
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      active_reg <= 1'b0;
-      pass_reg   <= PASS_1;
-      level_reg  <= 2'd0;
-      index_reg  <= 7'd0;
-      time_reg   <= T_LEAD;
-      count1_reg <= 10'd0;
-      count2_reg <= 10'd0;
-      count3_reg <= 10'd0;
-      issued_reg <= 9'd0;
+      active_reg  <= 1'b0;
+      sizes_reg   <= 1'b0;
+      second_reg  <= 1'b0;
+      stopped_reg <= 1'b0;
+      level_reg   <= 2'd0;
+      index_reg   <= 7'd0;
+      time_reg    <= T_LEAD;
+      count1_reg  <= 10'd0;
+      count2_reg  <= 10'd0;
+      count3_reg  <= 10'd0;
+      issued_reg  <= 9'd0;
     end else if (start) begin
-      active_reg <= 1'b1;
-      pass_reg   <= PASS_1;
-      level_reg  <= 2'd0;
-      index_reg  <= 7'd0;
-      time_reg   <= T_LEAD;
-      count1_reg <= 10'd0;
-      count2_reg <= 10'd0;
-      count3_reg <= 10'd0;
-      issued_reg <= 9'd0;
+      active_reg  <= 1'b1;
+      sizes_reg   <= 1'b0;
+      second_reg  <= 1'b0;
+      stopped_reg <= 1'b0;
+      level_reg   <= 2'd0;
+      index_reg   <= 7'd0;
+      time_reg    <= T_LEAD + pass1_cycles;
+      count1_reg  <= 10'd0;
+      count2_reg  <= 10'd0;
+      count3_reg  <= 10'd0;
+      issued_reg  <= 9'd0;
     end else if (stop) begin
       active_reg <= 1'b0;
     end else begin
       if (fetch) begin
         index_reg <= index_reg + 7'd1;
       end
+
+      // Pass 1 issues and, when pass 2 follows, stays on the entry; a failed pass 2 check stops passes 2 and 3
+      if (step && pass == PASS_1) begin
+        second_reg <= follows;
+        if (!stopped_reg && !nxn && !follows) begin
+          stopped_reg <= 1'b1;
+        end
+      end else if (step && pass == PASS_2) begin
+        second_reg <= 1'b0;
+      end
       if (issue) begin
-        time_reg   <= time_reg + cycles;
         issued_reg <= issued_reg + 9'd1;
-        case (pass_reg)
+        case (pass)
           PASS_1:  count1_reg <= count1_reg + 10'd1;
-          PASS_2:  count2_reg <= count2_reg + 10'd1;
-          default: count3_reg <= count3_reg + 10'd1;
+          PASS_2: begin
+            count2_reg <= count2_reg + 10'd1;
+            time_reg   <= time_reg + cycles;
+          end
+          default: begin
+            count3_reg <= count3_reg + 10'd1;
+            time_reg   <= time_reg + cycles;
+          end
         endcase
       end
       if (list_end) begin
         index_reg <= 7'd0;
-        if (pass_reg != PASS_3) begin
-          pass_reg <= pass_reg + 2'd1;
+        if (!sizes_reg) begin
+          sizes_reg <= 1'b1;
+          if (stopped_reg) begin
+            active_reg <= 1'b0;
+          end
         end else if (level_reg != 2'd3) begin
           level_reg <= level_reg + 2'd1;
         end else begin
@@ -202,11 +240,12 @@ module jv_md_seq (
 
   assign walk_pu      = list_pu;
   assign eval_push    = issue;
+  assign sample_push  = issue && inter && !split;
   assign done         = !active_reg;
   assign time_count   = time_reg;
   assign evals_issued = issued_reg;
 
-  // Pack the evaluation, intra candidates numbered 4 to 7 by rank
+  // Pack the evaluation; an inter evaluation carries its vector in the mode field
   assign eval_data[`JV_MD_EVAL_PU]     = pu;
   assign eval_data[`JV_MD_EVAL_LEVEL]  = level;
   assign eval_data[`JV_MD_EVAL_X8]     = x8;
@@ -215,9 +254,11 @@ module jv_md_seq (
   assign eval_data[`JV_MD_EVAL_SPLIT]  = split;
   assign eval_data[`JV_MD_EVAL_CHROMA] = !split;
   assign eval_data[`JV_MD_EVAL_MODES]  = modes;
-  assign eval_data[`JV_MD_EVAL_CAND]   = {1'b1, choice};
+  assign eval_data[`JV_MD_EVAL_CAND]   = choice;
   assign eval_data[`JV_MD_EVAL_HEADER] = header_tree;
-  assign eval_data[`JV_MD_EVAL_PASS]   = pass_reg;
+  assign eval_data[`JV_MD_EVAL_PASS]   = pass;
+  assign eval_data[`JV_MD_EVAL_INTER]  = inter;
+  assign eval_data[`JV_MD_EVAL_KEEP]   = keep;
 
   assign pass_counts[`JV_MD_PASSES_1] = count1_reg;
   assign pass_counts[`JV_MD_PASSES_2] = count2_reg;

@@ -6,6 +6,7 @@ module jv_md_tugen (
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire                              flush,
+    input  wire                              start,
 
     // Evaluations from the pass sequencer
     input  wire                              eval_valid,
@@ -16,6 +17,9 @@ module jv_md_tugen (
     input  wire [4:0]                        groups_loaded,
     input  wire [3*`JV_MD_LINES_PLANE_W-1:0] lines_loaded,
     input  wire [3*`JV_MD_LINES_PLANE_W-1:0] lines_last,
+
+    // Prediction copies filled for the inter evaluations
+    input  wire [8:0]                        filled,
 
     // Transform units
     output wire                              tu_valid,
@@ -45,7 +49,18 @@ module jv_md_tugen (
   wire        split  = eval_reg[`JV_MD_EVAL_SPLIT];
   wire        chroma = eval_reg[`JV_MD_EVAL_CHROMA];
   wire [23:0] modes  = eval_reg[`JV_MD_EVAL_MODES];
+  wire        inter  = eval_reg[`JV_MD_EVAL_INTER];
   wire        luma   = (plane_reg == PLANE_LUMA);
+
+  // Predictions sit in a ring of 128 units of 8 rows by 16 samples, in request order: 3, 4, 12 and 48 units
+  // for the 8x8 to 64x64 CU. A pass 2 evaluation reads the prediction of the pass 1 evaluation just before it
+  reg  [8:0]  inter_count_reg;
+  reg  [6:0]  base_reg;
+  reg  [6:0]  last_base_reg;
+  wire        reuse  = inter && split;
+  wire        keep   = eval_reg[`JV_MD_EVAL_KEEP];
+  wire [6:0]  units  = (level == 2'd3) ? 7'd48 : (level == 2'd2) ? 7'd12 : (level == 2'd1) ? 7'd4 : 7'd3;
+  wire        copied = !inter || reuse || (filled > inter_count_reg);
 
   // Size code (0 for 4x4 to 3 for 32x32) and last index of the TUs of each component
   wire [1:0] largest      = (level == 2'd3) ? 2'd3 : level + 2'd1;
@@ -64,7 +79,7 @@ module jv_md_tugen (
   wire [5:0] step_y   = {4'b0000, index_reg[3], index_reg[1]} << ({1'b0, size} + 3'd2);
   wire [5:0] tu_x     = origin_x + step_x;
   wire [5:0] tu_y     = origin_y + step_y;
-  wire [5:0] mode     = (luma && nxn) ? modes[6*index_reg[1:0]+:6] : modes[5:0];
+  wire [5:0] mode     = inter ? 6'd0 : (luma && nxn) ? modes[6*index_reg[1:0]+:6] : modes[5:0];
   wire       pair_second = (size == 2'd0) && (luma ? index_reg[0] : (plane_reg == PLANE_CR));
   wire       eval_last = component_end && (chroma ? (plane_reg == PLANE_CR) : luma);
 
@@ -89,7 +104,7 @@ module jv_md_tugen (
   wire [4:0]                      above_done = plane_done[`JV_MD_LINES_ABOVE];
   wire [4:0]                      left_done = plane_done[`JV_MD_LINES_LEFT];
   wire                            lines_ready = ((tu_y != 6'd0) || (above_done > above_need)) && ((tu_x != 6'd0) || (left_done > left_need));
-  wire                            loaded = lines_ready && (groups_loaded > need);
+  wire                            loaded = (inter ? copied : lines_ready) && (groups_loaded > need);
 
   wire emit = active_reg && loaded && tu_ready;
   wire finish = emit && eval_last;
@@ -122,6 +137,18 @@ module jv_md_tugen (
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      inter_count_reg <= 9'd0;
+      base_reg        <= 7'd0;
+      last_base_reg   <= 7'd0;
+    end else if (finish && inter && !reuse) begin
+      inter_count_reg <= inter_count_reg + 9'd1;
+      base_reg        <= base_reg + units;
+      last_base_reg   <= base_reg;
+    end
+  end
+
   assign eval_pop  = load;
   assign info_push = load;
   assign tu_valid  = active_reg && loaded;
@@ -139,9 +166,15 @@ module jv_md_tugen (
   assign tu_data[`JV_MD_TU_Y]         = tu_y;
   assign tu_data[`JV_MD_TU_SIZE]      = size;
   assign tu_data[`JV_MD_TU_MODE]      = mode;
-  assign tu_data[`JV_MD_TU_DST]       = luma && (size == 2'd0);
+  assign tu_data[`JV_MD_TU_DST]       = luma && (size == 2'd0) && !inter;
   assign tu_data[`JV_MD_TU_SECOND]    = pair_second;
   assign tu_data[`JV_MD_TU_EVAL_LAST] = eval_last;
+  assign tu_data[`JV_MD_TU_INTER]     = inter;
+  assign tu_data[`JV_MD_TU_FREE]      = inter && !keep;
+  assign tu_data[`JV_MD_TU_CU_LEVEL]  = level;
+  assign tu_data[`JV_MD_TU_CU_X8]     = x8;
+  assign tu_data[`JV_MD_TU_CU_Y8]     = y8;
+  assign tu_data[`JV_MD_TU_BASE]      = reuse ? last_base_reg : base_reg;
 
   wire unused_ok = &{1'b0, eval_reg[`JV_MD_EVAL_PU], eval_reg[`JV_MD_EVAL_CAND], eval_reg[`JV_MD_EVAL_HEADER],
                      eval_reg[`JV_MD_EVAL_PASS], end_x[2:0], end_y[2:0], above_end[2:0], left_end[2:0]};

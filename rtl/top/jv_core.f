@@ -54,6 +54,8 @@ rtl/md/jv_md_load.v
 rtl/md/jv_md_rank.v
 rtl/md/jv_md_seq.v
 rtl/md/jv_md_tugen.v
+rtl/md/jv_md_fill.v
+rtl/md/jv_md_copy.v
 rtl/md/jv_md_ref.v
 rtl/md/jv_md_lane.v
 rtl/md/jv_md_pred.v

@@ -137,13 +137,21 @@ def beats_of(blocks, user, last_block):
 
 
 def evaluation_order(result, root):
-    """Evaluations of the CTU in issue order: pass 1 and 2 in post-order, pass 3 by size in z-order."""
+    """Evaluations of the CTU in issue order.
+
+    Each CU in post-order takes its pass 1 evaluation and, when its pass 2 check passed, its pass 2 evaluation
+    right after it, so both use one prediction. Pass 3 follows by size in z-order. The checks and the time
+    counter are those of the pass order, so the model's pass counts give the evaluations.
+    """
     nodes = result["nodes"]
     by_place = {(node.x, node.y, node.size): node for node in nodes}
     passes = result["passes"]
-    order = [(node, node.candidates[0], md.LARGEST, True) for node in nodes]
-    second = [node for node in nodes if node.candidates[0]["kind"] != "nxn"][:passes[1]]
-    order += [(node, node.candidates[0], md.SPLIT, False) for node in second]
+    second = {id(node) for node in [node for node in nodes if node.candidates[0]["kind"] != "nxn"][:passes[1]]}
+    order = []
+    for node in nodes:
+        order.append((node, node.candidates[0], md.LARGEST, True))
+        if id(node) in second:
+            order.append((node, node.candidates[0], md.SPLIT, False))
     third = [by_place[(node.x, node.y, node.size)] for size in (8, 16, 32, 64) for node in md.z_order(root)
              if node.inside and node.size == size][:passes[2]]
     order += [(node, node.candidates[1], md.LARGEST, True) for node in third]

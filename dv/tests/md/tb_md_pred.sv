@@ -44,8 +44,8 @@ module tb_md_pred #(
     input  logic                         pred_release
 );
 
-  localparam int DEPTH = 4;
-  localparam int LATENCY = 24;
+  localparam int SCORE_DEPTH = 16;
+  localparam int SAMPLE_DEPTH = 4;
 
   // Model data
   bit                         enabled = 1'b0;
@@ -145,12 +145,28 @@ module tb_md_pred #(
     return (m >> 4) * 21 + ((m >> 2) & 3) * 5 + (m & 3);
   endfunction
 
-  // Occupancy of the service by one request: 64 samples a cycle of the luma and chroma footprint, plus a
-  // few cycles of set-up. Results come LATENCY cycles after the occupancy ends
+  // Occupancy of the service by one request in a stream, and the latency that follows it, from the service
+  // figures of jv_pred (stream figure rounded up, and the single-request latency less the occupancy)
   function automatic int cost(input int size, input bit score);
-    int samples;
-    samples = size * size * 3 / 2;
-    return pred_slow * ((score ? 2 : 4) + samples / 64);
+    int figure;
+    case (size)
+      8: figure = score ? 4 : 7;
+      16: figure = score ? 6 : 7;
+      32: figure = 12;
+      default: figure = 48;
+    endcase
+    return pred_slow * figure;
+  endfunction
+
+  function automatic int latency(input int size, input bit score);
+    int figure;
+    case (size)
+      8: figure = score ? 29 : 18;
+      16: figure = score ? 29 : 20;
+      32: figure = score ? 38 : 30;
+      default: figure = score ? 41 : 33;
+    endcase
+    return pred_slow * figure;
   endfunction
 
   // jv_fme results, one more PU in post-order every fmv_interval cycles
@@ -202,8 +218,8 @@ module tb_md_pred #(
   bit       slot_full[2];
   int       complete[$];
   bit       next_slot;
-  logic     rd_pipe_valid[2];
-  int       rd_pipe_index[2];
+  logic     rd_pipe_valid[1];
+  int       rd_pipe_index[1];
 
   always @(posedge clk) begin
     request_t request;
@@ -225,7 +241,6 @@ module tb_md_pred #(
       pred_score_valid <= 1'b0;
       pred_valid <= 1'b0;
       rd_pipe_valid[0] = 0;
-      rd_pipe_valid[1] = 0;
     end else begin
 
       // Take a request
@@ -245,7 +260,7 @@ module tb_md_pred #(
         end
         if (busy_until < cycle) busy_until = cycle;
         busy_until += cost(size, pred_req_score);
-        request.due = busy_until + LATENCY * pred_slow;
+        request.due = busy_until + latency(size, pred_req_score);
         if (pred_req_score) begin
           score_queue.push_back(request);
           score_requests++;
@@ -254,7 +269,7 @@ module tb_md_pred #(
           sample_requests++;
         end
       end
-      pred_req_ready <= enabled && (score_queue.size() + sample_queue.size() < DEPTH)
+      pred_req_ready <= enabled && (score_queue.size() < SCORE_DEPTH) && (sample_queue.size() < SAMPLE_DEPTH)
                         && (ready_stall == 0 || $urandom_range(99) >= ready_stall);
 
       // Scores in request order
@@ -290,14 +305,12 @@ module tb_md_pred #(
       pred_valid <= complete.size() > 0;
       pred_slot <= (complete.size() > 0) ? 1'(complete[0]) : 1'b0;
 
-      // Slot reads, data two cycles later
-      if (rd_pipe_valid[1]) begin
-        pred_rd_data <= (rd_pipe_index[1] < 0) ? '0 : sample_blocks[rd_pipe_index[1]];
+      // Slot reads, data in the second cycle after the read
+      if (rd_pipe_valid[0]) begin
+        pred_rd_data <= (rd_pipe_index[0] < 0) ? '0 : sample_blocks[rd_pipe_index[0]];
       end else begin
         pred_rd_data <= {20{$urandom}};
       end
-      rd_pipe_valid[1] = rd_pipe_valid[0];
-      rd_pipe_index[1] = rd_pipe_index[0];
       rd_pipe_valid[0] = 0;
       if (pred_rd_en) begin
         index = -1;
