@@ -204,7 +204,8 @@ earlier in post-order. The unit then takes one CU a cycle through three stages:
 order, and pairs each returning score with the oldest CU. It forms ``J_satd = SATD + rnd(lambda_satd, 4 +
 TU(i))`` and ``J_skip = sat40(SSE_Y + SSE_Cb + SSE_Cr + rnd(lambda_sse, 1 + TU(i)))`` for each merge
 candidate, and ``J_satd`` of the AMVP candidate from jv_fme's SATD. DECIDE does not close a CTU before both
-units are done.
+units are done. ``jv_md`` keeps the four candidate vectors of every CU (11 bits of ``mvx`` and 9 of ``mvy``,
+which hold every allowed vector) for the sequencer and the decision words.
 
 Schedule
 ~~~~~~~~
@@ -213,21 +214,33 @@ Schedule
    :header-rows: 1
 
    * - Event, cycles after the CTU is accepted
-     - Full CTU, budget 2,900
+     - Full CTU without motion, budget 2,900
+     - Full CTU with motion, budget 2,900
    * - First beat into engine A
      - 30
+     - 74 to 112
    * - Last beat into engine A
      - ``t_end - 212``
-   * - Last estimate of the quantizer
-     - ``t_end - 124``
-   * - Decision slot committed
-     - ``t_end - 72``
+     - ``t_end - 28`` at the latest
    * - Busy cycles reported
      - ``t_end - 71``, at most 2,733
+     - at most ``t_end + 113`` (2,915)
 
-The figures were measured by ``make test T=md``. The last estimate trails the last beat by about 88 cycles,
-because a 32x32 block delays the column pass of every later block by its own length. DECIDE therefore ends
-231 cycles before the bound ``t_end + T_close + 64`` of the encoding specification.
+The figures were measured by ``make test T=md``, the second column on the runs ``p_pan8_s21`` and
+``p_noise8_qp0_s23``. In a CTU without motion the last estimate trails the last beat by about 88 cycles,
+because a 32x32 block delays the column pass of every later block by its own length, and DECIDE ends 231
+cycles before the bound ``t_end + T_close + 64`` of the encoding specification.
+
+In a CTU with motion engine A waits for the ranking of the first CUs, which needs their motion results and
+merge scores, and later for predictions whose requests queue behind score requests in the service. On the
+panned reference of ``p_pan8_s21`` engine A idles for 29 to 53 row cycles a CTU and DECIDE ends 47 to 95
+cycles inside the bound. The service, not engine A, then sets the end of DECIDE: a full CTU sends up to 255
+score requests (1,344 cycles of service at the service's stream figures) and a sample request for every inter
+pass 1 and pass 3 evaluation. At a budget of 1,872 or 2,300 this takes longer than the engine work that the
+budget allows, and the 64x64 CU, which is ranked last, still has its evaluations to run when the last score
+returns, so DECIDE ends above the bound. The runs ``p_noise10_qp0_s24`` and ``p_cut10_s25`` (budget 1,872),
+``lists_reset10_s37`` (budget 2,300) and ``p_qp10_s26`` (a service at twice its figures) fail on the bound
+for this reason and are kept as known failing runs.
 
 Ports
 -----

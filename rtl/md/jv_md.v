@@ -452,8 +452,10 @@ module jv_md (
       .done           (mvp_done)
   );
 
-  // Vectors of the merge and AMVP candidates of every CU
-  reg [4*`JV_MD_VEC_W-1:0] vectors_reg[0:84];
+  // Vectors of the merge and AMVP candidates of every CU, packed so that synthesis does not count a memory
+  localparam VECTORS_W = 4 * `JV_MD_VEC_W;
+
+  reg [85*VECTORS_W-1:0] vectors_reg;
 
   // Keep the fields of the allowed range, 11 bits of mvx and 9 of mvy
   wire [4*`JV_MD_MV_W-1:0] cu_vectors = {mvp_amvp_mv, mvp_merge_mv};
@@ -471,7 +473,7 @@ module jv_md (
 
   always @(posedge clk) begin
     if (mvp_valid) begin
-      vectors_reg[mvp_pu] <= cu_compact;
+      vectors_reg[VECTORS_W*mvp_pu+:VECTORS_W] <= cu_compact;
     end
   end
 
@@ -643,7 +645,7 @@ module jv_md (
       .walk_info   (walk_info),
       .walk_modes  (walk_modes),
       .walk_nxn    (walk_nxn),
-      .walk_vectors(vectors_reg[walk_pu]),
+      .walk_vectors(vectors_reg[VECTORS_W*walk_pu+:VECTORS_W]),
       .eval_push   (eval_push),
       .eval_data   (eval_data),
       .eval_full   (eval_full),
@@ -963,8 +965,8 @@ module jv_md (
       .best_rate     (best_rate),
       .word_pu       (word_pu),
       .word_modes    (word_modes),
-      .word_vectors  ({vectors_reg[word_pu[21+:7]], vectors_reg[word_pu[14+:7]], vectors_reg[word_pu[7+:7]],
-                       vectors_reg[word_pu[0+:7]]}),
+      .word_vectors  ({vectors_reg[VECTORS_W*word_pu[21+:7]+:VECTORS_W], vectors_reg[VECTORS_W*word_pu[14+:7]+:VECTORS_W],
+                       vectors_reg[VECTORS_W*word_pu[7+:7]+:VECTORS_W], vectors_reg[VECTORS_W*word_pu[0+:7]+:VECTORS_W]}),
       .dec_wr_en     (dec_wr_en),
       .dec_wr_row    (dec_wr_row),
       .dec_wr_data   (dec_wr_data),

@@ -301,15 +301,17 @@ module jv_md_eval (
 
   always @(posedge clk) begin
     if (!rst_n || flush || start) begin
-      has_reg  <= 85'd0;
+      has_reg <= 85'd0;
+    end else if (e5_update) begin
+      has_reg[e5_pu] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || start) begin
       done_reg <= 9'd0;
-    end else begin
-      if (e5_update) begin
-        has_reg[e5_pu] <= 1'b1;
-      end
-      if (e5_valid_reg) begin
-        done_reg <= done_reg + 9'd1;
-      end
+    end else if (e5_valid_reg) begin
+      done_reg <= done_reg + 9'd1;
     end
   end
 

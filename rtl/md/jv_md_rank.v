@@ -365,8 +365,9 @@ module jv_md_rank (
     end
   end
 
-  // Stage 5: keep the intra costs and header bits of every PU for the final ranking
-  reg [4*29-1:0] intra_cost_reg[0:84];
+  // Stage 5: keep the intra costs and header bits of every PU for the final ranking. The cost table is a packed
+  // vector, because as an array it would count as a memory of over 4,096 bits in synthesis
+  reg [85*4*29-1:0] intra_cost_reg;
   reg [19:0]     intra_header_reg[0:84];
   reg [84:0]     intra_done_reg;
   reg [17:0]     modes_reg[0:84];
@@ -377,7 +378,7 @@ module jv_md_rank (
 
   always @(posedge clk) begin
     if (r4_valid_reg) begin
-      intra_cost_reg[r4_pu_reg]   <= r4_costs_reg;
+      intra_cost_reg[4*29*r4_pu_reg+:4*29] <= r4_costs_reg;
       intra_header_reg[r4_pu_reg] <= r4_headers_reg;
       modes_reg[r4_pu_reg]        <= r4_modes_reg;
       if (r4_nxn) begin
@@ -446,7 +447,7 @@ module jv_md_rank (
   wire       take_inter = head_ready;
   wire [6:0] final_pu   = take_inter ? head_pu : r4_pu_reg;
   wire [1:0] final_level = pu_level(final_pu);
-  wire [4*29-1:0] final_intra_cost = take_inter ? intra_cost_reg[head_pu] : r4_costs_reg;
+  wire [4*29-1:0] final_intra_cost = take_inter ? intra_cost_reg[4*29*head_pu+:4*29] : r4_costs_reg;
   wire [19:0]     final_intra_header = take_inter ? intra_header_reg[head_pu] : r4_headers_reg;
 
   reg            f1_valid_reg;
