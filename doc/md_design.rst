@@ -423,7 +423,8 @@ occupancy. Slot reads return the block in the second cycle after the read, as th
        followed by the whole picture again
    * - P pictures (``p_*``)
      - Panned, unrelated and noise references, 8 and 10 bits, QP 0, -12 and 51, cut CTUs, budgets 1,872 and
-       2,900, a clean CTU and a refresh-column CTU, a slow service
+       2,900, a clean CTU and a refresh-column CTU, a slow service, and an abort and a reset in the middle of a
+       CTU while predictions are in flight
    * - Candidates (``lists_*``)
      - Single-CTU pictures (full and 56x40) and a clean CTU left of the refresh column, compared on candidates
        and costs only (``lists_only``), including abort and reset in the middle of the CTU
