@@ -733,14 +733,37 @@ Evaluation  8x8  16x16  32x32  64x64
     Pass 3    6     24     96    384
 ==========  ===  =====  =====  =====
 
+In a CTU with motion (a CTU of a P picture outside the refresh column) an inter evaluation also needs its
+prediction from the prediction service, which engine A cannot hide, because the service works for the merge
+scores of later CUs at the same time. Each evaluation that fetches new prediction samples is therefore charged
+the fetch cycles of this table on top of its engine cycles. The charge is the service's stream time of one
+sample request on its own lanes 1, 3 and 5 (microarchitecture specification, section "Predictions for mode
+decision"), rounded up, so it does not depend on the samples or on the service's timing:
+
+=======  ===  =====  =====  =====
+Charge   8x8  16x16  32x32  64x64
+=======  ===  =====  =====  =====
+  Fetch    6      8     14     48
+=======  ===  =====  =====  =====
+
+Pass 1 of a CTU with motion charges the fetch to every CU, also to a CU whose rank 1 candidate is intra,
+because the rank of a CU is known only once its merge scores have returned, while the pass 2 checks of the
+first CUs are made long before. The merge scores are not charged on their own, because the service computes
+them while engine A works on the pass 1 evaluations of earlier CUs. A full CTU needs up to about 2,000 cycles
+of service for its scores and pass 1 samples on three lanes, and ``T_lead`` with the 616 cycles of pass 1
+fetch charges covers what this takes beyond the 1,536 engine cycles of pass 1. A pass 3 evaluation is charged
+the fetch when its candidate is inter, and a pass 2 evaluation never is, because it reuses the prediction of
+its pass 1 evaluation.
+
 You set ``budget`` in the MD_BUDGET register, whose legal range is 1,872 to 2,900 cycles. The budget of a
 CTU is scaled by its valid 8x8 blocks, with an unscaled allowance ``A`` for the lead and the closing decision,
-because those latencies do not shrink with the CTU:
+because those latencies do not shrink with the CTU. In a CTU with motion it is raised to what pass 1 needs,
+where ``P1`` is the sum of the pass 1 charges of the CTU's CUs (0 in every other CTU):
 
 .. code-block:: none
 
    T_lead  = 240       T_close = 96        A = T_lead + T_close = 336
-   B_eff   = A + (((budget - A) * n8) >> 6)
+   B_eff   = max(A + (((budget - A) * n8) >> 6), A + P1)
 
 ``T_lead`` covers what must arrive before engine A can take the first evaluation of a P-picture CTU: jv_fme's
 results for the first CUs, the merge scores from the prediction service that rank those CUs, and the samples of
@@ -750,27 +773,30 @@ picture kind.
 The passes run in this order, over the CUs inside the picture:
 
 #. Pass 1: ``t = T_lead``. For every CU in post-order (four children before their parent), evaluate the rank 1
-   candidate with its largest TUs, and add its pass 1 cycles to ``t``. Pass 1 has no budget check and always
+   candidate with its largest TUs, and add its pass 1 charge to ``t``. Pass 1 has no budget check and always
    completes.
 #. Pass 2: for every CU in post-order whose rank 1 candidate is not NxN, first check
    ``t + (pass 2 cycles) + T_close <= B_eff``. If the check fails, mode decision evaluates nothing more for the
    CTU. Otherwise evaluate the rank 1 candidate with its TUs split once and add the cycles.
 #. Pass 3: for the 8x8 CUs in z-order, then the 16x16, 32x32 and 64x64 CUs, check
-   ``t + (pass 3 cycles) + T_close <= B_eff``. If the check fails, stop. Otherwise evaluate the rank 2
-   candidate with its largest TUs and add the cycles.
+   ``t + (pass 3 charge) + T_close <= B_eff``. If the check fails, stop. Otherwise evaluate the rank 2
+   candidate with its largest TUs and add the charge.
 #. The closing decision always runs.
 
-Pass 1 always fits. It costs at most 24 cycles per valid 8x8 block (6 for each of the four CU sizes that can
-hold the block), so ``T_lead + (pass 1) + T_close <= A + 24 * n8 <= B_eff`` for every ``budget`` of at
-least ``A + 1536 = 1872``. Every CU therefore has at least one evaluated option. Hardware meets the counter by
-construction and ends DECIDE within 64 cycles of ``t + T_close``, while the decisions depend on ``t`` alone.
-Hardware may therefore take the evaluations in another order than the counter does. For example, the 64x64
-CU's pass 1 evaluation can follow the pass 2 evaluations of the smaller CUs, because its jv_fme result and merge
-scores arrive last.
+Pass 1 always fits. Without motion it costs at most 24 cycles per valid 8x8 block (6 for each of the four CU
+sizes that can hold the block), so ``T_lead + (pass 1) + T_close <= A + 24 * n8 <= B_eff`` for every
+``budget`` of at least ``A + 1536 = 1872``. With motion ``B_eff`` is at least ``A + P1`` by its definition. A
+full CTU with motion has ``P1 = 2,152``, so its ``B_eff`` is at least 2,488 and a CTU with motion takes more
+than ``budget`` when ``budget`` is below that, but never more than 2,900. Every CU therefore has at least one
+evaluated option. Hardware meets the counter by construction and ends DECIDE within 64 cycles of
+``t + T_close``, while the decisions depend on ``t`` alone. Hardware may therefore take the evaluations in
+another order than the counter does. For example, the 64x64 CU's pass 1 evaluation can follow the pass 2
+evaluations of the smaller CUs, because its jv_fme result and merge scores arrive last.
 
-At the full budget a full CTU completes pass 1 and pass 2 (``t`` reaches 2,800). Pass 3 is then reached only
-when some rank 1 candidates are NxN, because those CUs have no pass 2 evaluation. The numbers of completed
-evaluations of each pass are reported in the MD_PASSES register.
+At the full budget a full CTU without motion completes pass 1 and pass 2 (``t`` reaches 2,800). Pass 3 is then
+reached only when some rank 1 candidates are NxN, because those CUs have no pass 2 evaluation. A full CTU with
+motion ends pass 1 at 2,392 and has 412 cycles left for pass 2. The numbers of completed evaluations of each
+pass are reported in the MD_PASSES register.
 
 Closing decision
 ~~~~~~~~~~~~~~~~

@@ -96,15 +96,16 @@ candidate loses every comparison), and counts the candidates ahead of each one. 
 rank 2 has one. The CU is then appended to two lists: all CUs in post-order, and all CUs by size in z-order.
 
 ``jv_md_seq`` walks the CUs in post-order and issues each CU's pass 1 evaluation and, right after it, its pass 2
-evaluation, so that both read one prediction. The time counter ``t`` therefore starts at ``T_lead`` plus the
-pass 1 cycles of every CU inside the CTU (6, 24, 96 and 384 for the four CU sizes), which is the value it has
-after pass 1 in the specification's order. Each pass 2 check ``t + cycles + T_close <= B_eff`` is then made
-with exactly the value of ``t`` that the specification gives it, and the first failing check stops pass 2
-and rules out pass 3, while the pass 1 evaluations of the remaining CUs still go out. Pass 3 follows on the
-size list with its own checks. The checks use the counter, not results, so the sequencer runs ahead of engine
-A by up to 16 evaluations, and the final counter, the pass counts and every decision equal the
-specification's. Only the order in which engine A sees the evaluations differs, which the specification
-allows.
+evaluation, so that both read one prediction. The time counter ``t`` therefore starts at ``T_lead`` plus the pass 1
+charges of every CU inside the CTU (6, 24, 96 and 384 for the four CU sizes, and 12, 32, 110 and 432 in a CTU with
+motion), which is the value it has after pass 1 in the specification's order. ``jv_md`` forms the sum from the
+CTU's CU counts and, in the cycle after the start, raises ``B_eff`` to ``A`` plus that sum. Each pass 2 check
+``t + cycles + T_close <= B_eff`` is then made with exactly the value of ``t`` that the specification gives it, and
+the first failing check stops pass 2 and rules out pass 3, while the pass 1 evaluations of the remaining CUs still
+go out. Pass 3 follows on the size list with its own checks, and an inter pass 3 evaluation adds its fetch charge
+(6, 8, 14 or 48). The checks use the counter, not results, so the sequencer runs ahead of engine A by up to 16
+evaluations, and the final counter, the pass counts and every decision equal the specification's. Only the order in
+which engine A sees the evaluations differs, which the specification allows.
 
 Inter evaluations
 ~~~~~~~~~~~~~~~~~
@@ -221,10 +222,10 @@ Schedule
      - 74 to 112
    * - Last beat into engine A
      - ``t_end - 212``
-     - ``t_end - 28`` at the latest
+     - ``t_end - 460`` at the latest
    * - Busy cycles reported
      - ``t_end - 71``, at most 2,733
-     - at most ``t_end + 113`` (2,915)
+     - at most ``t_end - 319`` (2,473)
 
 The figures were measured by ``make test T=md``, the second column on the runs ``p_pan8_s21`` and
 ``p_noise8_qp0_s23``. In a CTU without motion the last estimate trails the last beat by about 88 cycles,
@@ -232,15 +233,31 @@ because a 32x32 block delays the column pass of every later block by its own len
 cycles before the bound ``t_end + T_close + 64`` of the encoding specification.
 
 In a CTU with motion engine A waits for the ranking of the first CUs, which needs their motion results and
-merge scores, and later for predictions whose requests queue behind score requests in the service. On the
-panned reference of ``p_pan8_s21`` engine A idles for 29 to 53 row cycles a CTU and DECIDE ends 47 to 95
-cycles inside the bound. The service, not engine A, then sets the end of DECIDE: a full CTU sends up to 255
-score requests (1,344 cycles of service at the service's stream figures) and a sample request for every inter
-pass 1 and pass 3 evaluation. At a budget of 1,872 or 2,300 this takes longer than the engine work that the
-budget allows, and the 64x64 CU, which is ranked last, still has its evaluations to run when the last score
-returns, so DECIDE ends above the bound. The runs ``p_noise10_qp0_s24`` and ``p_cut10_s25`` (budget 1,872),
-``lists_reset10_s37`` (budget 2,300) and ``p_qp10_s26`` (a service at twice its figures) fail on the bound
-for this reason and are kept as known failing runs.
+merge scores, and later for predictions whose requests queue behind score requests in the service. A full CTU
+sends up to 255 score requests (1,344 cycles of service at the service's stream figures) and a sample request
+for every inter pass 1 and pass 3 evaluation, and the 64x64 CU, which is ranked last, runs its evaluations
+after its own scores and samples have returned. The time counter covers this with the fixed fetch charges of
+the encoding specification (section "Passes and budget"). They were chosen for these reasons:
+
+* The counter stays a model of engine A with a fixed charge per CU size on top, so the untimed model
+  reproduces every decision, and no check depends on the service's timing or on the samples.
+* Every CU of a CTU with motion is charged its fetch in pass 1, whatever its rank 1 candidate. The sequencer
+  can then start the counter with the whole of pass 1 before the first CU is ranked, as in a CTU without
+  motion, and make each pass 2 check right after the CU's pass 1 evaluation.
+* A full CTU adds 616 cycles in pass 1, which cuts pass 2 by the same engine work. The service works while
+  engine A runs pass 1, and its scores and samples (up to about 2,000 cycles on three lanes) take longer than
+  the 1,536 engine cycles of pass 1, so the time that the service needs beyond engine A is taken from pass 2.
+* The raised ``B_eff`` keeps pass 1 complete at every budget. At a budget of 1,872 a full CTU with motion
+  takes up to 2,488 cycles of the counter and DECIDE ends within 2,552, inside the 2,900-cycle budget that the
+  stage must meet.
+
+A two-counter model (engine and service, each evaluation starting when both are free) would be tighter, but the
+pass 2 checks would then depend on the rank 1 candidates of every CU, which the sequencer knows only when the
+64x64 CU is ranked.
+
+On the ``p_*`` runs DECIDE ends 117 cycles (``lists_reset10_s37``, a smooth CTU at budget 2,300) to 767
+cycles inside the bound. The run ``p_qp10_s26`` runs the service at twice its figures, which the fetch
+charges do not cover, and ends a CTU after 3,871 busy cycles. It is kept as a known failing run.
 
 Ports
 -----
@@ -365,7 +382,7 @@ serving a picture and the reference model's candidate words. For every CTU it co
 engine A with the model's residual in the order above, every decision word, ``R_ctu``, the pass counts, the
 output descriptor and slots, and it checks the busy cycles against ``t_end + T_close + 64`` from the model. In
 a CTU without motion it also checks that engine A misses no row cycle. Inter evaluations wait for the
-prediction service, whose latency the time counter does not model, so for a CTU with motion the testbench
+prediction service, which the time counter charges by CU size only, so for a CTU with motion the testbench
 reports the idle row cycles and holds the CTU to the busy bound only. The expected values come from
 ``ipre_ctu`` and ``md_ctu`` through the test's generator, and the generator puts the evaluations in the issue
 order of ``jv_md_seq`` (pass 1 and 2 of each CU in post-order, then pass 3).
@@ -373,7 +390,8 @@ order of ``jv_md_seq`` (pass 1 and 2 of each CU in post-order, then pass 3).
 For P pictures with motion (the run options ``ref``, ``pan`` and ``refresh``), the generator searches a panned,
 unrelated or noise reference with the model's ``picture_motion`` and decides each CTU with ``md_ctu`` on that
 motion. The testbench module ``tb_md_pred`` then stands in for ``jv_fme``'s motion-result port, whose count
-rises by one PU every 12 cycles after the accept, and for the prediction service. The service model answers
+rises by one PU every 12 cycles after the accept (one cycle for a PU without a vector, such as a PU outside the
+picture, which jv_fme passes as one marker), and for the prediction service. The service model answers
 from the model's predictions (``motion.luma_pred``, ``motion.chroma_pred``, ``cost.satd`` and ``cost.sse``),
 in request order, with the timing below, and flags any request that the model never makes and any read of a
 slot that holds no result. The testbench compares every CU's merge and AMVP candidates, ``J_satd`` and

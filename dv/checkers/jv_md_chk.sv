@@ -90,6 +90,10 @@ module jv_md_chk (
   a_budget_kept: assert property (@(posedge clk) disable iff (!rst_n) commit |-> (time_count + 13'(T_CLOSE) <= {1'b0, budget_eff}))
     else $error("jv_md_chk: time counter %0d ended above B_eff %0d - T_close", time_count, budget_eff);
 
+  // The budget raised for pass 1 of a CTU with motion stays within the largest MD_BUDGET
+  a_budget_ceiling: assert property (@(posedge clk) disable iff (!rst_n) commit |-> (budget_eff <= 12'd2900))
+    else $error("jv_md_chk: B_eff %0d above 2900", budget_eff);
+
   // DECIDE ends within 64 cycles of t + T_close
   logic [12:0] time_at_commit;
 

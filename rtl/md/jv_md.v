@@ -117,6 +117,7 @@ module jv_md (
   reg  [2:0]             src_slot_reg;
   reg  [1:0]             cand_slot_reg;
   reg  [11:0]            budget_eff_reg;
+  reg  [11:0]            budget_floor_reg;
   reg                    out_valid_reg;
   reg                    out_dec_slot_reg;
   reg                    rctu_valid_reg;
@@ -153,9 +154,15 @@ module jv_md (
   wire        ctu_whole   = (width8 == 4'd8) && (height8 == 4'd8);
   wire [6:0]  ctu_cus     = blocks8 + cus16 + cus32 + {6'd0, ctu_whole};
 
-  // Pass 1 cycles of every CU inside: 6, 24, 96 and 384 per 8x8, 16x16, 32x32 and 64x64 CU
-  wire [12:0] pass1_cycles = ({6'd0, blocks8} * 13'd6) + ({6'd0, cus16} * 13'd24) + ({6'd0, cus32} * 13'd96)
+  wire        ctu_motion  = pic_inter && !desc_reg[`JV_DESC_INTRA];
+
+  // Pass 1 charges of every CU inside: 6, 24, 96 and 384 per 8x8, 16x16, 32x32 and 64x64 CU, and with motion
+  // the fetches of 6, 8, 14 and 48 on top
+  wire [12:0] pass1_engine = ({6'd0, blocks8} * 13'd6) + ({6'd0, cus16} * 13'd24) + ({6'd0, cus32} * 13'd96)
                              + (ctu_whole ? 13'd384 : 13'd0);
+  wire [12:0] pass1_fetch  = ({6'd0, blocks8} * 13'd6) + ({6'd0, cus16} * 13'd8) + ({6'd0, cus32} * 13'd14)
+                             + (ctu_whole ? 13'd48 : 13'd0);
+  wire [12:0] pass1_cycles = pass1_engine + (ctu_motion ? pass1_fetch : 13'd0);
   wire [`JV_DIM_W-1:0] ctu_x0 = {ctu_col, 6'd0};
   wire [`JV_DIM_W-1:0] ctu_y0 = {ctu_row, 6'd0};
   wire [`JV_DIM_W-1:0] width_rest = pic_width - ctu_x0;
@@ -213,9 +220,14 @@ module jv_md (
   // Effective budget, B_eff = A + (((budget - A) * n8) >> 6)
   wire [18:0] budget_scaled = {7'd0, pic_md_budget - ALLOWANCE} * {12'd0, blocks8};
 
+  // Raise it to the pass 1 charges of a CTU with motion one cycle later, to keep the multiplier off the compare.
+  // The sequencer reads it only once the first CU is ranked, long after.
   always @(posedge clk) begin
     if (start) begin
-      budget_eff_reg <= ALLOWANCE + budget_scaled[17:6];
+      budget_eff_reg   <= ALLOWANCE + budget_scaled[17:6];
+      budget_floor_reg <= ALLOWANCE + pass1_cycles[11:0];
+    end else if (budget_floor_reg > budget_eff_reg) begin
+      budget_eff_reg <= budget_floor_reg;
     end
   end
 
@@ -402,7 +414,6 @@ module jv_md (
   endgenerate
 
   // Merge and AMVP candidates of every CU
-  wire                       ctu_motion = pic_inter && !desc_reg[`JV_DESC_INTRA];
   wire                       ctu_clean  = pic_refresh && ctu_motion && (ctu_col < pic_refresh_column);
   wire                       mvp_valid;
   wire [2:0]                 mvp_space;
@@ -1040,6 +1051,6 @@ module jv_md (
   wire unused_ok = &{1'b0, ring_cons_valid, ring_cons_slot, ring_count, quant_valid,
                      quant_level, quant_dequant, quant_last, quant_size, quant_user, est_nonzero, xfm_out_inverse,
                      xfm_out_dst, tugen_idle, time_count, eval_count, ctu_width[2:0], ctu_height[2:0],
-                     width_rest[2:0], budget_scaled[18], budget_scaled[5:0]};
+                     width_rest[2:0], budget_scaled[18], budget_scaled[5:0], pass1_cycles[12]};
 
 endmodule

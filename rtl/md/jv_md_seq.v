@@ -60,6 +60,18 @@ module jv_md_seq (
     end
   endfunction
 
+  // Prediction fetch charged to an evaluation with new inter samples
+  function [12:0] fetch_cycles(input [1:0] level);
+    begin
+      case (level)
+        2'd0: fetch_cycles = 13'd6;
+        2'd1: fetch_cycles = 13'd8;
+        2'd2: fetch_cycles = 13'd14;
+        default: fetch_cycles = 13'd48;
+      endcase
+    end
+  endfunction
+
   // Coded split_transform_flag bins
   function [2:0] tree_bits(input [1:0] level, input split, input nxn);
     begin
@@ -155,7 +167,7 @@ module jv_md_seq (
   // The time counter starts with every pass 1 evaluation already counted, so the pass 2 check of a CU can be
   // made right after its pass 1 evaluation; the checks and the counter equal those of the pass order
   wire [12:0] cycles2 = pass_cycles(PASS_2, level);
-  wire [12:0] cycles  = pass_cycles(pass, level);
+  wire [12:0] cycles  = pass_cycles(pass, level) + ((inter && pass == PASS_3) ? fetch_cycles(level) : 13'd0);
   wire        fits    = (time_reg + cycles + T_CLOSE <= {1'b0, budget_eff});
   wire        follows = !stopped_reg && !nxn && (time_reg + cycles2 + T_CLOSE <= {1'b0, budget_eff});
   wire        step    = active_reg && entry_valid_reg && !eval_full && !(inter && !split && sample_full);

@@ -5,7 +5,7 @@ import numpy as np
 from . import cost, intra, motion, mvpred, quant, transform
 from .ipre import CTU_SIZE, deinterleave, inside, pu_index, unpack_candidate, write_hex
 from .tables import (LAMBDA_SATD, LAMBDA_SSE, MD_BUDGET_MAX, MD_BUDGET_MIN, MD_CLOSE_CYCLES, MD_LEAD_CYCLES,
-                     MD_PASS_CYCLES, effective_budget)
+                     MD_PASS_CYCLES, effective_budget, pass1_charge, pass3_charge)
 
 # Candidate indices
 MERGE_INDICES = (0, 1, 2)
@@ -575,7 +575,8 @@ def md_ctu(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, bud
     w = min(CTU_SIZE, width - ctx.x0)
     h = min(CTU_SIZE, height - ctx.y0)
     n8 = (w // 8) * (h // 8)
-    b_eff = effective_budget(budget, n8)
+    charges = sum(pass1_charge(node.size, ctx.has_motion) for node in cus)
+    b_eff = effective_budget(budget, n8, charges if ctx.has_motion else 0)
     t = MD_LEAD_CYCLES
     passes = [0, 0, 0]
     pass1 = {}
@@ -585,7 +586,7 @@ def md_ctu(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, bud
         option = evaluate(ctx, node, node.candidates[0], LARGEST)
         node.options.append(option)
         pass1[id(node)] = option
-        t += MD_PASS_CYCLES[1][node.size]
+        t += pass1_charge(node.size, ctx.has_motion)
         passes[0] += 1
 
     # Pass 2: rank 1 with TUs split once
@@ -607,10 +608,11 @@ def md_ctu(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, bud
     if not stopped:
         order = [node for size in (8, 16, 32, 64) for node in z_order(root) if node.inside and node.size == size]
         for node in order:
-            cycles = MD_PASS_CYCLES[3][node.size]
+            rank2 = node.candidates[1]
+            cycles = pass3_charge(node.size, rank2["kind"] in ("merge", "amvp"))
             if t + cycles + MD_CLOSE_CYCLES > b_eff:
                 break
-            node.options.append(evaluate(ctx, node, node.candidates[1], LARGEST))
+            node.options.append(evaluate(ctx, node, rank2, LARGEST))
             t += cycles
             passes[2] += 1
 

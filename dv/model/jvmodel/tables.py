@@ -52,13 +52,28 @@ MD_PASS_CYCLES = {
     3: {size: evaluation_cycles(size, True) for size in CU_SIZES},
 }
 
+# Fetch charge of an evaluation with new prediction samples, the service's sample stream figure on its own three
+# lanes rounded up
+MD_FETCH_CYCLES = {8: 6, 16: 8, 32: 14, 64: 48}
+
 # Pass 1 spends at most this much per valid 8x8 block, one CU of each size covering it
 PASS1_CYCLES_PER_BLOCK = sum(MD_PASS_CYCLES[1][size] * 64 // (size * size) for size in CU_SIZES)
 MD_BUDGET_MIN = MD_ALLOWANCE + 64 * PASS1_CYCLES_PER_BLOCK
 
 
-def effective_budget(budget, valid_blocks):
-    return MD_ALLOWANCE + (((budget - MD_ALLOWANCE) * valid_blocks) >> 6)
+def pass1_charge(size, motion):
+    """Counter charge of one pass 1 evaluation, with the fetch of every CU of a CTU with motion."""
+    return MD_PASS_CYCLES[1][size] + (MD_FETCH_CYCLES[size] if motion else 0)
+
+
+def pass3_charge(size, inter):
+    return MD_PASS_CYCLES[3][size] + (MD_FETCH_CYCLES[size] if inter else 0)
+
+
+def effective_budget(budget, valid_blocks, pass1_cycles=0):
+    """B_eff, raised in a CTU with motion to what its pass 1 needs (pass1_cycles, the sum of its charges)."""
+    scaled = MD_ALLOWANCE + (((budget - MD_ALLOWANCE) * valid_blocks) >> 6)
+    return max(scaled, MD_ALLOWANCE + pass1_cycles)
 
 
 # Coded split_transform_flag bins
@@ -118,6 +133,12 @@ def pass_cycle_table():
     return simple_table(header, rows)
 
 
+def fetch_cycle_table():
+    header = ["Charge", "8x8", "16x16", "32x32", "64x64"]
+    rows = [["Fetch"] + [MD_FETCH_CYCLES[size] for size in CU_SIZES]]
+    return simple_table(header, rows)
+
+
 def transform_flag_table():
     header = ["CU", "Largest TUs", "TUs split once"]
     rows = []
@@ -134,6 +155,11 @@ def main():
         if MD_ALLOWANCE + PASS1_CYCLES_PER_BLOCK * valid_blocks > effective_budget(MD_BUDGET_MIN, valid_blocks):
             raise SystemExit(f"pass 1 does not fit {valid_blocks} blocks at budget {MD_BUDGET_MIN}")
 
+    # Check that the raised budget of a full CTU with motion stays within the largest budget
+    full = sum(pass1_charge(size, True) * (64 // size) ** 2 for size in CU_SIZES)
+    if effective_budget(MD_BUDGET_MIN, 64, full) > MD_BUDGET_MAX:
+        raise SystemExit(f"pass 1 of a CTU with motion needs {MD_ALLOWANCE + full} cycles")
+
     print("Lambda table")
     print()
     print(lambda_table())
@@ -141,6 +167,10 @@ def main():
     print("Mode-decision evaluation cycles")
     print()
     print(pass_cycle_table())
+    print()
+    print("Mode-decision fetch charges")
+    print()
+    print(fetch_cycle_table())
     print()
     print(f"Mode-decision budget range: {MD_BUDGET_MIN} to {MD_BUDGET_MAX} cycles")
     print()

@@ -764,11 +764,14 @@ module tb_md;
         dec_rd_en <= 1'b0;
         dec_release <= 1'b0;
         resets_done++;
-        restart();
       end
 
       if (ctus_checked == ctus && rctu_checked == ctus && !aborting) finish();
     end else if (resetting) begin
+      // Restart the picture in the first reset cycle. The service model still takes a request in the cycle in
+      // which the reset is raised, and looks it up under the CTU of that cycle.
+      if (reset_count == 0) restart();
+
       // Outputs stay low while the stage is in reset, from the second reset cycle on
       cycle <= cycle + 1;
       reset_count++;

@@ -169,11 +169,22 @@ module tb_md_pred #(
     return pred_slow * figure;
   endfunction
 
-  // jv_fme results, one more PU in post-order every fmv_interval cycles
+  // jv_fme results, one more PU in post-order every fmv_interval cycles. A PU without a vector, which includes
+  // every PU outside the picture, is passed in one cycle, as jv_fme passes a unit without vectors.
   int     fmv_ticks;
   int     fmv_done;
+  int     rank_pu[85];
   logic   fmv_pipe_valid;
   logic [`JV_PU_W-1:0] fmv_pipe_pu;
+
+  initial begin
+    for (int pu = 0; pu < 85; pu++) rank_pu[post_rank(pu)] = pu;
+  end
+
+  function automatic bit fmv_vector(input int n, input int rank);
+    if (n < 0 || rank > 84) return 1'b0;
+    return fmv_words[n*85+rank_pu[rank]][`JV_FMV_VALID];
+  endfunction
 
   assign fmv_count = (!enabled || ctu_kind[ctu < 0 ? 0 : ctu] == 2) ? 7'd85 : 7'(fmv_done);
 
@@ -182,7 +193,7 @@ module tb_md_pred #(
       fmv_ticks <= 0;
       fmv_done <= 0;
     end else if (fmv_done < 85) begin
-      if (fmv_ticks == fmv_interval - 1) begin
+      if (fmv_ticks == fmv_interval - 1 || !fmv_vector(ctu, fmv_done)) begin
         fmv_ticks <= 0;
         fmv_done <= fmv_done + 1;
       end else begin
