@@ -13,9 +13,6 @@ from jvmodel import clips, encoder, md, motion  # noqa: E402
 # Flips of the pan clip, whose content moves up and left, so that the vectors leave at each corner
 CORNERS = {"br": (False, False), "bl": (True, False), "tr": (False, True), "tl": (True, True)}
 
-# Decide hooks: the model's own decision of every candidate, or intra candidates only as jv_md decides today
-DECISIONS = ("full", "intra")
-
 # Codes of a CU in the CU list, as the testbench reads them
 CU_KINDS = {md.PRED_SKIP: 0, md.PRED_MERGE: 1, md.PRED_AMVP: 2}
 CU_INTRA = 3
@@ -61,14 +58,6 @@ def clip_frames(folder, kind, width, height, bitdepth, frames, step, corner, see
         result.append([np.asarray(plane, dtype=np.int64) for plane in planes])
     os.remove(raw)
     return result
-
-
-def intra_decisions(planes, width, height, bitdepth, budget):
-    """A decide hook that makes every CTU's decision from its intra candidates, as jv_md does today."""
-    def decide(column, row, qp, cand, motion, neighbors):
-        return md.md_ctu(planes[0], planes[1], planes[2], width, height, column, row, bitdepth, qp, budget, cand,
-                         is_p=motion is not None, neighbors=neighbors)
-    return decide
 
 
 def write_cus(path, result):
@@ -170,10 +159,6 @@ def main():
     if scenario not in SCENARIOS:
         print(f"gen.py: no scenario {scenario}")
         return 2
-    decision = options.get("decide", "full")
-    if decision not in DECISIONS:
-        print(f"gen.py: no decide hook {decision}")
-        return 2
     rate_control = int(options.get("rate_control", "0")) != 0
     rate_from = int(options.get("rate_from", "0"))
     picture_bits = int(options.get("pic_bits", "1000000"))
@@ -206,11 +191,8 @@ def main():
             refresh = refreshes[number]
             controlled = rate_control and number >= rate_from
             control = encoder.RateControl(qp, picture_bits, picture_depth) if controlled else None
-            hook = intra_decisions(planes, picture_width, picture_height, picture_depth, budget) \
-                if decision == "intra" else None
             options = {
                 "budget": budget,
-                "decide": hook,
                 "progress": lambda text: progress(f"picture {number}: {text}"),
                 "rate_control": control,
                 "refresh": refresh,

@@ -267,7 +267,6 @@ module tb_top_p;
   // luma footprint leaves the picture at the corner of a pan run
   // ---------------------------------------------------------------------------------------------
 
-  string decide;
   string corner;
   bit corner_check;
   longint unsigned vectors_decoded;
@@ -1197,7 +1196,6 @@ module tb_top_p;
     check_packet_time = jv_plusarg_int("check_packet_time", 0) != 0;
     check_period = jv_plusarg_int("check_period", 0) != 0;
     scenario = jv_plusarg_string("scenario", "normal");
-    decide = jv_plusarg_string("decide", "full");
     corner = jv_plusarg_string("corner", "");
     corner_check = jv_plusarg_int("corner_check", 0) != 0;
     vectors_decoded = 0;
@@ -1227,9 +1225,8 @@ module tb_top_p;
     // Size the cycle limit: ten stage times per CTU and pipeline depth, plus any sink stall
     limit = 100_000 + longint'(jv_plusarg_int("se_stall_len", 10000));
     foreach (pictures[i]) limit += longint'(pictures[i].ctus + 6) * 30_000;
-    $display("tb_top_p: scenario %s, %0dx%0d, %0d bits, QP %0d, %0d pictures, budget %0d, %s decisions, cycle limit %0d",
-             scenario, width, height, ten_bit ? 10 : 8, slice_qp, pictures.size(), budget, decide, limit);
-    if (decide != "full" && decide != "intra") fail($sformatf("no decide hook %s", decide));
+    $display("tb_top_p: scenario %s, %0dx%0d, %0d bits, QP %0d, %0d pictures, budget %0d, cycle limit %0d",
+             scenario, width, height, ten_bit ? 10 : 8, slice_qp, pictures.size(), budget, limit);
     if (corner_check && corner.len() != 2) fail("a corner check needs +corner=");
     env.watchdog.set_limit(limit);
     env.power_up();
@@ -1290,7 +1287,7 @@ module tb_top_p;
     $display("motion neighbors: %0d inter CUs decoded from %0d available neighbor positions, %0d vectors compared with the model",
              env.motion_cus, env.motion_neighbors, vectors_decoded);
 
-    // A pan run decided by the full model must code inter CUs that read past its corner
+    // Require coded inter CUs that read past the corner of a pan run
     if (corner_check) begin
       int corner_total = 0;
       int both_total = 0;
@@ -1298,10 +1295,10 @@ module tb_top_p;
         corner_total += pictures[i].corner_cus;
         both_total += pictures[i].corner_both;
       end
-      $display("corner %s: %0d coded inter CUs read past an edge of the corner, %0d past both edges (%s decisions)",
-               corner, corner_total, both_total, decide);
+      $display("corner %s: %0d coded inter CUs read past an edge of the corner, %0d past both edges",
+               corner, corner_total, both_total);
       env.checks++;
-      if (decide == "full" && corner_total == 0) fail($sformatf("no coded inter CU reads past the %s corner", corner));
+      if (corner_total == 0) fail($sformatf("no coded inter CU reads past the %s corner", corner));
     end
 
     // Every picture after the first must have been seen in STATUS while it was the last started one
