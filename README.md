@@ -48,7 +48,7 @@ units carry them:
 | `jv_ipre` | SEARCH | 35-mode intra preselection with the NxN phase and the intra-candidate ring |
 | `jv_ime` | SEARCH, REFINE | Decimated full search and full-pel refinement of all 85 partitions, with the coarse and integer-motion rings |
 | `jv_fme` | DECIDE | Half- and quarter-pel refinement of every PU into its result store, from footprints read on window lanes 0, 2 and 4 |
-| `jv_md` | DECIDE | Mode decision from the intra candidates on transform engine A, with the decision ring, and the merge and AMVP candidates of P-picture CUs with their scores |
+| `jv_md` | DECIDE | Mode decision over skip, merge, AMVP and intra candidates on transform engine A, with the decision ring: merge and AMVP candidates of every P-picture CU, their scores and prediction samples from `jv_pred`, ranking, the three RDO passes with the prediction fetch charged in the time counter, and the closing decision |
 | `jv_pred` | DECIDE | Prediction service of mode decision: luma SATD and the SSE of each plane, or the prediction samples in two slots, for a CU and a quarter-sample vector, read on window lanes 1, 3 and 5 and on all six once `jv_fme` is done with the CTU. `jv_decide_pred` in `jv_core` writes its source store from the reads of block port 2 |
 | `jv_rec` | RECON | Exact intra and inter reconstruction in z-order on engine B and the 4x4 path, with its neighbor buffers and motion compensation from window port 3 |
 | `jv_rec_syntax`, `jv_rec_side`, `jv_rec_mv` | RECON | Syntax records, QpY per CU with the modular QP delta, exact merge and AMVP coding of inter CUs, deblocking side data with the vector rule |
@@ -60,9 +60,10 @@ units carry them:
 
 In a P picture the reference window fetches every column once per CTU row as the reference rows are reported,
 and `jv_ime` and `jv_fme` search every CTU into the integer-motion ring and the fractional-motion store. Mode
-decision reads the motion results and forms the merge and AMVP candidates of every CU, but does not rank or
-evaluate them yet, so P pictures are still decided and coded as intra, with the header bits of a P picture.
-RECON reconstructs and codes inter CUs exactly in its own testbenches and reads window port 3 in `jv_frame`.
+decision forms the merge and AMVP candidates of every CU from the motion results, scores the merge candidates
+on the prediction service, ranks them with the intra candidates, evaluates the inter candidates that its
+passes pick against the service's prediction samples, and decides skip, merge, AMVP and intra CUs. RECON
+reconstructs and codes them exactly, with motion compensation from window port 3.
 
 Each unit has its own testbench. `top_intra` compares every output of `jv_frame` with the reference model on I
 pictures, and `top_p` does the same on P pictures and also compares every motion word at the rings. `top_p` also
@@ -87,8 +88,8 @@ after LOAD), with this unit as its LOAD stage:
 `top_stream` runs the picture checks of `top_intra` and `top_p` on `jv_stream` with the source on `s_axis_*`,
 and measures the latency of every CTU row.
 
-Not built yet: the connection of the prediction service `jv_pred` into `jv_core`, and the ranking, evaluation
-and decision of inter candidates in `jv_md`.
+Every unit that the requirements name is built. Layout (`make pnr`), coverage and the formal proof of
+reference-row progress are not in place yet.
 
 ## Running the checks
 
