@@ -233,7 +233,7 @@ def main():
             progress(f"picture {number} ({coded_as}, {picture_width}x{picture_height}, {picture_depth} bits, "
                      f"refresh {refresh}, CTU kinds {kinds}): {len(result['records'])} records, {valid} fractional "
                      f"vectors, {time.monotonic() - began:.1f} s")
-            progress(f"picture {number}: {decision} decisions, CUs skip {counts[0]}, merge {counts[1]}, AMVP "
+            progress(f"picture {number}: CUs skip {counts[0]}, merge {counts[1]}, AMVP "
                      f"{counts[2]}, intra {counts[3]}"
                      + (", inter CUs past an edge of the {} corner {}, past both {}".format(
                          corner, *corner_footprints(result, corner)) if corner and result["inter"] else ""))
