@@ -263,3 +263,30 @@ bind jv_md_score jv_md_score_chk u_jv_md_score_chk (
     .score_valid(pred_score_valid),
     .score_ready(pred_score_ready)
 );
+
+module jv_md_service_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        abort,
+    input logic        req_valid,
+    input logic        req_ready,
+    input logic        req_score,
+    input logic [63:0] req_payload
+);
+
+  // Hold a service request and its payload until the service takes it
+  a_service_held: assert property (@(posedge clk) disable iff (!rst_n || abort)
+    req_valid && !req_ready |=> req_valid && $stable({req_score, req_payload}))
+    else $error("jv_md_service_chk: service request withdrawn or changed before pred_req_ready");
+
+endmodule
+
+bind jv_md jv_md_service_chk u_jv_md_service_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .abort      (abort),
+    .req_valid  (pred_req_valid),
+    .req_ready  (pred_req_ready),
+    .req_score  (pred_req_score),
+    .req_payload(64'({pred_req_x, pred_req_y, pred_req_size, pred_req_mvx, pred_req_mvy}))
+);

@@ -503,14 +503,28 @@ module jv_md (
   wire [`JV_PRED_MVX_W-1:0]   sample_req_mvx;
   wire [`JV_PRED_MVY_W-1:0]   sample_req_mvy;
 
-  assign pred_req_valid  = sample_req_valid || score_req_valid;
-  assign pred_req_score  = !sample_req_valid;
-  assign pred_req_x      = sample_req_valid ? sample_req_x : score_req_x;
-  assign pred_req_y      = sample_req_valid ? sample_req_y : score_req_y;
-  assign pred_req_size   = sample_req_valid ? sample_req_size : score_req_size;
-  assign pred_req_mvx    = sample_req_valid ? sample_req_mvx : score_req_mvx;
-  assign pred_req_mvy    = sample_req_valid ? sample_req_mvy : score_req_mvy;
-  assign score_req_ready = pred_req_ready && !sample_req_valid;
+  // Keep a score request that the service has not taken in front of a later sample request, because a
+  // presented request must stay unchanged until it is taken
+  reg  score_hold_reg;
+  wire sample_go = sample_req_valid && !score_hold_reg;
+  wire sample_req_ready = pred_req_ready && !score_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || abort) begin
+      score_hold_reg <= 1'b0;
+    end else begin
+      score_hold_reg <= score_req_valid && !sample_go && !pred_req_ready;
+    end
+  end
+
+  assign pred_req_valid  = sample_go || score_req_valid;
+  assign pred_req_score  = !sample_go;
+  assign pred_req_x      = sample_go ? sample_req_x : score_req_x;
+  assign pred_req_y      = sample_go ? sample_req_y : score_req_y;
+  assign pred_req_size   = sample_go ? sample_req_size : score_req_size;
+  assign pred_req_mvx    = sample_go ? sample_req_mvx : score_req_mvx;
+  assign pred_req_mvy    = sample_go ? sample_req_mvy : score_req_mvy;
+  assign score_req_ready = pred_req_ready && !sample_go;
 
   // J_satd and J_skip of the merge candidates from the prediction service's scores
   wire                       score_valid;
@@ -685,7 +699,7 @@ module jv_md (
       .eval_data      (eval_data),
       .eval_full      (sample_full),
       .req_valid      (sample_req_valid),
-      .req_ready      (pred_req_ready),
+      .req_ready      (sample_req_ready),
       .req_x          (sample_req_x),
       .req_y          (sample_req_y),
       .req_size       (sample_req_size),
