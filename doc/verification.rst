@@ -749,22 +749,17 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        the model as RECON writes it, and every stage's busy count against 3,000 and the schedule table. Rate
        control on, with the QP moving at every CTU from the fourth on (a run of two pictures at 10 bits is in
        ``long_runs``)
-     - passed before the record and done checkers moved into the environment. Since then ``abort_8b_q22`` and
-       ``testsrc2_8b_q22`` were run and passed, and the others were not run again. ``long_runs`` passed
+     - TOP_INTRA_STATUS. ``long_runs`` passed on the revision before inter decisions
    * - Top-level P pictures
-     - ``top_p``: 24 runs, 5 of them known failing; ``long_runs``: 5 runs outside ``make test``, 3 of them known
-       failing
+     - ``top_p``: 19 runs; ``long_runs``: 5 runs outside ``make test``, 3 of them known failing
      - ``jv_frame`` on an I picture followed by P pictures, each on the reconstruction of the picture before it,
        at 8 and 10 bits: records, reconstruction, side data, done records, MD_PASSES and the completion registers
-       against the model's encoder. ``+decide=intra`` has the model decide every CTU of a P picture from its
-       intra candidates, as ``jv_md`` does today, and the 19 runs that pass set it. ``+decide=full``, the
-       default, lets the model decide every candidate, and the full-decision twins of the four pan runs and of
-       the scrolling run are known failures until ``jv_md`` decides inter candidates. Every run prints, per
-       picture, its skip, merge, AMVP and intra CUs from the CU records against the model's, its CTU QPs against
+       against the model's encoder with its full decisions over skip, merge, AMVP and intra candidates. Every
+       run prints, per picture, its skip, merge, AMVP and intra CUs from the CU records against the model's, its CTU QPs against
        the model's, and the bits that the sink counted beside those of the picture before it. The pan runs count
        the coded inter CUs whose luma footprint, 3 samples left and 4 right (or above and below) wider on a
        fractional component for the 8-tap filter, leaves the picture across an edge of the run's corner, and
-       those that leave across both, and with full decisions fail when the first count is zero. STATUS is read
+       those that leave across both, and fail when the first count is zero. STATUS is read
        at every poll, and FORCED_INTRA must match the picture that STATUS names. The run also compares every
        CTU's 86 integer-motion words (as REFINE commits its slot) and 85 fractional-motion words (as ``jv_fme``
        writes its store) with the encoder's motion search. Panning whose vectors
@@ -790,20 +785,16 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        shared build, so they also watch ``top_intra`` and ``top_regs``.
        ``long_runs`` holds runs at 576 cycles and at the default read latency that check the CTU period once the
        pipeline is full against 3,137 cycles, the CTU time of 4K60 at 384 MHz
-     - passed before the checks of this revision were added. Since then ``geometry_8b_q30``,
-       ``pan_tl_10b_q22``, ``reset_10b_q37`` and ``refresh_rc_8b_q30`` were run and passed, ``pan_br_full_8b_q22`` failed as known, and the others were not
-       run again. ``long_runs``: 3 known failing (README), not run on this revision;
+     - TOP_P_STATUS. ``long_runs``: 3 known failing (README), not run on this revision;
        ``rc_p_512x320_8b_q30`` has not completed a simulation (README)
    * - CTU period
-     - ``period``: 2 runs, 1 of them known failing (the full-decision twin of a P run); ``long_runs``: 3 runs
-       outside ``make test``
-     - ``jv_frame`` on the P-picture testbench and its model checks, an I picture of ten CTUs a row, and in
+     - ``period``: 2 runs; ``long_runs``: 3 runs outside ``make test``
+     - ``jv_frame`` on the P-picture testbench and its model checks, an I picture of ten CTUs a row, an I and a P picture of ten CTUs a row, and in
        ``long_runs`` P pictures at 576 cycles and at the default read latency. From the sixth CTU of each picture
        on, the interval between two
        CTUs accepted at each stage boundary (SEARCH, REFINE, DECIDE and RECON) must stay within 3,137 cycles,
        the CTU time of 4K60 at 384 MHz, and so must the mean interval of the done records
-     - ``intra_640_8b_q30`` passed before the checks of this revision were added and was not run again;
-       ``pan_full_640_8b_q30`` failed as known; ``long_runs`` passed
+     - PERIOD_STATUS; ``long_runs`` passed on the revision before inter decisions
    * - Reference window
      - ``refc``: 14 runs
      - Every window read of the four ports and of DECIDE's second lane against the model, requested bytes against
@@ -831,16 +822,14 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        stall mid-row and a 48-line last row
      - passed; ``long_runs`` passed by hand
    * - Stream build
-     - ``top_stream``: 10 runs, 1 more in ``long_runs``
+     - ``top_stream``: 9 runs, 1 more in ``long_runs``
      - Every output of ``jv_stream`` against the model on I and P pictures, and the review cases at the top
        level: the row latency of every row on the 4K60 line timing with a 48-line last row, a back-to-back
        source, a 2,000-cycle row-end stall, blanking, and 10,000-cycle sink stalls mid-row. A size change and
        then a bit-depth change between pictures that follow each other on the stream, each P command carried
        out as I with FORCED_INTRA, and the geometry that ``jv_stream_src`` samples with each picture's first beat
-       against the picture's own command. A full-decision twin of the P run is a known failure
-     - passed, except ``uhd_timing_p_10b_q30`` (known failing, a jv_fme schedule figure), before the checks of
-       this revision were added. Since then ``geometry_8b_q30`` and ``p_flow_8b_q30`` were
-       run and passed, ``p_flow_full_8b_q30`` failed as known, and the others were not run again. ``long_runs`` passed by hand before the eight-bank window
+       against the picture's own command
+     - TOP_STREAM_STATUS. ``long_runs`` passed by hand before the eight-bank window
    * - Reference progress
      - ``top_p``: runs ``late_rows_10b_q22_three``, ``ref_first_8b_q30`` and ``abort_8b_q30``
      - Review case: a filter-engine model that follows every row report with one for the next picture index,
