@@ -223,3 +223,14 @@ says why.
        ``pred/share10_s21`` (results over lent lanes compared with the model, with an abort), and the DECIDE
        checker ``jv_decide_chk`` bound in every top-level run, which asserts that jv_fme and the service never
        read one lane in the same cycle
+   * - Mode decision's time counter models engine A only, but inter evaluations wait on the prediction
+       service for their samples, after up to 255 merge score requests of a full CTU. On a panned P picture
+       DECIDE took 2,994 busy cycles against its bound of 2,962, and jv_md 3,021, past the 3,000-cycle bound.
+     - High: the stage bound fails on inter content
+     - The counter charges every pass 1 evaluation of a CTU with motion, and every inter pass 3 evaluation, a
+       fixed prediction fetch by CU size from the service's figures, and the effective budget of such a CTU is
+       at least the allowance plus its pass 1 charges, so pass 1 still always fits.
+     - ``md`` runs ``p_*`` (panned, random and noise references, budgets 1,872 to 2,900, cut CTUs, refresh),
+       which hold DECIDE within its bound with a service model at jv_pred's figures, and every P-picture run of
+       ``top_p``, ``period`` and ``top_stream`` with the real service. ``md/p_qp10_s26`` runs the service at twice
+       its figures and still fails (a known issue)

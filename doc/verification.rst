@@ -749,7 +749,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        the model as RECON writes it, and every stage's busy count against 3,000 and the schedule table. Rate
        control on, with the QP moving at every CTU from the fourth on (a run of two pictures at 10 bits is in
        ``long_runs``)
-     - TOP_INTRA_STATUS. ``long_runs`` passed on the revision before inter decisions
+     - every run passed in ``make test`` of this revision. ``long_runs`` passed on the revision before inter decisions
    * - Top-level P pictures
      - ``top_p``: 19 runs; ``long_runs``: 5 runs outside ``make test``, 3 of them known failing
      - ``jv_frame`` on an I picture followed by P pictures, each on the reconstruction of the picture before it,
@@ -785,7 +785,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        shared build, so they also watch ``top_intra`` and ``top_regs``.
        ``long_runs`` holds runs at 576 cycles and at the default read latency that check the CTU period once the
        pipeline is full against 3,137 cycles, the CTU time of 4K60 at 384 MHz
-     - TOP_P_STATUS. ``long_runs``: 3 known failing (README), not run on this revision;
+     - every run passed in ``make test`` of this revision. ``long_runs``: 3 known failing (README), not run on this revision;
        ``rc_p_512x320_8b_q30`` has not completed a simulation (README)
    * - CTU period
      - ``period``: 2 runs; ``long_runs``: 3 runs outside ``make test``
@@ -794,7 +794,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        on, the interval between two
        CTUs accepted at each stage boundary (SEARCH, REFINE, DECIDE and RECON) must stay within 3,137 cycles,
        the CTU time of 4K60 at 384 MHz, and so must the mean interval of the done records
-     - PERIOD_STATUS; ``long_runs`` passed on the revision before inter decisions
+     - every run passed in ``make test`` of this revision; ``long_runs`` passed on the revision before inter decisions
    * - Reference window
      - ``refc``: 14 runs
      - Every window read of the four ports and of DECIDE's second lane against the model, requested bytes against
@@ -829,7 +829,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        then a bit-depth change between pictures that follow each other on the stream, each P command carried
        out as I with FORCED_INTRA, and the geometry that ``jv_stream_src`` samples with each picture's first beat
        against the picture's own command
-     - TOP_STREAM_STATUS. ``long_runs`` passed by hand before the eight-bank window
+     - every run passed in ``make test`` of this revision. ``long_runs`` passed by hand before the eight-bank window
    * - Reference progress
      - ``top_p``: runs ``late_rows_10b_q22_three``, ``ref_first_8b_q30`` and ``abort_8b_q30``
      - Review case: a filter-engine model that follows every row report with one for the next picture index,

@@ -165,7 +165,7 @@ slow corner for setup and fast corner for hold).
 | LOAD busy cycles per CTU, frame build (`src`) | 3,000 | 230 at 8 bits, 430 at 10 bits for a full CTU; every CTU within its schedule figure plus 64 |
 | LOAD busy cycles of the 8x8 CTU of a 200x72 picture at 10 bits (`top_intra`, run `width200_10b_q37`) | schedule 44 | 44 |
 | SEARCH busy cycles, full CTU (`ipre`) | 3,000 (schedule 1,728) | 1,759 |
-| DECIDE busy cycles, worst CTU at budget 2,900 (`md`) | 3,000 | 2,733 |
+| DECIDE busy cycles, worst CTU at budget 2,900 (`md`) | 3,000 | 2,733 on intra CTUs, 2,473 on CTUs with motion (`p_pan8_s21`) |
 | RECON busy cycles, noise at QP 0 with every TU 4x4 (`rec`) | 3,000 (schedule 2,560) | 2,585 |
 | RECON busy cycles, noise at QP 0 with every TU 8x8, 10 bits (`rec`) | 3,000 (schedule 2,560) | 2,589 |
 | Busy cycles per stage in `jv_frame`, noise at QP 0, 8 bits (`top_intra`, run `worst_noise_8b_q0`) | 3,000 each | LOAD 226, SEARCH 1,759, DECIDE 2,733, RECON 1,981 |
@@ -186,7 +186,9 @@ slow corner for setup and fast corner for hold).
 | Reference reads per P picture, 3840x2160 and 1920x1080 at 8 and 10 bits (model test `test_read_ratio`) | under 2.6 times the reference | 2.547 and 2.501 |
 | Reference reads of `jv_refc` on a 1920x1080 picture at 10 bits (`refc`, run `fast_1080p_s9`) | under 2.6 times the reference | 2.501, equal to the model's bytes |
 | Largest window grant wait once the pipeline is full, 576-cycle read latency (`refc`, run `period_576_s10`) | | 2 cycles, RECON period 3,006 cycles for 3,000 of work |
-| Busy cycles per stage in `jv_frame` on P pictures, worst of every run (`top_p`) | 3,000 each | LOAD 430, SEARCH 1,759, REFINE 2,406, DECIDE 2,733, RECON 2,597 |
+| Busy cycles per stage in `jv_frame` on I and P pictures with inter decisions, worst of every run (`top_p`) | 3,000 each | LOAD 430, SEARCH 1,759, REFINE 2,406, DECIDE 2,733, RECON 2,615 |
+| CUs of each P picture coded as skip, merge, AMVP and intra, equal to the model's, and its bits beside the I picture's (`top_p`, runs `pan_br_8b_q22`, `pan_tl_10b_q22` and `scroll_8b_q30_three`) | | pan, QP 22, 8 bits: 25, 1, 15 and 60 CUs, 25,344 bits against 47,968; pan, QP 22, 10 bits: 22, 5, 28 and 61, 34,656 against 48,288; scroll, QP 30, second P picture: 12, 7, 31 and 45, 35,360 against 49,056 |
+| Coded inter CUs whose luma footprint leaves the picture across an edge of the run's corner (`top_p`, runs `pan_br_8b_q22`, `pan_bl_10b_q30`, `pan_tr_8b_q37`, `pan_tl_10b_q22`) | at least one at each corner | 7, 6, 7 and 9 (1, 0, 1 and 0 across both edges) |
 | Bits of each picture with rate control on, against its budget, with a sink that counts 32 bits a record (`top_intra`, run `rc_on_8b_q30`, and `make test-long T=top_intra`, run `rc_on_10b_q22`; counts from the reference model, which the records match) | PIC_BITS | 91,264 against 20,000 (6 CTUs); 111,008 and 111,648 against 30,000 (8 CTUs). These pictures are too short for the QP, which moves at most 2 a CTU and reacts after 3 CTUs, to reach the budget |
 | CTU period of `jv_frame` once the pipeline is full, I picture of ten CTUs a row: interval between CTUs at every stage boundary and mean interval of the done records (`period`, run `intra_640_8b_q30`) | 3,137 cycles | DECIDE 2,730 to 2,734, done records 2,434 to 2,974 |
 | CTU period of P pictures once the pipeline is full, 42 CTUs, default and 576-cycle read latency (`make test-long T=period`, runs `lat_default_8b_q30`, `lat576_8b_q30`), and two pictures of 28 CTUs at 576 cycles (run `pan_lat576_8b_q30`) | 3,137 cycles | every stage boundary 2,730 to 2,734 cycles (mean 2,731), done records mean 2,746, 2,746 and 2,755, window grant wait at most 1 cycle |
@@ -202,7 +204,7 @@ slow corner for setup and fast corner for hold).
 | Worst prediction request mix of a full CTU, three merge scores for each of the 85 CUs and then the pass 1 and pass 2 sample requests (`pred`, runs `mix_s17` and `mix_share_s22`) | within DECIDE's 2,900 cycles beside `jv_fme` and the closing decision | 2,971 cycles on lanes 1, 3 and 5 alone; 2,600 with `jv_fme`'s lanes lent from 1,430 cycles after the first request |
 | CTU row latency of `jv_stream` on the 4K60 line timing, 256x112 with a 48-line last row, two I pictures (`top_stream`, run `uhd_timing_48_8b_q30`) | (CTUs per row + 4) x 3,000 = 24,000 cycles | 14,768 at most, 13,433 on the 48-line row |
 | The same with a 10,000-cycle sink stall in the second row (`top_stream`, run `sink_stall_uhd_8b_q30`) | 24,000 cycles | 20,089 |
-| CTU row latency of `jv_stream` on the 4K60 line timing, I then P picture of 256x112 at 10 bits, P picture decided from intra candidates (`top_stream`, run `uhd_timing_p_10b_q30`) | 24,000 cycles | P picture 17,748 at most, 16,821 on the 48-line row; I picture 15,501 and 14,565 |
+| CTU row latency of `jv_stream` on the 4K60 line timing, I then P picture of 256x112 at 10 bits with inter decisions (`top_stream`, run `uhd_timing_p_10b_q30`) | 24,000 cycles | P picture 16,813 at most, 15,531 on the 48-line row; I picture 15,503 and 14,567 |
 | CTU row latency of a 3840x176 stream picture on the 4K60 line timing (`make test-long T=top_stream`, run `uhd_3840x176_8b_q30`, taken before the mode-decision lead grew to 240 cycles and the window moved to eight banks) | 192,000 cycles | 175,845 at most, 166,131 on the 48-line row |
 
 Synthesis and pre-placement timing, one unit at a time (`make synth TOP=<unit>`, 2.6 ns, slow corner for setup
@@ -229,112 +231,91 @@ the unit, and the units missing from the table have no figure (see the known iss
 Each line is a feature not built yet, a missed target, a known failing test run (marked `xfail:` in its
 `runs` file) or a waived mutant, with its reason.
 
-Features not built yet:
+Features not built yet and checks not run:
 
-- P pictures are still decided as intra. `jv_md` forms the merge and AMVP candidates of every CU and scores the
-  merge candidates on the prediction service, but does not rank, evaluate or decide them. `jv_frame` builds
-  `jv_md` with `PRED_SERVICE` 0, so no merge candidate is scored there. RECON reconstructs and codes inter CUs in
-  its own testbenches (`make test T=rec`, runs `inter_*`, and `make test T=rec_syntax`, runs `ip_*`) and reads
-  window port 3 in `jv_frame`, where it receives no inter CU yet.
-- The prediction service `jv_pred` passes its own testbench on four window lanes but is not connected in
-  `jv_frame`. The window serves DECIDE on six lanes of two rows each, `jv_fme` reads its footprints on lanes 0, 2
-  and 4, and `jv_frame` leaves lanes 1, 3 and 5 idle. The service's figures were measured on four lanes, not on
-  the three that the window leaves it.
-- `make synth` has not been run on the rebuilt `jv_refc`, so its figures below are those of the earlier window
-  of ten slots in four row banks.
 - `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
-- `make synth` has no figures yet for `jv_ipre`, `jv_md`, `jv_fme`, `jv_pred`, `jv_rec_core`, `jv_rec`,
-  `jv_stream` and the connected `jv_frame`. The hierarchical run of `jv_fme` was killed by the out-of-memory
-  handler after 3,211 s at 17.2 GB, in Yosys's technology mapping before ABC, and the flat run of `jv_ipre` was
-  killed at 10.7 GB after 5,678 s, both while testbench builds shared the machine. The run of `jv_pred` was
-  stopped by hand after about 25 minutes, in its coarse synthesis, to give the machine to the CI run. `jv_md`,
-  `jv_rec_core`, `jv_rec`, `jv_stream` and `jv_frame` have not been run. Hierarchical mapping (`HIER=1`) did not
-  shorten runs by a large factor, because ABC time goes to large modules that occur once. The `jv_xfm` figures
-  are those of engine A, so engine B's direct 8x8 path has not been timed, and the figures of `jv_refc`,
-  `jv_rec_syntax` and `jv_ime` predate their changes for the eight-bank window and inter coding.
-- The 3840x2160 runs of `jv_refc` (`dv/tests/refc/long_runs`, about 150 s at 10 bits), the stream source's
-  3840-wide runs and the 3840x176 run of `top_stream` (about 50 CPU minutes) are outside `make test` and run by
-  `make test-long`.
-- The `top_p` and `period` long runs of 42 CTUs, `period/pan_lat576_8b_q30` and `top_intra/rc_on_10b_q22` are
-  outside `make test` and run by `make test-long`. The 42-CTU runs were not run since both tests moved to the
-  shared top-level build, and `period/pan_lat576_8b_q30` and `top_intra/rc_on_10b_q22` were moved unchanged
-  from `make test` and not run after the move.
+- `make synth` has no figure of this revision for `jv_ipre`, `jv_refc`, `jv_src`, `jv_ime`, `jv_md`, `jv_fme`,
+  `jv_pred`, `jv_rec_core`, `jv_rec`, `jv_stream_src`, `jv_stream` and `jv_frame`. `jv_ipre` and `jv_fme` no
+  longer select wide vectors by part-selects at computed positions, which Yosys built as barrel shifters over
+  up to 30,720 bits. The restructured `jv_ipre` passed technology mapping in about 11 minutes at 6.3 GB (before:
+  killed at 10.7 GB after 95 minutes) and was then killed by the machine's out-of-memory handler while other
+  runs held most of the memory. The flat run of `jv_fme` passed technology mapping at a peak of 11.3 GB (before:
+  killed at 17.2 GB) and was stopped by hand before ABC after 50 minutes on a loaded machine. The run of
+  `jv_pred` was killed by the out-of-memory handler at 9.9 GB after 2,652 s while other builds shared the
+  machine. `jv_md`, `jv_rec_core`, `jv_rec` and the changed `jv_stream_src` did not get a run. The earlier run of
+  `jv_ime` took 4,451 s, over the 60 minutes that a unit may take, because of its register strips and
+  1,024-lane difference array, which only an architecture change would shrink.
+- `jv_frame` and `jv_stream` do not fit a flat synthesis in 24 GB. `make synth-top` times either top assembled
+  from the unit netlists at both corners, and has not been run, because most units have no netlist of this
+  revision. The `jv_xfm` figures are those of engine A, so engine B's direct 8x8 path has not been timed.
+- The 3840x2160 runs of `jv_refc`, the stream source's 3840-wide runs and the 3840x176 run of `top_stream` are
+  outside `make test` and run by `make test-long`. The 3840x176 run was last taken before the mode-decision
+  lead grew to 240 cycles and the window moved to eight banks, and before inter decisions.
+- The `top_p` long runs of 42 CTUs and `top_p/rc_p_512x320_8b_q30` were not run on this revision. The `period`
+  long runs of the same clip, `period/pan_lat576_8b_q30` and `top_intra/rc_on_10b_q22` passed on the revision
+  before inter decisions. The model's figures of `rc_p_512x320_8b_q30` are 744,608 bits for its I picture and
+  759,744, 731,424 and 750,272 for its P pictures against PIC_BITS 600,000, with the QP rising from 30 to 32 or
+  33 over each picture.
+CI_ISSUE
 
 Missed targets:
 
-- `jv_fme` meets the DECIDE schedule's jv_fme term on full CTUs and on CTUs of 56 and 48 lines or 8 samples
-  wide (`make test T=fme`), but misses it by 5 to 54 cycles on narrow and short CTUs (40x64, 40x48, 64x24,
-  24x32, 16x16 and 56x40). This design needs about 70 cycles of fill and drain where the figure allows 64, and a
-  32x32 unit or the last unit of a CTU waits 17 cycles for its half decision with no other unit to overlap.
-  Every count stays under the 3,000-cycle bound.
 - A P picture whose last CTU column is narrow reads a whole 32-byte beat a row for it, so the reference reads
   exceed 2.6 times the reference: 3.40 for 72x2160 at 8 bits, 2.83 at 10 bits and 2.85 for 200x2160 at 8 bits
   (the reference model's `window_fetch_bytes`, which `refc` matches byte for byte). The sizes that the
   requirements name stay under the target.
-
 - Engine B, built with the direct 8x8 path, runs a back-to-back stream of 8x8 blocks at 2.213 cycles per beat
   (28.9 1D points per cycle, `make test T=xfm`, run `direct_size8_back_to_back`), because every block stays
   direct and each forward one closes the input for two cycles. Streams of 4x4 pairs and random mixes keep 32.
   RECON never sends such a stream, because each component has one TU in flight. Engine A has no direct path.
-- `jv_stream_src` holds `s_axis_tready` low while it pads a short line (one cycle a missing beat) or the rest of
-  a picture cut by an early start of frame, not only while the row store is full as the interface specification
-  requires. A fill engine that writes the padding beside the stream in groups of eight words, to the banks that
-  the intake does not use, would remove it.
+- `jv_stream_src` pads short lines and cut pictures with a fill engine beside the stream, and holds
+  `s_axis_tready` low only while the store is full, except under runs of very short lines, which the interface
+  specification does not allow: 12 lines of one beat back to back hold it low for 126 cycles (`stream`, run
+  `short_tiny_s31`). An early start of frame holds the head of the three-beat input FIFO for one or two cycles,
+  which the FIFO absorbs only if the source has paused since it last filled, and no run covers a source that
+  has not.
+- The fetch charges of mode decision's time counter are a fixed table from the prediction service's own figures
+  on lanes 1, 3 and 5. That they cover the service's real time rests on an estimate of the worst request mix
+  (three merge candidates in every CU and every rank 1 candidate inter at a budget of 2,488 or less), which
+  comes within a few cycles of the DECIDE bound and has not been run. A service slower than its figures
+  overruns the bound (`md`, run `p_qp10_s26`, below).
+- Rate control moves the QP too slowly for a picture to reach its budget: with the encoding specification's
+  step rule the QP rises 2 or 3 over a picture of 40 CTUs, and each picture of `top_p/rc_p_512x320_8b_q30` ends
+  22 to 27 % over PIC_BITS in the model.
+- `make synth TOP=jv_rec_syntax` misses hold by 1.9 ps before placement, on a flop that drives a data pin of the
+  above-motion register-file macro directly. Hold is repaired only in layout, which is not run yet.
+- `top_stream` runs that send their pictures back to back, without the vertical blanking of a frame
+  (`back_to_back_10b_q22`, `p_flow_8b_q30`, `geometry_8b_q30`, `sink_stall_10b_q30`), print row latencies above
+  (CTUs per row + 4) x 3,000 cycles for the first row of a later picture, up to 29,374 against 18,000 cycles,
+  because pictures do not overlap in the pipeline and the row's input lands while the picture before it still
+  drains. These runs do not check the latency. The runs on the 4K60 line timing, which keep the blanking of a
+  2,250-line frame, check it on every row and pass.
 
 Known failing runs:
 
-- `fme`: `wide56x40_s22` exceeds the jv_fme term of DECIDE's schedule, 553 against 548 cycles. A footprint
-  read on the window lanes takes one more word when it starts on an odd window row and waits up to three cycles
-  for the phase of its first word, which the pair reads at the start of a run make up for only on average.
-  Every word it compares before the checker stops it matches the model.
-
-- `md`: the seven `p_*` runs (P pictures with motion: panned, unrelated and noise references, QP 0, -12 and 51,
-  cut CTUs, both budget ends, a clean CTU and a refresh-column CTU) expect the model's inter decisions, and
-  `jv_md` still decides every CU from its intra candidates. Their engine beats, words, rates and pass counts
-  differ from the first inter CU on.
-
-- `top_stream`: `uhd_timing_p_10b_q30` (I then P picture of 256x112 at 10 bits on the 4K60 line timing) stops at
-  the jv_fme checker's schedule assertion on a 48-line CTU of the P picture, 779 busy cycles against the figure
-  704 + 64 = 768, the narrow and short CTU miss of `jv_fme` above. The I picture and the first row of the P
-  picture match the model and meet the row latency bound (17,748 cycles at most). `p_flow_8b_q30` runs P
-  pictures on the stream with CTU rows of 64 lines.
-- `stream`: `ready_short_s22` and `ready_sof_s23` check `s_axis_tready` against the store-full rule and fail on
-  the padding stalls above. Every slot they load matches the model.
-- `fme`: `narrow40_s16`, `narrow40x48_s20`, `short24_s17`, `small24_s18` and `tiny16_s19` exceed the jv_fme
-  term of DECIDE's schedule on narrow and short CTUs, as above. Every word they compare before the checker
-  stops them matches the model.
+- `md`: `p_qp10_s26` runs the prediction service at twice its figures, and a CTU ends after 3,871 busy cycles,
+  past the DECIDE bound and the 3,000-cycle bound, because the fetch charges hold only for the service at its
+  own figures. Every word and pass count it compares matches the model.
+- `stream`: `short_tiny_s31` checks `s_axis_tready` against the store-full rule under 12 one-beat lines back to
+  back and fails on the tail job queue (126 cycles low). Every slot it loads matches the model.
 - `top_p` `long_runs`, `lat576_8b_q30` and `lat_default_8b_q30`: these runs check the largest single gap between
-  done records, which reaches 3,473 and 3,471 cycles against 3,137 (one CTU time of 4K60 at 384 MHz), although
-  the pipeline keeps pace. On the same clip, every stage boundary takes a CTU every 2,874 to 2,878 cycles from the
-  sixth CTU of a picture on, at both latencies, and every window port waits at most 1 cycle for its grant (the
-  `period` long runs). DECIDE sets this interval, because it spends 2,872 to 2,877 busy cycles on every CTU of
-  the 2,900-cycle mode-decision budget and takes the next CTU one cycle after its commit. RECON's busy count
-  follows the content (1,849 to 2,593 cycles) and RECON waits 285 to 1,025 cycles for each decision, so a gap
-  between two done records is DECIDE's interval plus the difference of two RECON counts. The `period` test
-  checks the interval at each stage boundary and the mean interval of the done records instead, and its long
-  runs meet both on this clip (mean done interval 2,886 and 2,887 cycles). These figures were taken with inputs
-  from the reference model as it was before its inter reconstruction, and before the mode-decision lead grew
-  to 240 cycles and the window moved to eight banks, and have not been taken again since.
+  done records, which the `period` long runs of the same clip measured at 3,306 and 3,333 cycles against 3,137
+  (one CTU time of 4K60 at 384 MHz) on the revision before inter decisions, although every stage boundary takes
+  a CTU every 2,730 to 2,734 cycles. DECIDE sets that interval, and a gap between two done records is DECIDE's
+  interval plus the difference of two RECON busy counts. The `period` test checks the interval at each stage
+  boundary and the mean interval of the done records instead.
 - `top_p` `long_runs`, `lat576_reads32_8b_q30`: with 576 cycles of read latency and a memory that accepts only 32
-  outstanding reads, the window columns arrive too slowly, and the gap between done records reaches 9,461 cycles
-  with a window grant wait of 8,134 cycles, against 3,137 cycles (one CTU time of 4K60 at 384 MHz). The stages
-  of its P pictures take a CTU every 4,436 cycles on average, the time of 248 reads at 32 per 576 cycles. The window
-  reads one short burst per row of a column (248 bursts of 2 or 4 beats), so it needs the 48 outstanding reads
-  that the interface specification now states. Every record, motion word and busy count of the run matches the
-  model and stays within its bound.
+  outstanding reads, the window columns arrive too slowly, and the gap between done records reached 9,461 cycles
+  against 3,137 when it was last run. The window reads one short burst per row of a column, so it needs the 48
+  outstanding reads that the interface specification states.
 
 Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected outcome is `survived`):
 
 - M006 (`jv_quant_est`): the mutant also loads the estimate outputs in cycles where `m_est_valid` is low, which
   no consumer can observe.
-- M069 (`jv_rec_mc_filter`): the mutant sets `s2_valid_reg` in every cycle of a flush. Its row pair is written
-  only if the flush lasts under four cycles while a block's words are in the filter, and RECON's flush between
-  CTUs and the testbench's abort both last longer. No proof or test covers it yet.
-- M078 (`jv_ctl`): the mutant steps the count of stream pictures that lead the running command the wrong way
-  when a command is taken, so the stream source is told the geometry of another command. Every `top_stream` run
-  streams pictures of one geometry, so the geometry presented is the same whichever command it comes from. A
-  stream run that changes the picture size between pictures would kill it; it is not written yet.
 - M022, M023, M073 and M076 are not waivers: `make mutants` proves M022, M073 and M076 equivalent with eqy
   (`dv/mutants/equivalent/M022.eqy`, `M073.eqy` and `M076.eqy`) and M023 equivalent from reset with a SymbiYosys
-  miter and PDR, unbounded (`dv/mutants/equivalent/M023.sby`). Three mutants are waived, one over the
-  requirements' limit of two.
+  miter and PDR, unbounded (`dv/mutants/equivalent/M023.sby`). M069 is killed by `rec/inter_abort_short_8`, an
+  abort that flushes RECON for four cycles while a block's last word is in the interpolation pipeline, and M078
+  by `top_stream/geometry_8b_q30`, which changes the picture size and then the bit depth between stream
+  pictures. One mutant is waived.
