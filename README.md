@@ -74,9 +74,8 @@ AMVP and intra CUs and its CTU QPs against the model's, and its bits beside thos
 shared top-level environment checks the availability of every TU's neighbors with constrained intra prediction,
 the motion neighbors of every inter CU in z-order, the reconstruction of every TU and every stage's busy bound.
 The reference model in `dv/model` covers transforms, quantization, intra preselection, motion search, mode
-decision with inter candidates, and RECON with inter CUs, and writes the expected files of the top-level tests.
-A run's `+decide` setting tells it to make the full decisions (`full`, the default) or to decide P pictures from
-intra candidates only (`intra`).
+decision with inter candidates, and RECON with inter CUs, and writes the expected files of the top-level tests,
+whose P pictures it decides over every candidate as `jv_md` does.
 
 The stream build `jv_stream` is built from the same `jv_core` as `jv_frame` (`jv_ctl`, `jv_axi` and every stage
 after LOAD), with this unit as its LOAD stage:
