@@ -207,7 +207,7 @@ outgrew 17 GB, and each top holds it with ``jv_ime``, ``jv_md``, ``jv_rec``, two
 The tops are therefore timed as an assembly of unit netlists:
 
 #. Every unit of the top is synthesized on its own with ``make synth TOP=<unit>``. A unit that the top
-   instantiates with other parameter values is run with them (``jv_md`` with ``TOP_PARAMS="PRED_SERVICE=0"``).
+   instantiates with other parameter values is run with them (``TOP_PARAMS``).
 #. ``make synth-top TOP=jv_frame`` (or ``TOP=jv_stream``) runs ``syn/top.sh``. It synthesizes the top with
    every unit kept as a black box (``SYNTH_BLACKBOXES``), which leaves ``jv_ctl`` and the glue of ``jv_core``,
    and checks that the glue netlist does not define a unit module.
@@ -221,7 +221,7 @@ The tops are therefore timed as an assembly of unit netlists:
    * - Top
      - Units synthesized on their own
    * - ``jv_frame``
-     - ``jv_src``, ``jv_axi``, ``jv_refc``, ``jv_ipre``, ``jv_ime``, ``jv_fme``, ``jv_md`` (``PRED_SERVICE=0``),
+     - ``jv_src``, ``jv_axi``, ``jv_refc``, ``jv_ipre``, ``jv_ime``, ``jv_fme``, ``jv_md``, ``jv_pred``,
        ``jv_rec``, ``jv_recw``, ``jv_rc``
    * - ``jv_stream``
      - ``jv_stream_src`` and the same units after LOAD

@@ -32,7 +32,7 @@ synth:
 	echo "synth passed: $(SYNTH_TOPS)"
 
 # Units that each top is assembled from, with the parameters its instances take
-SYNTH_CORE_UNITS := jv_axi jv_refc jv_ipre jv_ime jv_fme jv_md:PRED_SERVICE=0 jv_rec jv_recw jv_rc
+SYNTH_CORE_UNITS := jv_axi jv_refc jv_ipre jv_ime jv_fme jv_md jv_pred jv_rec jv_recw jv_rc
 SYNTH_UNITS_jv_frame := jv_src $(SYNTH_CORE_UNITS)
 SYNTH_UNITS_jv_stream := jv_stream_src $(SYNTH_CORE_UNITS)
 
