@@ -204,7 +204,8 @@ slow corner for setup and fast corner for hold).
 | CTU row latency of `jv_stream` on the 4K60 line timing, 256x112 with a 48-line last row, two I pictures (`top_stream`, run `uhd_timing_48_8b_q30`) | (CTUs per row + 4) x 3,000 = 24,000 cycles | 14,768 at most, 13,433 on the 48-line row |
 | The same with a 10,000-cycle sink stall in the second row (`top_stream`, run `sink_stall_uhd_8b_q30`) | 24,000 cycles | 20,089 |
 | CTU row latency of `jv_stream` on the 4K60 line timing, I then P picture of 256x112 at 10 bits with inter decisions (`top_stream`, run `uhd_timing_p_10b_q30`) | 24,000 cycles | P picture 16,813 at most, 15,531 on the 48-line row; I picture 15,503 and 14,567 |
-| CTU row latency of a 3840x176 stream picture on the 4K60 line timing (`make test-long T=top_stream`, run `uhd_3840x176_8b_q30`, taken before the mode-decision lead grew to 240 cycles and the window moved to eight banks) | 192,000 cycles | 175,845 at most, 166,131 on the 48-line row |
+| CTU row latency of a 3840x176 stream picture on the 4K60 line timing (`make test-long T=top_stream`, run `uhd_3840x176_8b_q30`) | 192,000 cycles | 167,208 at most, 151,637 on the 48-line row |
+| Bits of each picture with rate control on over an I picture and three P pictures of 40 CTUs, with inter decisions, against PIC_BITS, and the QP path (`make test-long T=top_p`, run `rc_p_512x320_8b_q30`; records equal to the model's) | 600,000 bits | I picture 744,608; P pictures 488,352, 353,536 and 286,784. The QP starts every picture at 30 and ends it at 32 (I), then 26, 22 and 20 |
 
 Synthesis and pre-placement timing, one unit at a time (`make synth TOP=<unit>`, 2.6 ns, slow corner for setup
 and fast corner for hold; area includes macros). The rows marked as earlier were taken on an earlier revision of
@@ -248,13 +249,10 @@ Features not built yet and checks not run:
   from the unit netlists at both corners, and has not been run, because most units have no netlist of this
   revision. The `jv_xfm` figures are those of engine A, so engine B's direct 8x8 path has not been timed.
 - The 3840x2160 runs of `jv_refc`, the stream source's 3840-wide runs and the 3840x176 run of `top_stream` are
-  outside `make test` and run by `make test-long`. The 3840x176 run was last taken before the mode-decision
-  lead grew to 240 cycles and the window moved to eight banks, and before inter decisions.
-- The `top_p` long runs of 42 CTUs and `top_p/rc_p_512x320_8b_q30` were not run on this revision. The `period`
-  long runs of the same clip, `period/pan_lat576_8b_q30` and `top_intra/rc_on_10b_q22` passed on the revision
-  before inter decisions. The model's figures of `rc_p_512x320_8b_q30` are 744,608 bits for its I picture and
-  759,744, 731,424 and 750,272 for its P pictures against PIC_BITS 600,000, with the QP rising from 30 to 32 or
-  33 over each picture.
+  outside `make test` and run by `make test-long`.
+- The `top_p` long runs of 42 CTUs were not run on this revision. The `period` long runs of the same clip,
+  `period/pan_lat576_8b_q30` and `top_intra/rc_on_10b_q22` passed on the revision before inter decisions and
+  were not run again after it.
 CI_ISSUE
 
 Missed targets:
@@ -278,9 +276,9 @@ Missed targets:
   (three merge candidates in every CU and every rank 1 candidate inter at a budget of 2,488 or less), which
   comes within a few cycles of the DECIDE bound and has not been run. A service slower than its figures
   overruns the bound (`md`, run `p_qp10_s26`, below).
-- Rate control moves the QP too slowly for a picture to reach its budget: with the encoding specification's
-  step rule the QP rises 2 or 3 over a picture of 40 CTUs, and each picture of `top_p/rc_p_512x320_8b_q30` ends
-  22 to 27 % over PIC_BITS in the model.
+- Rate control moves the QP too slowly for a picture of 40 CTUs to meet its budget, because the QP restarts
+  from the slice QP at every picture and follows the lagging counts by at most 2 a CTU: in
+  `top_p/rc_p_512x320_8b_q30` the I picture ends 24 % over PIC_BITS and the P pictures 19 to 52 % under it.
 - `make synth TOP=jv_rec_syntax` misses hold by 1.9 ps before placement, on a flop that drives a data pin of the
   above-motion register-file macro directly. Hold is repaired only in layout, which is not run yet.
 - `top_stream` runs that send their pictures back to back, without the vertical blanking of a frame
