@@ -785,8 +785,8 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        shared build, so they also watch ``top_intra`` and ``top_regs``.
        ``long_runs`` holds runs at 576 cycles and at the default read latency that check the CTU period once the
        pipeline is full against 3,137 cycles, the CTU time of 4K60 at 384 MHz
-     - every run passed in ``make test`` of this revision. ``long_runs``: 3 known failing (README), not run on this revision;
-       ``rc_p_512x320_8b_q30`` has not completed a simulation (README)
+     - every run passed in ``make test`` of this revision. ``long_runs``: ``rc_p_512x320_8b_q30`` passed on this revision, the 3 known failing
+       runs (README) and ``refresh_w1_wide_8b_q30`` were not run on it
    * - CTU period
      - ``period``: 2 runs; ``long_runs``: 3 runs outside ``make test``
      - ``jv_frame`` on the P-picture testbench and its model checks, an I picture of ten CTUs a row, an I and a P picture of ten CTUs a row, and in
@@ -846,7 +846,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        ``top_p/long_runs``, ``rc_p_512x320_8b_q30`` runs rate control over an I picture and three P pictures of
        40 CTUs, long enough for the lagging counts to act, and prints each picture's bits against its budget and
        the QP of every CTU against the model
-     - passed, 1 known failing (README)
+     - passed, and ``rc_p_512x320_8b_q30`` passed in ``make test-long``
    * - Mode decision budget
      - ``md`` runs at budget 1,872
      - Review case: pass 1 and the closing decision complete at the smallest legal budget, on partial CTUs down to
