@@ -128,7 +128,15 @@ unit and on both shipped builds), an open and a doubly connected output of `jv_r
 `make elab` on both shipped builds), and a loop through `jv_rec_syntax` and `jv_rc` (found only by the builds of
 both top-level testbenches, as `%Error-UNOPTFLAT`).
 
-CI_TIME_PLACEHOLDER
+`.ci/run` passed on a clean clone of this revision in 64 minutes (3,864 s) with `J=6` on an 8-core machine
+with 23 GB, held to six CPUs until the mutants started: `make lint` 118 s (298 CPU seconds), `make test` 1,802 s
+(7,735 CPU seconds, 409 runs passed and 2 known failing, 164 model tests) with `make elab` beside it (494 s, 744
+CPU seconds), and `make mutants` 1,943 s (4,709 CPU seconds, 80 rows as expected). That is 13,486 CPU seconds,
+so on two CPUs the run takes at least 112 minutes, against the aim of 60. A run on two CPUs (`taskset -c 0,1`,
+`J=2`) of the revision before inter decisions took 171 s for `make lint` and 4,417 s for `make test` with
+`make elab` beside it (7,678 and 824 CPU seconds); its mutants were not timed to the end. On two CPUs the test
+builds take about 35 minutes, and the mutants that rebuild a top-level testbench at -O1 take most of the
+mutant time.
 
 The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
 pictures is in its test's `long_runs` file, and every requirement that a long run measures also has a short run
@@ -253,7 +261,9 @@ Features not built yet and checks not run:
 - The `top_p` long runs of 42 CTUs were not run on this revision. The `period` long runs of the same clip,
   `period/pan_lat576_8b_q30` and `top_intra/rc_on_10b_q22` passed on the revision before inter decisions and
   were not run again after it.
-CI_ISSUE
+- `.ci/run` takes 64 minutes on six to eight CPUs and needs at least 112 minutes on two (13,486 CPU seconds),
+  against the aim of 60 minutes on two CPUs and the 120-minute limit of a CI run. No run was moved to
+  `long_runs` yet, and the test builds and the top-level mutant builds are the largest items.
 
 Missed targets:
 
