@@ -37,6 +37,17 @@
 `define JV_MD_BUDGET_MAX   2900
 `define JV_MD_BUDGET_MIN   1872
 
+// Time counter of mode decision: engine cycles of a pass 1 or pass 3 evaluation, and the prediction fetch
+// charged to an inter one, per CU size
+`define JV_MD_CYCLES_8     13'd6
+`define JV_MD_CYCLES_16    13'd24
+`define JV_MD_CYCLES_32    13'd96
+`define JV_MD_CYCLES_64    13'd384
+`define JV_MD_FETCH_8      13'd6
+`define JV_MD_FETCH_16     13'd8
+`define JV_MD_FETCH_32     13'd14
+`define JV_MD_FETCH_64     13'd48
+
 // Stage numbers
 `define JV_STAGE_LOAD      0
 `define JV_STAGE_SEARCH    1

@@ -156,12 +156,11 @@ module jv_md (
 
   wire        ctu_motion  = pic_inter && !desc_reg[`JV_DESC_INTRA];
 
-  // Pass 1 charges of every CU inside: 6, 24, 96 and 384 per 8x8, 16x16, 32x32 and 64x64 CU, and with motion
-  // the fetches of 6, 8, 14 and 48 on top
-  wire [12:0] pass1_engine = ({6'd0, blocks8} * 13'd6) + ({6'd0, cus16} * 13'd24) + ({6'd0, cus32} * 13'd96)
-                             + (ctu_whole ? 13'd384 : 13'd0);
-  wire [12:0] pass1_fetch  = ({6'd0, blocks8} * 13'd6) + ({6'd0, cus16} * 13'd8) + ({6'd0, cus32} * 13'd14)
-                             + (ctu_whole ? 13'd48 : 13'd0);
+  // Pass 1 charges of every CU inside, with the prediction fetches on top in a CTU with motion
+  wire [12:0] pass1_engine = ({6'd0, blocks8} * `JV_MD_CYCLES_8) + ({6'd0, cus16} * `JV_MD_CYCLES_16)
+                             + ({6'd0, cus32} * `JV_MD_CYCLES_32) + (ctu_whole ? `JV_MD_CYCLES_64 : 13'd0);
+  wire [12:0] pass1_fetch  = ({6'd0, blocks8} * `JV_MD_FETCH_8) + ({6'd0, cus16} * `JV_MD_FETCH_16)
+                             + ({6'd0, cus32} * `JV_MD_FETCH_32) + (ctu_whole ? `JV_MD_FETCH_64 : 13'd0);
   wire [12:0] pass1_cycles = pass1_engine + (ctu_motion ? pass1_fetch : 13'd0);
   wire [`JV_DIM_W-1:0] ctu_x0 = {ctu_col, 6'd0};
   wire [`JV_DIM_W-1:0] ctu_y0 = {ctu_row, 6'd0};

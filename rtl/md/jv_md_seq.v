@@ -52,10 +52,10 @@ module jv_md_seq (
   function [12:0] pass_cycles(input [1:0] pass, input [1:0] level);
     begin
       case (level)
-        2'd0: pass_cycles = (pass == PASS_2) ? 13'd4 : 13'd6;
-        2'd1: pass_cycles = (pass == PASS_2) ? 13'd16 : 13'd24;
-        2'd2: pass_cycles = (pass == PASS_2) ? 13'd64 : 13'd96;
-        default: pass_cycles = (pass == PASS_2) ? 13'd256 : 13'd384;
+        2'd0: pass_cycles = (pass == PASS_2) ? 13'd4 : `JV_MD_CYCLES_8;
+        2'd1: pass_cycles = (pass == PASS_2) ? 13'd16 : `JV_MD_CYCLES_16;
+        2'd2: pass_cycles = (pass == PASS_2) ? 13'd64 : `JV_MD_CYCLES_32;
+        default: pass_cycles = (pass == PASS_2) ? 13'd256 : `JV_MD_CYCLES_64;
       endcase
     end
   endfunction
@@ -64,10 +64,10 @@ module jv_md_seq (
   function [12:0] fetch_cycles(input [1:0] level);
     begin
       case (level)
-        2'd0: fetch_cycles = 13'd6;
-        2'd1: fetch_cycles = 13'd8;
-        2'd2: fetch_cycles = 13'd14;
-        default: fetch_cycles = 13'd48;
+        2'd0: fetch_cycles = `JV_MD_FETCH_8;
+        2'd1: fetch_cycles = `JV_MD_FETCH_16;
+        2'd2: fetch_cycles = `JV_MD_FETCH_32;
+        default: fetch_cycles = `JV_MD_FETCH_64;
       endcase
     end
   endfunction
