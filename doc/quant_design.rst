@@ -246,8 +246,29 @@ default ``USER_W`` is 8, so pass the unit's ``USER_W`` if you change it. They ch
 Storage
 -------
 
-Neither unit holds a RAM. Every register of ``jv_quant`` and ``jv_x4`` is a pipeline register that is
-written and read whole, so none of them is a candidate for a macro.
+Neither unit holds a RAM or a store over 4,096 bits. Every register of ``jv_quant`` and ``jv_x4`` is a pipeline
+register or a delay line that is written and read whole, so none of them is a candidate for a macro. The largest
+registers of ``jv_quant`` hold one beat of 32 coefficients (512 bits each), and the largest of ``jv_x4`` are two
+delay lines:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Words x bits
+     - Bits
+     - Built from
+     - Access a cycle
+   * - Prediction delay of ``jv_x4`` (``pred_pipe_reg``)
+     - 7 x 160
+     - 1,120
+     - Flops, a shift register below 4,096 bits
+     - Every stage written and the last one read
+   * - Level delay of ``jv_x4`` (``level_pipe_reg``)
+     - 4 x 256
+     - 1,024
+     - Flops, a shift register below 4,096 bits
+     - Every stage written and the last one read
 
 Latency and timing
 ------------------

@@ -223,30 +223,39 @@ Storage
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Array
+   * - Structure
+     - Words x bits
      - Bits
      - Built from
-   * - ``jv_recw``
-     - Luma and chroma banks, 2 x 384 x 160
+     - Access a cycle
+   * - Luma and chroma banks of ``jv_recw`` (``jv_recw_store``, ``u_bank_a`` and ``u_bank_b``)
+     - 2 banks of 384 x 160, 16 write lanes
      - 122,880
-     - 18 ``fakeregfile_128x64`` macros, 9 a bank, written through the bit mask
-   * - ``jv_recw``
-     - Side data, 8 x 256
+     - ``jv_ram_1r1w``, 9 ``fakeregfile_128x64`` macros a bank, written through the bit mask
+     - One write of up to 16 samples into one bank, one read in each bank at a shared address
+   * - Side data of ``jv_recw`` (``jv_recw_store``, ``u_side``)
+     - 8 x 256
      - 2,048
-     - Flops, one array under the macro threshold
-   * - ``jv_recw``
-     - Burst queue (8 x 12) and beat buffer (4 beats)
-     - 1,252
-     - Flops, under the macro threshold
-   * - ``jv_rc``
-     - Syntax record FIFO, 64 x 133
+     - ``jv_ram_1r1w``, flops, below 4,096 bits
+     - One write and one read
+   * - Beat buffer of ``jv_recw`` (``jv_recw_beat``)
+     - 4 x 289
+     - 1,156
+     - Flops, below 4,096 bits
+     - One write and one read
+   * - Syntax record FIFO of ``jv_rc`` (``jv_rc_fifo``)
+     - 64 x 133
      - 8,512
-     - 3 ``fakeregfile_64x64`` macros
-   * - ``jv_rc``
-     - Bit count and rate history, 8 x (32 + 24)
+     - ``jv_ram_1r1w``, 3 ``fakeregfile_64x64`` macros
+     - One write and one read
+   * - Bit count and rate history of ``jv_rc`` (``jv_rc_qp``)
+     - 8 x (32 + 24)
      - 448
-     - Flops, under the macro threshold
+     - Flops, below 4,096 bits
+     - One write into each, one read of the counts and two of the rates
+
+Neither unit keeps more than 4,096 bits in flops. The burst queue of ``jv_recw`` (8 x 12 bits) is smaller, and
+pipeline registers are not listed.
 
 Checkers
 --------

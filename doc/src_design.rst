@@ -402,45 +402,53 @@ RAM wrapper
 one clock. Read data appears in the cycle after ``re`` and holds until the next read. A read of the address
 written in the same cycle returns the old word. ``we`` has one bit per write lane (parameter ``LANES``, 1 by
 default), and each bit writes ``WIDTH / LANES`` bits of the word. The behavioral array maps to the ASAP7
-fakeregfile macros in synthesis when it holds more than 4,096 bits, or at any size with ``ALWAYS_MACRO`` set. The
-RAMs and register arrays of these units are:
+fakeregfile macros in synthesis when it holds more than 4,096 bits, or at any size with ``ALWAYS_MACRO`` set.
+
+Storage
+-------
 
 .. list-table::
    :header-rows: 1
 
-   * - Array
+   * - Structure
      - Words x bits
-     - Count
      - Bits
      - Built from
-   * - Source slot main bank
-     - 132 x 80
-     - 48
+     - Access a cycle
+   * - Source slot main banks of ``jv_src`` (``jv_src_slot``, ``g_main[*].u_ram``)
+     - 48 banks of 132 x 80 (8 a slot)
      - 506,880
-     - 4 ``fakeregfile_128x64`` macros a bank
-   * - Source slot neighbor bank
-     - 16 x 80
-     - 24
+     - ``jv_ram_1r1w``, 4 ``fakeregfile_128x64`` macros a bank
+     - One write and one read in each bank, each at its own address
+   * - Source slot neighbor banks of ``jv_src`` (``jv_src_slot``, ``g_neighbor[*].u_ram``)
+     - 24 banks of 16 x 80 (4 a slot)
      - 30,720
-     - 2 ``fakeregfile_32x46`` macros a bank (``ALWAYS_MACRO``)
-   * - Decimated row staging
+     - ``jv_ram_1r1w`` with ``ALWAYS_MACRO``, 2 ``fakeregfile_32x46`` macros a bank
+     - One write in each bank at its own address, one read at an address shared by the four banks of a slot
+   * - Decimated row staging of ``jv_src`` (``jv_src_assemble``, ``u_dec_rows``)
      - 16 x 160
-     - 1
      - 2,560
-     - Flops
-   * - Burst address FIFO, read IDs
-     - 64 x 40
-     - 2
-     - 5,120
-     - Flops
-   * - Burst address FIFO, write IDs
-     - 32 x 40
-     - 2
-     - 2,560
-     - Flops
+     - ``jv_ram_1r1w``, flops, below 4,096 bits
+     - One write and one read
+   * - Burst address FIFOs of ``jv_axi``, read IDs (``jv_axi_rd``, ``u_ref_fifo`` and ``u_src_fifo``)
+     - 2 FIFOs of 64 x 40
+     - 2,560 each
+     - ``jv_ram_1r1w``, flops, below 4,096 bits each
+     - One push and one pop in each FIFO
+   * - Burst address FIFOs of ``jv_axi``, write IDs (``jv_axi_wr``, ``u_rec_fifo`` and ``u_side_fifo``)
+     - 2 FIFOs of 32 x 40
+     - 1,280 each
+     - ``jv_ram_1r1w``, flops, below 4,096 bits each
+     - One push and one pop in each FIFO
+   * - W beat buffer of ``jv_axi`` (``jv_axi_wr``, ``beat_reg``)
+     - 2 x 289
+     - 578
+     - Flops, below 4,096 bits
+     - One write and one read
 
 Up to four neighbor groups land in one cycle, and a Cb and a Cr group of the same cycle go to different
 addresses, so the four neighbor banks of a slot keep a write address each and are four RAMs. Each holds only
-1,280 bits, and they are placed as macros because the 24 banks of the store hold 30,720 bits. The staging RAM
-of ``jv_src_assemble`` and each burst address FIFO of ``jv_axi`` stay below the macro threshold and are single
-arrays.
+1,280 bits, and they are placed as macros because the 24 banks of the store hold 30,720 bits. Each burst
+address FIFO serves one AXI ID with its own pointers, so the four FIFOs are separate structures, each below
+4,096 bits. Neither unit keeps more than 4,096 bits in flops. Pipeline registers, such as the 2,560 bits of read
+data of the four source read ports, are not listed.

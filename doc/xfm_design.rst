@@ -149,11 +149,6 @@ that the first pass writes takes the next row in all 32 banks, whatever the bloc
 blocks of any size back to back. A block of ``n`` beats (32, 8, 2 or 1) occupies rows ``base`` to
 ``base + n - 1``, modulo 64.
 
-The 32 banks hold 32,768 bits in each engine and are built from flops. A transposed read fetches one element
-from every bank at a row of its own, so the memory needs 32 read addresses in one cycle, and a macro per bank
-would be a ``fakeram7_64x256`` used at one sixteenth of its width, far larger than the registers. The command queue
-of ``jv_xfm`` (32 entries) is a register array under the macro threshold.
-
 Mapping
 ~~~~~~~
 
@@ -377,6 +372,41 @@ these rules.
 A stream of 8x8 blocks alone never fills the ring path, so with the direct path every block stays direct, and
 the two closed cycles after each forward block cost the rate above. RECON never sends such a stream, because
 each of its components has one TU in flight.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Words x bits
+     - Bits
+     - Built from
+     - Access a cycle
+   * - Transpose banks (``jv_tpm``, ``g_bank[*].u_bank``)
+     - 32 banks of 64 x 16
+     - 32,768
+     - Flops, 32 ``jv_ram_sp`` arrays of 1,024 bits
+     - One read or one write in every bank, each bank at a row of its own
+   * - Command queue (``jv_xfm``, ``queue_mem``)
+     - 32 x (11 + ``USER_W``)
+     - 608 at ``USER_W = 8``
+     - Flops, below 4,096 bits
+     - One write and one read
+   * - Direct 8x8 transpose (``direct_row_reg``, ``direct_column_reg``), with ``DIRECT_8X8`` only
+     - 2 x 512
+     - 1,024
+     - Flops, below 4,096 bits
+     - One row beat written, one column beat read
+
+The transpose banks are the only store of the unit over 4,096 bits, and they are kept in flops although their
+access does not require it. Every bank takes one access a cycle at its own row, which a single-port macro per bank
+gives. Each bank holds only 1,024 bits, ``jv_ram_sp`` places macros only above 4,096 bits, and its only 64-row
+shape is ``fakeram7_64x256``. The PDK also has ``fakeram7_64x21``, which would hold a bank, but neither wrapper
+places it. Both engines carry this store, engine A in ``jv_md`` and engine B in ``jv_rec_core``, and it is listed
+among the known issues. The adder-tree and stage registers of the datapath are pipeline registers and are not
+listed.
 
 Verification
 ------------
