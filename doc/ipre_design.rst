@@ -338,52 +338,52 @@ Storage
 .. list-table::
    :header-rows: 1
 
-   * - Array
+   * - Structure
      - Words x bits
-     - Count
      - Bits
      - Built from
-   * - Source store bank
-     - 16 x 640
-     - 4
+     - Access a cycle
+   * - Source store (``jv_ipre_store``, ``g_bank[*].u_source``)
+     - 4 banks of 16 x 640
      - 40,960
-     - 14 ``fakeregfile_32x46`` macros a bank
-   * - Edge store bank
-     - 16 x 320
-     - 4
+     - ``jv_ram_1r1w``, 14 ``fakeregfile_32x46`` macros a bank
+     - One write and one read in each bank
+   * - Edge store (``jv_ipre_store``, ``g_bank[*].u_edge``)
+     - 4 banks of 16 x 320
      - 20,480
-     - 7 ``fakeregfile_32x46`` macros a bank
-   * - Candidate best-three bank
-     - 66 x 102
-     - 4
+     - ``jv_ram_1r1w``, 7 ``fakeregfile_32x46`` macros a bank
+     - One write and one read in each bank
+   * - Candidate best-three banks (``jv_ipre_cand``, ``g_bank[*].u_best``)
+     - 4 banks of 66 x 102
      - 26,928
-     - 2 ``fakeregfile_128x64`` macros a bank
-   * - Candidate NxN parts, four lanes of 52 bits
-     - 48 x 208
-     - 1
+     - ``jv_ram_1r1w``, 2 ``fakeregfile_128x64`` macros a bank
+     - One write in each bank at its own address, one read at an address shared by the four banks
+   * - Candidate NxN parts (``jv_ipre_cand``, ``u_nxn``)
+     - 48 x 208, four lanes of 52 bits
      - 9,984
-     - 4 ``fakeregfile_64x64`` macros, written through the bit mask
-   * - Outer lines (``jv_ipre_lines``)
-     - 577 samples
-     - 1
+     - ``jv_ram_1r1w``, 4 ``fakeregfile_64x64`` macros, written through the bit mask
+     - One write of up to four lanes, one read
+   * - Outer lines (``jv_ipre_lines``, ``column_reg``, ``row_reg``, ``above_reg``)
+     - 256, 192 and 129 samples of 10 bits
      - 5,770
-     - Flops
-   * - 8x8 ranks for the NxN phase (``jv_ipre_rank``)
+     - Flops, because every job reads up to 179 samples a cycle at positions that depend on the group
+     - One write of up to 16 samples, up to 179 reads
+   * - 8x8 ranks for the NxN phase (``jv_ipre_rank``, ``rank_modes_reg``)
      - 64 x 18
-     - 1
      - 1,152
-     - Flops
-   * - 64x64 accumulators (``jv_ipre_rank``)
+     - Flops, below 4,096 bits
+     - Four writes, every entry read
+   * - 64x64 accumulators (``jv_ipre_rank``, ``ctu_sum``)
      - 35 x 27
-     - 1
      - 945
-     - Flops
+     - Flops, below 4,096 bits
+     - One read-modify-write
 
 The four best-three banks are written at four different addresses in one cycle, because the four 8x8 PUs of a
 group fall into two rows of the bank order, so they stay four RAMs. The NxN parts of a group share one address
-and sit in one RAM with a write lane per quadrant. The outer lines stay in flops because every job reads up to
-179 of their samples in one cycle at positions that depend on the group, and the ranks and accumulators are
-below the macro threshold.
+and sit in one RAM with a write lane per quadrant. The outer lines are the only store over 4,096 bits in flops,
+and their reads give the reason. Pipeline registers, such as the reference samples of ``jv_ipre_refs`` and the
+registers of the tiles and the SATD, are not listed.
 
 Each reference sample of a job is picked among the 16 groups (20 positions for the 16x16 and 32x32 PUs) from
 constant positions of the outer lines, the side line of a negative angle among the eight angles, and a tile

@@ -164,31 +164,8 @@ Slot store
 
 All are single-port ``jv_ram_sp`` RAMs.
 
-.. list-table:: Storage of the unit
-   :header-rows: 1
-
-   * - Array
-     - Bits
-     - Built from
-   * - Bank RAMs, 24 x 64 x 1,280
-     - 1,966,080
-     - 5 ``fakeram7_64x256`` macros a bank, 120 in all
-   * - Decimated RAMs, 12 x 40 x 180
-     - 86,400
-     - 1 ``fakeram7_64x256`` macro a slot
-   * - Fill queue, 32 x 1,280
-     - 40,960
-     - 28 ``fakeregfile_32x46`` macros (``jv_ram_1r1w``)
-   * - Chroma word 40, 3 x 4 x 1,280
-     - 15,360
-     - Flops, as two halves of 4 x 640 bits a group
-   * - Fill queue entries, 32 x 13
-     - 416
-     - Flops
-
-The chroma-word-40 stores hold four words a group. A macro of their own would be 4 rows deep in the smallest
-shape (64 rows), and a seventeenth word in each bank RAM would double its macros, so they are registers. A bank RAM is accessed by at most one reader
-in a cycle by the phase rule, and a read returns the three columns of a word from three different groups.
+A bank RAM is accessed by at most one reader in a cycle by the phase rule, and a read returns the three columns
+of a word from three different groups.
 
 Read ports
 ----------
@@ -207,6 +184,50 @@ the 30,720 bits of all banks.
 
 Reader 0 serves port 1 whenever it reads. The fill and the padding use reader 0 only in fill frames, and the
 padding yields to the fill, so the three never meet.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Words x bits
+     - Bits
+     - Built from
+     - Access a cycle
+   * - Bank RAMs (``jv_refc_store``, ``g_group[*].g_bank[*].u_ram``)
+     - 24 RAMs of 64 x 1,280
+     - 1,966,080
+     - ``jv_ram_sp``, 5 ``fakeram7_64x256`` macros a RAM, 120 in all
+     - One read or one write in each RAM, by the writer or the one reader that the phase gives the bank
+   * - Decimated RAMs (``jv_refc_store``, ``g_dec[*].u_dec_ram``)
+     - 12 RAMs of 40 x 180
+     - 86,400
+     - ``jv_ram_sp``, 1 ``fakeram7_64x256`` macro a RAM
+     - One read or one write in each RAM
+   * - Fill queue words (``jv_refc_fill``, ``u_words``)
+     - 32 x 1,280
+     - 40,960
+     - ``jv_ram_1r1w``, 28 ``fakeregfile_32x46`` macros
+     - One write and one read
+   * - Chroma word 40 (``jv_refc_store``, ``g_overflow.u_low`` and ``u_high``)
+     - 3 groups of 4 x 1,280, each as two ``jv_ram_sp`` of 4 x 640
+     - 15,360
+     - Flops, 6 arrays of 2,560 bits
+     - One read or one write in each group, in place of an access to the bank 0 RAM of the group
+   * - Fill queue entries (``jv_refc_fill``, ``meta_reg``)
+     - 32 x 13
+     - 416
+     - Flops, below 4,096 bits
+     - One write and one read
+
+The chroma-word-40 store is kept in flops without a reason in its access. Each group's store takes at most one
+access a cycle, the same as the bank RAM beside it, and it is split into two halves of 4 x 640 bits only so that
+each array stays under the 4,096 bits at which ``jv_ram_sp`` places macros. As one ``jv_ram_sp`` of 4 x 1,280
+bits per group it would be placed as 5 ``fakeram7_64x256`` macros, 4 of whose 64 rows are used, 15 in all. It is
+listed among the known issues. The row registers of the receive path and the fill (640 bits each) and the read
+data registers of the ports and lanes are pipeline registers and are not listed.
 
 Abort, reset and idle
 ---------------------

@@ -217,29 +217,6 @@ intake opens no row. Before its first line, it waits until the word FIFO has wri
 queued for the cut picture. It marks a half done when it issues the row's last line, and the row completes when
 that line's job finishes.
 
-Storage
-~~~~~~~
-
-The engine and the intake's FIFOs are flip-flops, because each is far below the 4,096 bits above which an array
-becomes a macro, and the intake and the engine use their heads in the same cycle, without the cycle of a RAM
-read.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Storage
-     - Bits
-   * - Input FIFO, 3 beats of 64 data bits, ``tuser[0]`` and ``tlast``
-     - 198
-   * - Tail job queue, 2 jobs of 49 bits
-     - 98
-   * - Entry being written, with its job
-     - 356
-   * - Walker position, geometry, sources, halves and pairs
-     - 51
-   * - Per half: done flag, job count, last-row flag
-     - 8
-
 LOAD
 ----
 
@@ -462,27 +439,60 @@ Known limitations
   covers it.
 * Synthesis has not been run.
 
-RAMs
-----
+Storage
+-------
 
 .. list-table::
    :header-rows: 1
 
-   * - Instance
-     - Wrapper
+   * - Structure
      - Words x bits
-     - Count
-   * - Row store bank
-     - ``jv_ram_sp``
-     - 11,520 x 80
-     - 8
-   * - Above-line ring
-     - ``jv_ram_1r1w``
+     - Bits
+     - Built from
+     - Access a cycle
+   * - Row store (``jv_stream_src_rows``, ``g_bank[*].u_ram``)
+     - 8 banks of 11,520 x 80
+     - 7,372,800
+     - ``jv_ram_sp``, 18 ``fakeram7_2048x39`` macros a bank
+     - One read or one write in each bank
+   * - Above-line ring (``jv_stream_src``, ``u_above``)
      - 720 x 320
-     - 1
-   * - Source slot main and neighbor banks
-     - ``jv_ram_1r1w``
-     - as in ``jv_src``
-     - 48 and 24
+     - 230,400
+     - ``jv_ram_1r1w``, 30 ``fakeregfile_128x64`` macros
+     - One write and one read
+   * - Source slot main banks (``jv_src_slot``)
+     - 48 banks of 132 x 80
+     - 506,880
+     - ``jv_ram_1r1w``, 4 ``fakeregfile_128x64`` macros a bank
+     - One write and one read in each bank, each at its own address
+   * - Source slot neighbor banks (``jv_src_slot``)
+     - 24 banks of 16 x 80
+     - 30,720
+     - ``jv_ram_1r1w`` with ``ALWAYS_MACRO``, 2 ``fakeregfile_32x46`` macros a bank
+     - One write in each bank at its own address, one read at an address shared by the four banks of a slot
+   * - Word FIFO of the intake (``jv_stream_src_intake``, ``fifo_reg``)
+     - 4 x 180
+     - 720
+     - Flops, below 4,096 bits
+     - One push, and the head read in the cycle it is popped
+   * - Entry being written by the fill engine, with its job (``jv_stream_src_fill``)
+     - 1 x 356
+     - 356
+     - Flops, below 4,096 bits
+     - Written and read whole
+   * - Input FIFO (``jv_stream_src_intake``, ``input_reg``), 64 data bits, ``tuser[0]`` and ``tlast`` a beat
+     - 3 x 66
+     - 198
+     - Flops, below 4,096 bits
+     - One push, and the head read in the cycle it is popped
+   * - Tail job queue of the fill engine (``jv_stream_src_fill``, ``queue_reg``)
+     - 2 x 49
+     - 98
+     - Flops, below 4,096 bits
+     - One push, and the head read in the cycle it is popped
 
-The row store holds 7,372,800 bits at ``MAX_WIDTH = 3840``.
+The row store holds 7,372,800 bits at ``MAX_WIDTH = 3840``, and the source slots are those of ``jv_src``. The
+FIFOs of the intake and the fill engine are flip-flops, because each is far below the 4,096 bits above which an
+array becomes a macro, and the intake and the engine use their heads in the same cycle, without the cycle of a
+RAM read. The unit keeps no store over 4,096 bits in flops. The assembly registers of LOAD (the lane words, the
+left and next neighbor samples) are pipeline registers of a few hundred bits each and are not listed.
