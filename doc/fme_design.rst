@@ -321,44 +321,63 @@ the prediction five cycles after its inputs.
 Storage
 -------
 
-Arrays over 4,096 bits are macros behind the RAM wrappers. The lane tiles and their sources stay in flops,
-because each lane's interpolation takes its whole tile in every cycle (10,240 bits a cycle over four lanes)
-and the SATD takes its source with it, which no macro port delivers. Every other flop array is under 4,096
-bits.
-
 .. list-table::
    :header-rows: 1
 
-   * - Storage
+   * - Structure
+     - Words x bits
      - Bits
-     - Implementation
-   * - Footprint buffer, 8 banks of 27 blocks x 720 bits
+     - Built from
+     - Access a cycle
+   * - Footprint buffer (``jv_fme_fetch``, ``g_bank[*].u_rows``)
+     - 8 banks of 27 x 720
      - 155,520
      - ``jv_ram_1r1w``, 16 ``fakeregfile_32x46`` macros a bank, 128 in all
-   * - Source copy, 4 banks of 16 groups x 640 bits
+     - One write and one read in each bank
+   * - Source copy (``jv_fme_src``, ``g_bank[*].u_blocks``)
+     - 4 banks of 16 x 640
      - 40,960
      - ``jv_ram_sp``, 3 ``fakeram7_64x256`` macros a bank, 12 in all
-   * - Lane tiles, 3 sets x 4 lanes x 2,560 bits
+     - One read or one write in each bank
+   * - Lane tiles (``jv_fme_eval``, ``g_tile[*].g_row[*].row_reg``)
+     - 3 sets x 4 lanes x 16 rows of 160
      - 30,720
-     - Flops, written one 160-bit row at a time
-   * - Source of the three sets, 3 x 2,560 bits
+     - Flops, because each lane's interpolation reads its whole tile of 16 rows every cycle
+     - Up to eight rows of 160 bits written, one from each footprint bank, and 4 whole tiles read (10,240 bits)
+   * - Source of the three sets (``jv_fme_eval``, ``source_reg``)
+     - 3 x 2,560
      - 7,680
-     - Flops
-   * - Result store, 85 words in parts of 25 and 24 bits
-     - 2,125 and 2,040
-     - ``jv_ram_1r1w``, flops (each part under 4,096 bits)
-   * - Integer vectors, 85 x 17 bits, and ``c2``
+     - Flops, with no reason in its access
+     - One set written whole, one set read whole
+   * - Result store (``jv_fme``, ``u_store_low`` and ``u_store_high``)
+     - 85 x 49, as two ``jv_ram_1r1w`` of 85 x 25 and 85 x 24
+     - 4,165
+     - Flops, two arrays of 2,125 and 2,040 bits
+     - One write and one read, at addresses shared by both halves
+   * - Integer vectors and ``c2`` (``jv_fme_seq``, ``vector_mem``)
+     - 85 x 17 and 16
      - 1,461
-     - Flops, five words read a cycle by the sequencer
-   * - Queue of units, 8 x 110 bits
+     - Flops, below 4,096 bits
+     - One write, up to four reads
+   * - Queue of units (``jv_fme_seq``, ``entry_mem``)
+     - 8 x 110
      - 880
-     - Flops
-   * - Unit records of the three sets, 3 x 110 bits
+     - Flops, below 4,096 bits
+     - One write and one read
+   * - Unit records of the three sets (``jv_fme_eval``, ``record_reg``)
+     - 3 x 110
      - 330
-     - Flops
-   * - Written flags of the result store
-     - 85
-     - Flops
+     - Flops, below 4,096 bits
+     - One write, three reads
+
+Two stores keep more than 4,096 bits in flops without a reason in their access. The source of the three sets is
+written whole from the source copy and read whole, one set a cycle, which one ``jv_ram_1r1w`` of 3 x 2,560 bits
+gives. The wrapper would build it from 56 ``fakeregfile_32x46`` macros, each using 3 of its 32 rows, and the set
+is known 12 cycles before its read, so the read can be issued a cycle early. The result store is one word of 49
+bits a PU, written and read at one address in both halves, and it is split only so that each half stays under
+the 4,096 bits at which the wrapper places macros. As one ``jv_ram_1r1w`` of 85 x 49 bits it would be one
+``fakeregfile_128x64`` macro. Both are listed among the known issues. The pipeline registers of the
+interpolation and SATD lanes are not listed.
 
 Every select of a wide register uses a constant index or a case over a small index, because a variable
 part-select of a packed vector becomes a barrel shifter as wide as the vector in synthesis. The integer

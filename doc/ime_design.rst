@@ -213,28 +213,55 @@ Storage
 .. list-table::
    :header-rows: 1
 
-   * - Register
+   * - Structure
+     - Words x bits
      - Bits
-     - Read in one cycle
-   * - Coarse source (``jv_ime_coarse``)
+     - Built from
+     - Access a cycle
+   * - Coarse source (``jv_ime_coarse``, ``source_reg``)
+     - 32 x 80
      - 2,560
-     - All of it
-   * - Coarse strip, next row and work copy (``jv_ime_coarse``)
+     - Flops, below 4,096 bits
+     - All of it read
+   * - Coarse strip, next row and work copy (``jv_ime_coarse``, ``strip_reg``, ``next_reg``, ``work_reg``)
+     - 16 x 800, 800 and 16 x 800
      - 26,400
-     - 16 rows of 16 samples, after a shift by one sample
-   * - Refinement source (``jv_ime_sad``)
+     - Flops, because the strip shifts by a row and the work copy by a sample, and all 16 rows are read every
+       cycle
+     - Every row written, 16 rows of 16 samples read
+   * - Refinement source (``jv_ime_sad``, ``source_reg``)
+     - 64 x 640 (four quarters of 10,240)
      - 40,960
-     - One quarter, 16 rows of 64 samples (10,240 bits)
-   * - Refinement strips, two centers (``jv_ime_strip``)
+     - Flops, with no reason in its access
+     - One 8x8 block written (8 rows of 80 bits), one quarter read (16 rows of 64 samples)
+   * - Refinement strips, two centers (``jv_ime_strip``, ``rows_reg``)
+     - 2 x 64 x 800
      - 102,400
-     - 16 rows of 80 samples of one center (12,800 bits)
+     - Flops, because a strip shifts by one or two rows and 16 of its rows are read every cycle
+     - Every row written, 16 rows of 80 samples of one center read
    * - Spare rows and landed words (``jv_ime_rows``)
+     - 2 x 800, 2 x 800, 1,920 and 1,600
      - 6,720
-     - Whole rows as they move into a strip
+     - Flops, four registers each below 4,096 bits
+     - Whole rows written and read as they move into a strip
+   * - Best results of the 85 partitions (``jv_ime_best``)
+     - 85 x 61
+     - 5,185
+     - Flops, because all 85 entries are compared and written in one cycle
+     - 85 reads and up to 85 writes
+   * - Integer-motion ring (``jv_ime_imv``, ``slot0_reg`` and ``slot1_reg``)
+     - 2 slots of 86 x 39
+     - 6,708
+     - Flops, because a slot is written whole in one cycle
+     - 86 words written at once, one word read
 
-The unit has no RAM. Every store is read over a whole quarter or a whole strip in one cycle, which would take a
-macro row 10,240 or 12,800 bits wide and four or a few words deep, and the strips move by one or two rows at
-a time, so they are registers. The difference array of 1,024 lanes that they feed sets the size of the unit.
+The unit has no RAM. The strips and the coarse work copy move as shift registers and feed the difference array of
+1,024 lanes with 16 rows in every cycle, and the best results and the ring are written across all partitions in
+one cycle, so their access gives the reason for flops. The refinement source has none. It is written one 8x8 block
+a cycle and read one quarter a cycle, which one ``jv_ram_1r1w`` of 4 x 10,240 bits with 128 write lanes of 80 bits
+would give. The wrapper would build it from 223 ``fakeregfile_32x46`` macros, each using 4 of its 32 rows, and its
+read register would take the place of ``source_lane_reg``. The store stays in flops for its shape, and it is listed
+among the known issues.
 
 Busy cycles
 -----------
