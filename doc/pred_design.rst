@@ -113,21 +113,38 @@ Storage
 .. list-table::
    :header-rows: 1
 
-   * - Store
-     - Shape
-     - Contents
-   * - Footprint banks
-     - 8 x ``jv_ram_1r1w`` 40 x 1,440
-     - Four footprint buffers of ten row-pair words a bank
-   * - Source store
-     - 2 x ``jv_ram_1r1w`` 48 x 640
-     - Luma blocks of even column and Cb in bank 0, odd columns and Cr in bank 1
-      * - Result buffers
-     - 2 x ``jv_ram_1r1w`` 144 x 640
-     - 48 blocks of each of three buffers in each bank, with the source store's split
-   * - Score queue
-     - 16 x 130 bits of registers
-     - SATD and the three SSEs
+   * - Structure
+     - Words x bits
+     - Bits
+     - Built from
+     - Access a cycle
+   * - Footprint banks (``jv_pred``, ``g_bank[*].u_footprint``), four footprint buffers of ten row-pair words a
+       bank
+     - 8 banks of 40 x 1,440
+     - 460,800
+     - ``jv_ram_1r1w``, 23 ``fakeregfile_64x64`` macros a bank, 184 in all
+     - One write and one read in each bank, each at its own address
+   * - Source store (``jv_pred``, ``u_source0`` and ``u_source1``), luma blocks of even columns and Cb in bank 0,
+       odd columns and Cr in bank 1
+     - 2 banks of 48 x 640
+     - 61,440
+     - ``jv_ram_1r1w``, 10 ``fakeregfile_64x64`` macros a bank
+     - One write into one bank, one read in both banks at a shared address
+   * - Result buffers (``jv_pred_slots``, ``u_bank0`` and ``u_bank1``), 48 blocks of each of three buffers in each
+       bank, with the source store's split
+     - 2 banks of 144 x 640
+     - 184,320
+     - ``jv_ram_1r1w``, 20 ``fakeregfile_128x64`` macros a bank
+     - One write and one read in both banks, each at an address shared by the two banks
+   * - Score queue (``jv_pred_score``, ``queue``), SATD and the three SSEs
+     - 16 x 130
+     - 2,080
+     - Flops, below 4,096 bits
+     - One write and one read
+
+The unit keeps no store over 4,096 bits in flops. Pipeline registers are not listed, such as the tile of the two
+luma blocks (16 x 240 bits, loaded whole from the eight banks every cycle), the chroma windows and the registers
+of the filters and the SATD and SSE datapaths.
 
 Result buffers
 --------------
