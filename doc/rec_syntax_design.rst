@@ -208,6 +208,62 @@ The left edges of the CTU's first column use the intra and nonzero flags of the 
 registers, and the top edges of its first row use those of the above CTU's last row. The latter are kept per
 CTU column in a 64-word ``jv_ram_sp``, read at the CTU start and written after ``side_done``.
 
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Words x bits
+     - Bits
+     - Built from
+     - Access a cycle
+   * - Level RAM (``jv_rec_syntax``, ``u_levels``)
+     - 768 x 256
+     - 196,608
+     - ``jv_ram_1r1w``, 24 ``fakeregfile_128x64`` macros
+     - One write and one read
+   * - Above motion line (``jv_rec_mv``, ``u_above``)
+     - 64 x 264
+     - 16,896
+     - ``jv_ram_1r1w``, 5 ``fakeregfile_64x64`` macros
+     - One write and one read
+   * - Above-right motion entries (``jv_rec_mv``, ``u_above_right``)
+     - 64 x 33
+     - 2,112
+     - ``jv_ram_1r1w``, flops, below 4,096 bits
+     - One write at an address of its own (the column before that of the above line), one read
+   * - Side-data above line (``jv_rec_side``, ``u_above``)
+     - 64 x 24
+     - 1,536
+     - ``jv_ram_sp``, flops, below 4,096 bits
+     - One read or one write
+   * - Event queue (``jv_rec_syntax_seq``, ``u_events``)
+     - 8 x 162
+     - 1,296
+     - Flops, below 4,096 bits
+     - One write and one read
+   * - Record output queue (``jv_rec_syntax``, ``u_out``)
+     - 4 x 133
+     - 532
+     - Flops, below 4,096 bits
+     - One write and one read
+   * - Nonzero flags of the level RAM (``jv_rec_syntax``, ``flag_y_reg``, ``flag_cb_reg``, ``flag_cr_reg``)
+     - 2 banks of 256 + 64 + 64
+     - 768
+     - Flops, below 4,096 bits
+     - One flag set, a bank cleared whole, a whole bank read
+   * - QpY of every 8x8 block (``jv_rec_side``, ``qp_reg``)
+     - 64 x 7
+     - 448
+     - Flops, below 4,096 bits
+     - The blocks of a CU written together, every entry read
+
+The unit keeps no store over 4,096 bits in flops. The motion neighbor registers of ``jv_rec_mv`` (the column, the
+row and the diagonal, 264 to 495 bits each) and the nonzero flags of the side-data writer (256 bits) are read
+whole, each below 4,096 bits, and are not listed.
+
 Throughput
 ----------
 
