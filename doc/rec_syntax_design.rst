@@ -233,7 +233,7 @@ Storage
      - 64 x 33
      - 2,112
      - ``jv_ram_1r1w``, flops, below 4,096 bits
-     - One write at an address of its own (the column before that of the above line), one read
+     - One write at an address of its own (the CTU column before that of the above line), one read
    * - Side-data above line (``jv_rec_side``, ``u_above``)
      - 64 x 24
      - 1,536
