@@ -218,6 +218,36 @@ it. Both cycles count if ``busy`` is high in them, and both may fall in one cycl
 ``stat_valid`` pulses with ``stat_cycles``, which saturates at 65,535. A ``done`` without a CTU in progress is
 ignored, and a ``start`` during a CTU restarts the count.
 
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Words x bits
+     - Bits
+     - Built from
+     - Access a cycle
+   * - Frame command queue (``jv_ctl_queue``, ``entry_reg``)
+     - 4 x 454
+     - 1,816
+     - Flops, below 4,096 bits
+     - One push, the head and the entry after it read
+   * - Picture parameters of the running picture (``jv_ctl_seq``)
+     - 1 x 501
+     - 501
+     - Flops, below 4,096 bits
+     - Written whole at the pop, read whole
+   * - Frame registers (``jv_ctl_regs``, PIC_SIZE to REC_STRIDE)
+     - 1 x 471
+     - 471
+     - Flops, below 4,096 bits
+     - One register written over APB, read whole by the check and the push
+
+``jv_ctl`` holds no RAM and no store over 4,096 bits. The stage statistics and the bit-count runs of
+``jv_ctl_bits`` are smaller than 256 bits each and are not listed.
+
 Checkers
 --------
 
