@@ -365,6 +365,126 @@ last 4x4 row of every CTU in one word per 16 columns of a picture up to 3,840 sa
 AMVP candidates read the above line, because the MPM estimate takes DC above the CTU row by clause 8.4.2.
 The closing decision writes the kind (intra or inter), the intra modes and the vector of every leaf.
 
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Words x bits
+     - Bits
+     - Built from
+     - Access a cycle
+   * - Prediction ring (``jv_md_copy``, ``g_bank[*].u_ram``)
+     - 8 banks of 128 x 160
+     - 163,840
+     - ``jv_ram_1r1w``, 3 ``fakeregfile_128x64`` macros a bank, 24 in all
+     - One write and one read, each at an address shared by the eight banks
+   * - Source copy (``jv_md_store``, ``g_bank[*].u_ram``)
+     - 4 banks of 96 x 160
+     - 61,440
+     - ``jv_ram_1r1w``, 3 ``fakeregfile_128x64`` macros a bank, 12 in all
+     - One write and one read, each at an address shared by the four banks
+   * - Decisions of the CTU row above (``jv_md_nbr``, ``u_above``)
+     - 240 x 92
+     - 22,080
+     - ``jv_ram_1r1w``, 4 ``fakeregfile_128x64`` macros
+     - One write and one read
+   * - Decision ring (``jv_md``, ``u_decisions``)
+     - 32 x 256
+     - 8,192
+     - ``jv_ram_1r1w``, 6 ``fakeregfile_32x46`` macros
+     - One write and one read
+   * - Chroma pass results (``jv_md_eval``, ``u_chroma``)
+     - 85 x 60
+     - 5,100
+     - ``jv_ram_1r1w``, 1 ``fakeregfile_128x64`` macro
+     - One write and one read
+   * - Neighbor lines inside the CTU (``jv_md_lines``, ``g_bank[*].u_row`` and ``u_column``)
+     - 2 x 8 banks of 32 x 80
+     - 40,960
+     - Flops, 16 ``jv_ram_1r1w`` arrays of 2,560 bits, with no reason in their access
+     - One write and one read in each group, each at an address shared by the eight banks of the group
+   * - Transpose banks of engine A (``u_xfm.u_tpm``)
+     - 32 banks of 64 x 16
+     - 32,768
+     - Flops, with no reason in their access (see the design of ``jv_xfm``)
+     - One read or one write in every bank, each bank at a row of its own
+   * - Intra costs and header bits of every PU (``jv_md_rank``, ``intra_cost_reg`` and ``intra_header_reg``)
+     - 85 x (116 + 20)
+     - 11,560
+     - Flops, with no reason in their access
+     - One write at the PU of stage 5, one read at the head of the inter score queue, both parts at the same
+       addresses
+   * - Merge and AMVP vectors of every CU (``jv_md``, ``vectors_reg``)
+     - 85 x 80
+     - 6,800
+     - Flops, because five entries are read a cycle at computed PUs
+     - One write, five reads (the walk and the four blocks of a decision row)
+   * - Best option of every CU (``jv_md_eval``, ``best_j_reg``, ``best_key_reg``, ``best_rate_reg``)
+     - 85 x (40 + 5 + 20)
+     - 5,525
+     - Flops, because the closing decision reads five costs, or four keys and four rates, a cycle at computed PUs
+     - One read-modify-write by the evaluation, up to five reads by the closing decision
+   * - Motion results of every PU (``jv_md_mvp``, ``motion_valid_reg``, ``motion_mv_reg``, ``motion_satd_reg``)
+     - 85 x (1 + 32 + 28)
+     - 5,185
+     - Flops, because the candidates read the flag and vector of six PUs a cycle
+     - One write, six reads of the flag and vector, one of the SATD
+   * - Ranking tables (``jv_md_rank``): modes, NxN modes, ranking words, rank 1 modes and the two pass lists
+     - 85 x 18, 64 x 24, 85 x 18, 85 x 6 and 2 x 85 x 7
+     - 1,530, 1,536, 1,530, 510 and 1,190
+     - Flops, each table below 4,096 bits
+     - One write into each table at its own address, five reads of the modes and the NxN modes, two of the rank 1
+       modes, one of the others
+   * - Neighbor samples of the CTU (``jv_md_load``), above and left lines of luma, Cb and Cr
+     - 129 + 65 + 65 + 64 + 32 + 32 samples of 10 bits
+     - 3,870
+     - Flops, below 4,096 bits
+     - One group of eight samples written, every sample read
+   * - Beat FIFO of engine A (``jv_md_pred``, ``u_beats``)
+     - 6 x 520
+     - 3,120
+     - Flops, below 4,096 bits
+     - One push and one pop
+   * - Inter score queue (``jv_md_rank``, ``u_scores``)
+     - 8 x 133
+     - 1,064
+     - Flops, below 4,096 bits
+     - One push and one pop
+   * - Evaluation queue (``jv_md``, ``u_evals``), evaluation information (``jv_md_eval``, ``u_info``), skip options
+       (``jv_md_eval``, ``u_skips``), fill requests (``jv_md_fill``)
+     - 16 x 55, 32 x 19, 8 x 49, 16 x 29
+     - 880, 608, 392, 464
+     - Flops, below 4,096 bits
+     - One write and one or two reads each
+   * - Left column of final decisions (``jv_md_nbr``, ``left_reg``) and the 16x16 results of the closing decision
+       (``jv_md_close``, ``star16_reg``)
+     - 16 x 40 each
+     - 640 each
+     - Flops, below 4,096 bits
+     - Two writes, every entry read (left column), one write and four reads (16x16 results)
+
+Three stores of the unit keep more than 4,096 bits in flops without a reason in their access, and they are
+listed among the known issues:
+
+* The neighbor lines are two groups of eight banks that share their write address and their read address, so
+  each group is one RAM of 32 x 640 bits with eight write lanes. As a ``jv_ram_1r1w`` with ``LANES = 8`` and the
+  write data repeated in every lane, each would take 14 ``fakeregfile_32x46`` macros, 28 in all, with the same
+  read timing as the banks today.
+* The intra costs and header bits are one table of 136 bits a PU, kept as a packed vector so that synthesis
+  does not count it as a memory. It takes one write and one read a cycle, which one ``jv_ram_1r1w`` of 85 x 136
+  bits (3 ``fakeregfile_128x64`` macros) gives. Its read is combinational today, so the RAM would be read a cycle
+  ahead at the PU that the score queue will have at its head (the next entry when the head is taken), with a
+  bypass for a PU written in the cycle of that read.
+* The transpose banks of engine A, as the design of ``jv_xfm`` describes.
+
+The vectors, the best options and the motion results are read at several computed PUs in one cycle, more than
+the one read port of a macro gives, so they stay in flops. The lambda table is a constant table built as logic,
+and the reference samples of ``jv_md_ref`` and the lanes of ``jv_md_pred`` are pipeline registers, so they are
+not listed.
+
 Abort and reset
 ---------------
 
