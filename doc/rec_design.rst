@@ -374,6 +374,95 @@ level bank before the start event, while ``external_stall`` is high, or while ``
 predict and waits for the window grant. ``jv_rec`` drives ``external_stall``
 while the syntax port holds a record that the sink does not take.
 
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Words x bits
+     - Bits
+     - Built from
+     - Access a cycle
+   * - Line buffers (``jv_rec_line``, ``u_luma`` and ``u_chroma``)
+     - 2 x 120 x 320
+     - 76,800
+     - ``jv_ram_1r1w``, 5 ``fakeregfile_128x64`` macros each
+     - One write and one read in each
+   * - Motion beat queue (``jv_rec_mc_buf``, ``u_ram``), 64 luma and 32 each of Cb and Cr beats
+     - 128 x 320
+     - 40,960
+     - ``jv_ram_1r1w``, 5 ``fakeregfile_128x64`` macros
+     - One write and one read
+   * - Dequantized beat queue (``jv_rec_feed``, ``u_dequant``)
+     - 64 x 518
+     - 33,152
+     - ``jv_ram_1r1w``, 9 ``fakeregfile_64x64`` macros
+     - One write and one read
+   * - Source beats (``jv_rec_src``, ``u_ram``) and the prediction queue (``jv_rec_feed``, ``u_pred``)
+     - 64 x 320 each
+     - 20,480 each
+     - ``jv_ram_1r1w``, 5 ``fakeregfile_64x64`` macros each
+     - One write and one read in each
+   * - Level groups (``jv_rec_level``, ``u_groups``)
+     - 8 x 2,063
+     - 16,504
+     - ``jv_ram_1r1w``, 45 ``fakeregfile_32x46`` macros
+     - One write and one read
+   * - Transpose banks of engine B (``u_feed.u_engine.u_tpm``)
+     - 32 banks of 64 x 16
+     - 32,768
+     - Flops, with no reason in their access (see the design of ``jv_xfm``)
+     - One read or one write in every bank, each bank at a row of its own
+   * - Motion prediction rows (``jv_rec_mc_buf``, ``row_reg``)
+     - 2 banks of 32 x 320
+     - 20,480
+     - Flops, because a beat of a 4x4 or 8x8 TU takes samples from four rows at computed positions, and two rows
+       are written a cycle
+     - Two rows written, up to four rows read
+   * - Vertical filter window (``jv_rec_mc_filter``, ``window_reg``)
+     - 10 x 32 x 16
+     - 5,120
+     - Flops, because the window shifts by two rows and the filter reads all ten rows every cycle
+     - Every row written, every row read
+   * - Output beat queue (``jv_rec_out``, ``u_beats``)
+     - 8 x 342
+     - 2,736
+     - Flops, below 4,096 bits
+     - One write and one read
+   * - Source band (``jv_rec_src``, ``band_sample``)
+     - 8 x 32 samples of 10 bits
+     - 2,560
+     - Flops, below 4,096 bits
+     - Eight rows of eight samples written, 32 samples read at computed positions
+   * - Level block queue (``jv_rec_level``, ``u_blocks``)
+     - 8 x 266
+     - 2,128
+     - Flops, below 4,096 bits
+     - One write and one read
+   * - Decision words and vectors of the CTU (``jv_rec_ctl``, ``word_reg`` and ``motion_reg``)
+     - 64 x (30 + 32)
+     - 3,968
+     - Flops, below 4,096 bits
+     - One write and one read at shared addresses
+   * - Neighbor buffers (``jv_rec_nb``, ``u_nb_luma``, ``u_nb_cb``, ``u_nb_cr``): above, left and corner samples
+     - 223 luma and 111 Cb and Cr samples of 10 bits
+     - 2,230, 1,110 and 1,110
+     - Flops, each below 4,096 bits
+     - Up to a whole edge written, every sample read
+   * - TU job queues (``jv_rec_tu``, ``u_jobs``)
+     - 3 x 4 x 56
+     - 672
+     - Flops, below 4,096 bits
+     - One write and one read in each
+
+Engine B carries the only store of the unit that is kept in flops over 4,096 bits without a reason in its
+access, the transpose banks that the design of ``jv_xfm`` describes. They are listed among the known issues. The
+motion prediction rows and the vertical filter window need more rows a cycle than a macro port gives. The
+registers at the heads of the level and dequantized queues, the staging of a level group and the pipelines of
+engine B, the quantizer and ``jv_x4`` are not listed.
+
 Abort and reset
 ---------------
 
