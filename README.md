@@ -267,6 +267,27 @@ Features not built yet and checks not run:
 
 Missed targets:
 
+- Seven stores keep more than 4,096 bits in flops although their access would allow RAM macros, against the rule
+  that such a structure is built from macros behind the RAM wrappers (section "Storage" of each unit's design
+  note). They and the change that each would need are:
+  - `jv_xfm`, the transpose banks of each engine (engine A in `jv_md`, engine B in `jv_rec_core`), 32,768 bits in
+    32 banks of 64 x 16 with one access a bank a cycle. They would need 32 single-port macros an engine of a
+    64-row shape such as `fakeram7_64x21`, which `jv_ram_sp` does not place, and placement below 4,096 bits in
+    `jv_ram_sp`.
+  - `jv_refc`, chroma word 40 of the slot groups, 15,360 bits split into six arrays of 4 x 640 to stay under the
+    threshold. One `jv_ram_sp` of 4 x 1,280 a group would place 5 `fakeram7_64x256` macros each.
+  - `jv_md`, the neighbor lines of `jv_md_lines`, 40,960 bits in 16 arrays of 32 x 80 whose banks share their
+    addresses. Two `jv_ram_1r1w` of 32 x 640 with eight write lanes would place 14 `fakeregfile_32x46` each.
+  - `jv_md`, the intra costs and header bits of `jv_md_rank`, 11,560 bits in a packed vector with one write and
+    one read a cycle. A `jv_ram_1r1w` of 85 x 136 (3 `fakeregfile_128x64`) would be read a cycle ahead at the
+    next head of the score queue, with a bypass for a PU written in that cycle.
+  - `jv_fme`, the source of the three lane sets, 7,680 bits with one set written and one read a cycle. A
+    `jv_ram_1r1w` of 3 x 2,560 (56 `fakeregfile_32x46`) would be read a cycle early.
+  - `jv_fme`, the result store, 4,165 bits split into arrays of 85 x 25 and 85 x 24 to stay under the threshold.
+    One `jv_ram_1r1w` of 85 x 49 would place one `fakeregfile_128x64`.
+  - `jv_ime`, the refinement source of `jv_ime_sad`, 40,960 bits with one 8x8 block written and one quarter of
+    10,240 bits read a cycle. A `jv_ram_1r1w` of 4 x 10,240 with 128 write lanes would place 223
+    `fakeregfile_32x46`, each using 4 of its 32 rows.
 - A P picture whose last CTU column is narrow reads a whole 32-byte beat a row for it, so the reference reads
   exceed 2.6 times the reference: 3.40 for 72x2160 at 8 bits, 2.83 at 10 bits and 2.85 for 200x2160 at 8 bits
   (the reference model's `window_fetch_bytes`, which `refc` matches byte for byte). The sizes that the
