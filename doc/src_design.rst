@@ -451,4 +451,4 @@ addresses, so the four neighbor banks of a slot keep a write address each and ar
 1,280 bits, and they are placed as macros because the 24 banks of the store hold 30,720 bits. Each burst
 address FIFO serves one AXI ID with its own pointers, so the four FIFOs are separate structures, each below
 4,096 bits. Neither unit keeps more than 4,096 bits in flops. Pipeline registers, such as the 2,560 bits of read
-data of the four source read ports, are not listed.
+data of the four source read ports, are not listed. ``jv_ring`` holds only its two slot pointers and its count.
