@@ -333,7 +333,7 @@ Storage
      - 8 banks of 27 x 720
      - 155,520
      - ``jv_ram_1r1w``, 16 ``fakeregfile_32x46`` macros a bank, 128 in all
-     - One write and one read in each bank
+     - One write in each of up to four banks at its own address, one read of all eight at a shared address
    * - Source copy (``jv_fme_src``, ``g_bank[*].u_blocks``)
      - 4 banks of 16 x 640
      - 40,960

@@ -347,12 +347,12 @@ Storage
      - 4 banks of 16 x 640
      - 40,960
      - ``jv_ram_1r1w``, 14 ``fakeregfile_32x46`` macros a bank
-     - One write and one read in each bank
+     - One write into one bank, one read of all four at a shared address
    * - Edge store (``jv_ipre_store``, ``g_bank[*].u_edge``)
      - 4 banks of 16 x 320
      - 20,480
      - ``jv_ram_1r1w``, 7 ``fakeregfile_32x46`` macros a bank
-     - One write and one read in each bank
+     - One write into one bank, one read of all four at a shared address
    * - Candidate best-three banks (``jv_ipre_cand``, ``g_bank[*].u_best``)
      - 4 banks of 66 x 102
      - 26,928
