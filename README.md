@@ -321,6 +321,11 @@ Missed targets:
 
 Known failing runs:
 
+- `ctl`: `stream_ahead_s7` sends the first beat of a stream picture that belongs to the command after the oldest
+  queued one, which the interface specification allows (Stream input) and the row store permits once the
+  running picture is loaded while the oldest queued picture is one CTU row high. From the next pop on, `jv_ctl`
+  presents the geometry of the command before the one that the next first beat belongs to, also in the cycle of
+  that beat, so `jv_stream_src` would sample the wrong width, height and bit depth for that picture.
 - `md`: `p_qp10_s26` runs the prediction service at twice its figures, and a CTU ends after 3,871 busy cycles,
   past the DECIDE bound and the 3,000-cycle bound, because the fetch charges hold only for the service at its
   own figures. Every word and pass count it compares matches the model.
@@ -345,5 +350,4 @@ Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected 
   (`dv/mutants/equivalent/M022.eqy`, `M073.eqy` and `M076.eqy`) and M023 equivalent from reset with a SymbiYosys
   miter and PDR, unbounded (`dv/mutants/equivalent/M023.sby`). M069 is killed by `rec/inter_abort_short_8`, an
   abort that flushes RECON for four cycles while a block's last word is in the interpolation pipeline, and M078
-  by `top_stream/geometry_8b_q30`, which changes the picture size and then the bit depth between stream
-  pictures. One mutant is waived.
+  by `ctl/stream_s4`, which sends the first beats of stream pictures ahead of their pops. One mutant is waived.
