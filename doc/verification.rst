@@ -713,9 +713,32 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - ``top_regs``: 12 runs
      - Reset values, access types, unmapped offsets, partial strobes, command checks at each boundary, queue full, pushes in the cycle of a pop, reset in traffic and an access in the first cycle after reset, abort with reads outstanding and the sink stalled, the PIC_START and abort PIC_END records, bit-count errors
      - passed. Since the environment gained the shared checkers only ``regs_s1`` was run, and it passed
+   * - Control unit alone
+     - ``ctl``: 7 runs, 1 of them known failing
+     - ``jv_ctl`` of both builds with the APB master, the APB checker and ``jv_ctl_chk``, and a model of the
+       stages that takes CTUs and returns their done records and picture-end records. The reset value of every
+       register, a write and read of every RW register, RO writes ignored, the MD_BUDGET range, partial
+       strobes, unmapped and unaligned offsets, CMD, the error causes with ERR_ADDR and the interrupt, the stage
+       statistics with STATS_CLEAR, an idle abort and its record, and a reset in the access phase of a write with
+       an access in the first cycle after it. In the stream build, pictures of changing size and bit depth
+       with first beats before, in and after the pop cycle, across a reset and an abort in traffic.
+       ``stream_width``, ``stream_height`` and ``stream_ten_bit`` are compared in every cycle with the command
+       that the next first beat belongs to, whenever that is the running picture, the oldest queued command or
+       the one after it
+     - passed, 1 known failing (README)
    * - Intra preselection
      - ``ipre``: 15 runs
      - Every candidate word against the model, edges and partial CTUs, abort and reset, busy cycles against the schedule
+     - passed
+   * - DECIDE join
+     - ``decide_sync``: 6 runs
+     - ``jv_decide_sync`` under random accepts, commits, ``jv_fme`` done and window frees, service busy periods,
+       and aborts and resets in mid-CTU. Every output in every cycle against a model of the join: the CTU end in
+       the first cycle with the commit, the done and an idle service, ``imv_release`` at every end and
+       ``win_free`` at the end of a CTU whose window ``jv_fme`` freed, neither during an abort,
+       ``fme_rd_grant`` in the odd cycles from the accept, and ``all_lanes`` from the done until the end. The
+       cycle of the done and the end cycle are not checked for ``all_lanes``, because the microarchitecture
+       document does not fix them
      - passed
    * - Mode decision
      - ``md``: 29 runs, 7 of them known failing
