@@ -76,6 +76,7 @@ module tb_top_p;
 
     // CUs, CTU QPs and syntax cycles as they arrive
     int cu_kinds [4];
+    int cu_area [4];
     int cus_seen;
     int corner_cus;
     int corner_both;
@@ -269,6 +270,8 @@ module tb_top_p;
 
   string corner;
   bit corner_check;
+  int inter_share_min;
+  int inter_share_checked;
   longint unsigned vectors_decoded;
 
   function automatic string kind_name(int kind);
@@ -320,6 +323,7 @@ module tb_top_p;
         else if (got.data[`JV_SE_CU_MERGE]) kind = CU_MERGE;
         else kind = CU_AMVP;
         picture.cu_kinds[kind]++;
+        picture.cu_area[kind] += size * size;
 
         // Take the vector of an inter CU from the model's entry of the same CU
         if (picture.cus_seen >= picture.model_cus.size()) begin
@@ -368,6 +372,28 @@ module tb_top_p;
     return total;
   endfunction
 
+  // Print the share of inter CUs in a P picture, and fail under +inter_share_min when they are not more than that
+  // percentage of its CUs
+  function automatic void check_inter_share(picture_c picture);
+    int inter = picture.cu_kinds[CU_SKIP] + picture.cu_kinds[CU_MERGE] + picture.cu_kinds[CU_AMVP];
+    int total = inter + picture.cu_kinds[CU_INTRA];
+    int inter_area = picture.cu_area[CU_SKIP] + picture.cu_area[CU_MERGE] + picture.cu_area[CU_AMVP];
+    int area = inter_area + picture.cu_area[CU_INTRA];
+    if (total == 0 || area == 0) begin
+      fail($sformatf("picture %0d has no CU to share out", picture.number));
+      return;
+    end
+    $display("picture %0d: %0d of %0d CUs inter (%0.1f %%), %0d of %0d luma samples (%0.1f %%)", picture.number,
+             inter, total, 100.0 * inter / total, inter_area, area, 100.0 * inter_area / area);
+    if (inter_share_min < 0) return;
+    env.checks++;
+    inter_share_checked++;
+    if (100 * inter <= inter_share_min * total) begin
+      fail($sformatf("picture %0d codes %0d of %0d CUs as inter, not more than %0d %%", picture.number, inter, total,
+                     inter_share_min));
+    end
+  endfunction
+
   // Print the CUs of each kind against the model's, the QP path and the bits of a complete picture
   function automatic void report_coding(picture_c picture);
     int model_kinds [4] = '{default: 0};
@@ -409,6 +435,7 @@ module tb_top_p;
         end
       end
     end
+    if (picture.coded_p) check_inter_share(picture);
     if (corner_check && picture.coded_p) begin
       $display("picture %0d: %0d inter CUs read past an edge of the %s corner, %0d past both edges", picture.number,
                picture.corner_cus, corner, picture.corner_both);
@@ -1198,6 +1225,8 @@ module tb_top_p;
     scenario = jv_plusarg_string("scenario", "normal");
     corner = jv_plusarg_string("corner", "");
     corner_check = jv_plusarg_int("corner_check", 0) != 0;
+    inter_share_min = jv_plusarg_int("inter_share_min", -1);
+    inter_share_checked = 0;
     vectors_decoded = 0;
     period_worst = 0;
     period_ctus = 0;
@@ -1299,6 +1328,12 @@ module tb_top_p;
                corner, corner_total, both_total);
       env.checks++;
       if (corner_total == 0) fail($sformatf("no coded inter CU reads past the %s corner", corner));
+    end
+
+    // Require a checked P picture under +inter_share_min
+    if (inter_share_min >= 0) begin
+      env.checks++;
+      if (inter_share_checked == 0) fail("no P picture was coded, so the share of inter CUs was not checked");
     end
 
     // Every picture after the first must have been seen in STATUS while it was the last started one
