@@ -751,7 +751,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        ``long_runs``)
      - every run passed in ``make test`` of this revision. ``long_runs`` passed on the revision before inter decisions
    * - Top-level P pictures
-     - ``top_p``: 19 runs; ``long_runs``: 5 runs outside ``make test``, 3 of them known failing
+     - ``top_p``: 20 runs; ``long_runs``: 5 runs outside ``make test``, 3 of them known failing
      - ``jv_frame`` on an I picture followed by P pictures, each on the reconstruction of the picture before it,
        at 8 and 10 bits: records, reconstruction, side data, done records, MD_PASSES and the completion registers
        against the model's encoder with its full decisions over skip, merge, AMVP and intra candidates. Every
@@ -759,7 +759,16 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        the model's, and the bits that the sink counted beside those of the picture before it. The pan runs count
        the coded inter CUs whose luma footprint, 3 samples left and 4 right (or above and below) wider on a
        fractional component for the 8-tap filter, leaves the picture across an edge of the run's corner, and
-       those that leave across both, and fail when the first count is zero. STATUS is read
+       those that leave across both, and fail when the first count is zero. Every P picture also prints its
+       inter CUs (skip, merge and AMVP) as a share of its CUs and of its luma samples, and with
+       ``+inter_share_min=50`` the run fails unless more than half of the CUs of every P picture are inter.
+       ``pan_inter_br_8b_q30`` codes two consecutive frames of the pan clip, a shift of 6 by 2 samples, and
+       its P picture has 48 inter CUs of 68 (70.6 %) with 84.4 % of the luma samples, in 32 skip, 0 merge and 16
+       AMVP CUs beside 20 intra CUs, measured by ``make test T=top_p``. The corner runs take clip frames five
+       apart, so the shift of 30 by 10 samples uncovers 35 % of a 128x64 picture, most of it coded intra in 8x8
+       CUs, and under half of their CUs are inter (41 of 101 in ``pan_br_8b_q22``). At 10 bits the model codes
+       the clip of ``pan_inter_br_8b_q30`` with 57 inter CUs of 128 (44.5 %), so no 10-bit run carries the
+       check. STATUS is read
        at every poll, and FORCED_INTRA must match the picture that STATUS names. The run also compares every
        CTU's 86 integer-motion words (as REFINE commits its slot) and 85 fractional-motion words (as ``jv_fme``
        writes its store) with the encoder's motion search. Panning whose vectors

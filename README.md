@@ -195,6 +195,7 @@ slow corner for setup and fast corner for hold).
 | Largest window grant wait once the pipeline is full, 576-cycle read latency (`refc`, run `period_576_s10`) | | 2 cycles, RECON period 3,006 cycles for 3,000 of work |
 | Busy cycles per stage in `jv_frame` on I and P pictures with inter decisions, worst of every run (`top_p`) | 3,000 each | LOAD 430, SEARCH 1,759, REFINE 2,406, DECIDE 2,733, RECON 2,615 |
 | CUs of each P picture coded as skip, merge, AMVP and intra, equal to the model's, and its bits beside the I picture's (`top_p`, runs `pan_br_8b_q22`, `pan_tl_10b_q22` and `scroll_8b_q30_three`) | | pan, QP 22, 8 bits: 25, 1, 15 and 60 CUs, 25,344 bits against 47,968; pan, QP 22, 10 bits: 22, 5, 28 and 61, 34,656 against 48,288; scroll, QP 30, second P picture: 12, 7, 31 and 45, 35,360 against 49,056 |
+| Inter CUs of the P picture of a pan run on consecutive clip frames, a shift of 6 by 2 samples (`top_p`, run `pan_inter_br_8b_q30`, which fails unless more than half are inter) | most CUs inter | 48 of 68 CUs (70.6 %) and 84.4 % of the luma samples, in 32 skip, 0 merge and 16 AMVP CUs beside 20 intra |
 | Coded inter CUs whose luma footprint leaves the picture across an edge of the run's corner (`top_p`, runs `pan_br_8b_q22`, `pan_bl_10b_q30`, `pan_tr_8b_q37`, `pan_tl_10b_q22`) | at least one at each corner | 7, 6, 7 and 9 (1, 0, 1 and 0 across both edges) |
 | Bits of each picture with rate control on, against its budget, with a sink that counts 32 bits a record (`top_intra`, run `rc_on_8b_q30`, and `make test-long T=top_intra`, run `rc_on_10b_q22`; counts from the reference model, which the records match) | PIC_BITS | 91,264 against 20,000 (6 CTUs); 111,008 and 111,648 against 30,000 (8 CTUs). These pictures are too short for the QP, which moves at most 2 a CTU and reacts after 3 CTUs, to reach the budget |
 | CTU period of `jv_frame` once the pipeline is full, I picture of ten CTUs a row: interval between CTUs at every stage boundary and mean interval of the done records (`period`, run `intra_640_8b_q30`) | 3,137 cycles | DECIDE 2,730 to 2,734, done records 2,434 to 2,974 |
