@@ -45,10 +45,12 @@ optional ``gen.py`` writes the run's input files. It is called as ``python3 dv/t
 ``make test`` builds and runs everything, and ``python3 dv/run_tests.py --only <name>`` runs one testbench. The
 runner generates C++ with ``verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique``
 and the include paths ``rtl/include``, ``dv/bfm`` and the test folder. A unit testbench compiles at ``-O0``
-(``--opt`` changes the level), because its compile takes far longer than its runs. The top-level testbenches
-``dv/tests/top`` and ``dv/tests/top_stream`` compile at ``-O1`` (``--top-opt``), because their runs take several
-times longer than at ``-O0``. In every build the root module, which holds the test programs, compiles
-unoptimized, because its coroutines take many CPU minutes to optimize and run no faster for it. The runner
+(``--opt`` changes the level), because its compile takes longer than its runs. The top-level testbenches
+``dv/tests/top`` and ``dv/tests/top_stream`` and the reference window's ``dv/tests/refc`` compile their design
+code at ``-O1`` (``--fast-opt``), because their runs take three to four times longer at ``-O0``. A generated
+file that holds a test program's coroutines compiles unoptimized in every build, because coroutines take many
+CPU minutes to optimize and run no faster for it. Every run and build reports its CPU seconds, and the summary
+of ``make test`` (``build/test_summary.json``) keeps them. The runner
 recompiles only the generated files that changed. Both top-level builds turn Verilator's combinational-loop
 warning (``UNOPTFLAT``) into an error in their ``test.f``, so ``make test`` fails on a loop anywhere in
 ``jv_frame`` or ``jv_stream``, across unit boundaries included. A run passes when the simulator exits with

@@ -22,11 +22,12 @@ TAIL_LINES = 30
 BUILD_TOKENS = 4
 RUN_PRIORITY = 1000
 
-# C++ optimization of the model code. The testbenches of the shipped builds compile with optimization, because
-# their runs take far longer than their compile
+# C++ optimization of the model code. Most unit testbenches compile unoptimized, because their builds outweigh
+# their runs. The testbenches whose runs take far longer than their compile (the shipped builds and the
+# reference window, whose runs cover whole pictures) compile their design code with optimization
 UNIT_OPT = "-O0"
-TOP_OPT = "-O1"
-TOP_BUILDS = {"top", "top_stream"}
+FAST_OPT = "-O1"
+FAST_BUILDS = {"refc", "top", "top_stream"}
 
 
 class Run:
@@ -38,6 +39,7 @@ class Run:
         self.status = "pending"
         self.reason = ""
         self.seconds = 0.0
+        self.cpu = 0.0
         self.log = None
         self.rank = 0
 
@@ -64,6 +66,7 @@ class Build:
         self.tests = []
         self.error = ""
         self.rank = 0
+        self.cpu = 0.0
 
 
 # CPU slots, granted by priority (lower first), then first come, first served
@@ -100,7 +103,7 @@ class Runner:
         self.timeout = args.timeout
         self.build_timeout = args.build_timeout
         self.opt = args.opt
-        self.top_opt = args.top_opt
+        self.fast_opt = args.fast_opt
         self.build_only = args.build_only
         self.reuse = Path(args.reuse).resolve() if args.reuse else None
         self.version = verilator_version()
@@ -127,16 +130,30 @@ class Runner:
             process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                        stdin=subprocess.DEVNULL, env=env, start_new_session=True)
             self.active.add(process.pid)
+            expired = threading.Event()
+
+            # Kill the whole group at the time-out, because gen.py or make may have children
+            def expire():
+                expired.set()
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+
+            timer = threading.Timer(max(1.0, timeout), expire)
+            timer.start()
             try:
-                return process.wait(timeout=max(1.0, timeout)), False
-            except subprocess.TimeoutExpired:
-                # Kill the whole group, because gen.py or make may have children
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                handle.write(f"\nwall-clock time-out after {timeout:.0f} s\n")
-                return None, True
+                # Reap the child here to read the CPU time of it and its waited-for children
+                _, status, usage = os.wait4(process.pid, 0)
+                process.returncode = os.waitstatus_to_exitcode(status)
             finally:
+                timer.cancel()
                 self.active.discard(process.pid)
+            cpu = usage.ru_utime + usage.ru_stime
+            if expired.is_set():
+                handle.write(f"\nwall-clock time-out after {timeout:.0f} s\n")
+                return None, True, cpu
+            return process.returncode, False, cpu
 
     def interrupt(self, number, frame):
         for pid in list(self.active):
@@ -167,17 +184,9 @@ class Runner:
             "-f", f"dv/tests/{bench.name}/test.f",
             "--output-groups", str(BUILD_TOKENS),
         ]
-        # Compile through a makefile that sets the optimization. The root module holds the test programs, whose
-        # coroutines take many minutes to optimize and little time to run, so it compiles as the slow code does,
-        # unoptimized and with the slow precompiled header, which matches those flags
-        level = self.top_opt if bench.name in TOP_BUILDS else self.opt
-        root = f"Vtb_{bench.name}___024root"
-        makefile = (f"include Vtb_{bench.name}.mk\n"
-                    f"OPT_FAST = {level}\n"
-                    f"{root}%.o: OPT_FAST = $(OPT_SLOW)\n"
-                    f"{root}%.o: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n"
-                    f"$(filter {root}%,$(VK_OBJS_FAST)): $(VK_PCH_H).slow.gch\n")
-        stamp = "\n".join([self.version, *options, makefile])
+        # The stamp holds the level, and the makefile, written after verilation, which files take it
+        level = self.fast_opt if bench.name in FAST_BUILDS else self.opt
+        stamp = "\n".join([self.version, *options, f"OPT_FAST = {level}"])
         runtime_stamp = "\n".join([self.version, *common]) + "\n"
 
         # Verilate on one CPU slot, since Verilator runs mostly on one thread, then compile on several
@@ -187,8 +196,9 @@ class Runner:
         try:
             if stage.exists():
                 shutil.rmtree(stage)
-            rc, timed_out = self.execute(["verilator", *options, "-Mdir", str(stage)],
-                                         self.root, log, self.build_timeout)
+            rc, timed_out, cpu = self.execute(["verilator", *options, "-Mdir", str(stage)],
+                                              self.root, log, self.build_timeout)
+            bench.cpu += cpu
         finally:
             self.tokens.release(1)
         if rc == 0:
@@ -198,12 +208,13 @@ class Runner:
             shutil.rmtree(stage)
             self.say(f"build {bench.name} verilated ({time.monotonic() - began:.1f} s, {reused} files unchanged)")
             self.share_runtime(obj, runtime_stamp, False)
-            (obj / "build.mk").write_text(makefile)
+            (obj / "build.mk").write_text(build_makefile(bench.name, obj, level))
             self.tokens.acquire(threads, self.rank_of(1 + bench.rank))
             try:
                 remaining = self.build_timeout - (time.monotonic() - began)
-                rc, timed_out = self.execute(["make", "-C", str(obj), "-f", "build.mk", "-j", str(threads)],
-                                             self.root, log, remaining)
+                rc, timed_out, cpu = self.execute(["make", "-C", str(obj), "-f", "build.mk", "-j", str(threads)],
+                                                  self.root, log, remaining)
+                bench.cpu += cpu
             finally:
                 self.tokens.release(threads)
             if rc == 0:
@@ -211,7 +222,7 @@ class Runner:
         seconds = time.monotonic() - began
         binary = obj / f"Vtb_{bench.name}"
         if rc == 0 and binary.exists():
-            self.say(f"build {bench.name} done ({seconds:.1f} s)")
+            self.say(f"build {bench.name} done ({seconds:.1f} s, {bench.cpu:.0f} CPU-s)")
             return binary
         bench.error = "build time-out" if timed_out else "build failed"
         self.say(f"build {bench.name} FAILED ({seconds:.1f} s), log {log}")
@@ -293,14 +304,16 @@ class Runner:
             if run.test.build.name != run.test.name:
                 plusargs.append(f"+test={run.test.name}")
             if generator.exists():
-                rc, timed_out = self.execute(
+                rc, timed_out, cpu = self.execute(
                     [sys.executable, f"dv/tests/{run.test.name}/gen.py", str(folder), *run.plusargs],
                     self.root, run.log, self.timeout, env)
+                run.cpu += cpu
             if rc == 0 and not timed_out:
                 remaining = self.timeout - (time.monotonic() - began)
-                rc, timed_out = self.execute(
+                rc, timed_out, cpu = self.execute(
                     [str(binary), *plusargs, "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
                     folder, run.log, remaining, env)
+                run.cpu += cpu
         finally:
             self.tokens.release(1)
         run.seconds = time.monotonic() - began
@@ -314,7 +327,7 @@ class Runner:
         word = {"passed": "PASS", "failed": "FAIL", "timeout": "FAIL", "xfail": "XFAIL",
                 "xpass": "XPASS"}[run.status]
         detail = f", {run.reason}" if run.reason and run.status != "passed" else ""
-        self.say(f"{word} {run.label} ({run.seconds:.1f} s{detail})")
+        self.say(f"{word} {run.label} ({run.seconds:.1f} s, {run.cpu:.1f} CPU-s{detail})")
 
     def print_tail(self, log):
         lines = Path(log).read_text(errors="replace").splitlines()
@@ -339,6 +352,26 @@ class Runner:
             thread.start()
         for thread in threads:
             thread.join()
+
+
+# Makefile that compiles the fast code at the build's level. The test programs are coroutines, which take many
+# minutes to optimize and little time to run, so a generated file of its own that holds one compiles as the
+# slow code does, unoptimized and with the slow precompiled header, which matches those flags. The files
+# that hold only the design's logic keep the level. A file's level follows from its own text, so an object kept
+# from an unchanged file was compiled at the level it would get again
+def build_makefile(name, obj, level):
+    classes = (obj / f"Vtb_{name}_classes.mk").read_text()
+    fast = re.search(r"VM_CLASSES_FAST \+= \\\n((?:  \S+ \\\n)*)", classes)
+    names = fast.group(1).split() if fast else []
+    slow = sorted(f"{base}.o" for base in names if base != "\\" and "_vm_classes_" not in base
+                  and (obj / f"{base}.cpp").is_file() and "co_await" in (obj / f"{base}.cpp").read_text())
+    text = f"include Vtb_{name}.mk\nOPT_FAST = {level}\n"
+    if slow:
+        text += (f"COROUTINE_OBJS = {' '.join(slow)}\n"
+                 "$(COROUTINE_OBJS): OPT_FAST = $(OPT_SLOW)\n"
+                 "$(COROUTINE_OBJS): VK_PCH_I_FAST = $(VK_PCH_I_SLOW)\n"
+                 "$(COROUTINE_OBJS): $(VK_PCH_H).slow.gch\n")
+    return text
 
 
 def verilator_version():
@@ -478,8 +511,8 @@ def main():
     parser.add_argument("--root", default=str(Path(__file__).resolve().parents[1]), help="repository root")
     parser.add_argument("--opt", default=UNIT_OPT,
                         help=f"C++ optimization of the unit testbenches (default {UNIT_OPT}, as builds outweigh runs)")
-    parser.add_argument("--top-opt", default=TOP_OPT,
-                        help=f"C++ optimization of the testbenches {', '.join(sorted(TOP_BUILDS))} (default {TOP_OPT})")
+    parser.add_argument("--fast-opt", default=FAST_OPT,
+                        help=f"C++ optimization of the testbenches {', '.join(sorted(FAST_BUILDS))} (default {FAST_OPT})")
     parser.add_argument("--reuse", help="repository root whose test builds seed new build folders")
     parser.add_argument("--build-only", action="store_true", help="build the selected tests without running them")
     parser.add_argument("--summary", help="write the outcome of every run to this JSON file")
@@ -529,8 +562,11 @@ def main():
 
     if args.summary:
         records = [{"test": run.test.name, "run": run.name, "status": run.status, "reason": run.reason,
-                    "seconds": round(run.seconds, 1), "log": str(run.log) if run.log else None}
+                    "seconds": round(run.seconds, 1), "cpu": round(run.cpu, 1),
+                    "log": str(run.log) if run.log else None}
                    for run in runs]
+        records += [{"test": build.name, "run": None, "status": "build", "reason": build.error,
+                     "seconds": 0, "cpu": round(build.cpu, 1), "log": None} for build in builds]
         records += [{"test": test.name, "run": None, "status": "error", "reason": test.error,
                      "seconds": 0, "log": None} for test in broken]
         Path(args.summary).write_text(json.dumps(records, indent=1) + "\n")

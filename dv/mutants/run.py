@@ -17,7 +17,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from draw import ROOT, TABLE, read_table  # noqa: E402
-from run_tests import TOP_OPT, UNIT_OPT, Runner, Tokens, build_name, discover, source_size  # noqa: E402
+from run_tests import FAST_OPT, UNIT_OPT, Runner, Tokens, build_name, discover, source_size  # noqa: E402
 
 SUMMARY = ROOT / "build" / "mutants" / "summary.json"
 OUTCOMES = {"passed": "survived", "failed": "killed", "timeout": "timeout", "build-error": "build-error"}
@@ -36,7 +36,7 @@ def prove_equivalent(row, folder, timeout):
     # Run the recorded proof from the repository root, where it names the design and the mutated copy
     proofs = [path for path in (EQUIVALENT / f"{row['id']}.sby", EQUIVALENT / f"{row['id']}.eqy") if path.is_file()]
     if len(proofs) != 1:
-        return "error", f"expected one proof file {row['id']}.sby or {row['id']}.eqy in {EQUIVALENT.relative_to(ROOT)}"
+        return "error", f"expected one proof file {row['id']}.sby or {row['id']}.eqy in {EQUIVALENT.relative_to(ROOT)}", 0.0
     proof = proofs[0]
     work = folder / "proof"
     log_path = folder / "proof.log"
@@ -46,16 +46,32 @@ def prove_equivalent(row, folder, timeout):
         command = ["eqy", "-f", "-d", str(work), str(proof.relative_to(ROOT))]
     env = dict(os.environ, TMPDIR="/tmp")
     with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, env=env, start_new_session=True)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
         try:
-            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, env=env, timeout=timeout)
-            rc = result.returncode
-        except subprocess.TimeoutExpired:
-            return "error", f"proof time-out after {timeout:.0f} s, log {log_path}"
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+        cpu = usage.ru_utime + usage.ru_stime
+        rc = os.waitstatus_to_exitcode(status)
+        if expired.is_set():
+            return "error", f"proof time-out after {timeout:.0f} s, log {log_path}", cpu
     text = log_path.read_text(errors="replace")
     if rc == 0 and "DONE (PASS" in text and not re.search(r"DONE \((FAIL|UNKNOWN|ERROR|TIMEOUT)", text):
-        return "equivalent", f"{proof.relative_to(ROOT)} passed"
-    return "not-proved", f"{proof.relative_to(ROOT)} did not pass (rc {rc}), log {log_path}"
+        return "equivalent", f"{proof.relative_to(ROOT)} passed", cpu
+    return "not-proved", f"{proof.relative_to(ROOT)} did not pass (rc {rc}), log {log_path}", cpu
+
 
 
 def run_mutant(row, timeout, pool):
@@ -72,10 +88,10 @@ def run_mutant(row, timeout, pool):
     # Apply the fault, refusing a line that has changed
     target = folder / row["file"]
     if not target.is_file():
-        return "line-gone", f"{row['file']} does not exist", 0.0
+        return "line-gone", f"{row['file']} does not exist", 0.0, 0.0
     lines = target.read_text().split("\n")
     if row["line"] > len(lines) or lines[row["line"] - 1].rstrip("\r") != row["old"]:
-        return "line-gone", f"{row['file']}:{row['line']} no longer reads as the old text", 0.0
+        return "line-gone", f"{row['file']}:{row['line']} no longer reads as the old text", 0.0, 0.0
     lines[row["line"] - 1] = row["new"]
     target.write_text("\n".join(lines))
 
@@ -83,16 +99,16 @@ def run_mutant(row, timeout, pool):
         say(f"{row['id']} started: {row['file']}:{row['line']}, equivalence proof")
         pool.tokens.acquire(1, row["rank"])
         try:
-            outcome, reason = prove_equivalent(row, folder, timeout)
+            outcome, reason, cpu = prove_equivalent(row, folder, timeout)
         finally:
             pool.tokens.release(1)
-        return outcome, reason, time.monotonic() - began
+        return outcome, reason, time.monotonic() - began, cpu
 
     # Build from the objects of the unmutated test, so that only the changed code is compiled. The runner
     # shares the CPU slots of every mutant, so a compile takes several slots and no slot stays idle
     say(f"{row['id']} started: {row['file']}:{row['line']} against {row['test']}/{row['run']}")
     options = argparse.Namespace(root=str(folder), jobs=pool.jobs, timeout=timeout, build_timeout=1800.0,
-                                 opt=pool.opt, top_opt=pool.top_opt, build_only=False, reuse=str(ROOT))
+                                 opt=pool.opt, fast_opt=pool.fast_opt, build_only=False, reuse=str(ROOT))
     with open(folder / "mutant.log", "w") as log:
         runner = Runner(options, tokens=pool.tokens, out=log, active=pool.active)
         runner.priority = row["rank"]
@@ -100,20 +116,21 @@ def run_mutant(row, timeout, pool):
         runs = [run for test in tests for run in test.runs]
         if problems or len(runs) != 1 or any(test.error for test in tests):
             detail = "; ".join(problems + [test.error for test in tests if test.error])
-            return "error", f"no single run {row['test']}/{row['run']}: {detail}", time.monotonic() - began
+            return "error", f"no single run {row['test']}/{row['run']}: {detail}", time.monotonic() - began, 0.0
         runner.build_thread(runs[0].test.build)
     seconds = time.monotonic() - began
     record = runs[0]
+    cpu = record.test.build.cpu + record.cpu
     status = record.status
     if status not in OUTCOMES:
-        return "error", f"run status {status}", seconds
+        return "error", f"run status {status}", seconds, cpu
 
     # Count a failure as a kill only when a check, an assertion or the watchdog reported it
     if status == "failed":
         text = record.log.read_text(errors="replace") if record.log and record.log.is_file() else ""
         if not re.search(r"^(TEST FAILED|.*%Error|.*%Fatal)", text, re.MULTILINE):
-            return "error", f"the run failed without a failing check: {record.reason}", seconds
-    return OUTCOMES[status], record.reason, seconds
+            return "error", f"the run failed without a failing check: {record.reason}", seconds, cpu
+    return OUTCOMES[status], record.reason, seconds, cpu
 
 
 # Seconds of each mutant in the last full run, when there is one
@@ -144,8 +161,8 @@ def main():
     parser.add_argument("--only", action="append", help="mutant id (repeatable)")
     parser.add_argument("--timeout", type=float, default=900.0, help="wall-clock limit per run in seconds")
     parser.add_argument("--opt", default=UNIT_OPT, help="C++ optimization of the unit testbenches, as for the tests")
-    parser.add_argument("--top-opt", default=TOP_OPT,
-                        help="C++ optimization of the top-level testbenches, as for the tests")
+    parser.add_argument("--fast-opt", default=FAST_OPT,
+                        help="C++ optimization of the optimized testbenches, as for the tests")
     args = parser.parse_args()
 
     rows = read_table()
@@ -178,7 +195,7 @@ def main():
     for rank, row in enumerate(order):
         row["rank"] = rank
     pool = argparse.Namespace(tokens=Tokens(max(1, args.jobs)), jobs=max(1, args.jobs), opt=args.opt,
-                              top_opt=args.top_opt, active=set())
+                              fast_opt=args.fast_opt, active=set())
 
     def interrupt(number, frame):
         for pid in list(pool.active):
@@ -199,12 +216,12 @@ def main():
 
     def work(row):
         try:
-            outcome, reason, seconds = run_mutant(row, args.timeout, pool)
+            outcome, reason, seconds, cpu = run_mutant(row, args.timeout, pool)
         except Exception as error:  # a crash of the runner itself is never a kill
-            outcome, reason, seconds = "error", repr(error), 0.0
-        results[row["id"]] = (outcome, reason, seconds)
+            outcome, reason, seconds, cpu = "error", repr(error), 0.0, 0.0
+        results[row["id"]] = (outcome, reason, seconds, cpu)
         verdict = "as expected" if outcome == row["expect"] else f"expected {row['expect']}"
-        say(f"{row['id']} {outcome} ({seconds:.1f} s, {verdict}){': ' + reason if reason else ''}")
+        say(f"{row['id']} {outcome} ({seconds:.1f} s, {cpu:.0f} CPU-s, {verdict}){': ' + reason if reason else ''}")
 
     with ThreadPoolExecutor(max_workers=workers) as executor:
         list(executor.map(work, order))
@@ -213,14 +230,15 @@ def main():
     if not args.only:
         SUMMARY.parent.mkdir(parents=True, exist_ok=True)
         SUMMARY.write_text(json.dumps([{"id": row["id"], "outcome": results[row["id"]][0],
-                                        "seconds": round(results[row["id"]][2], 1)} for row in rows],
+                                        "seconds": round(results[row["id"]][2], 1),
+                                        "cpu": round(results[row["id"]][3], 1)} for row in rows],
                                       indent=1) + "\n")
 
     # Summary table
     print()
     print(f"{'id':6} {'unit':10} {'kind':9} {'place':40} {'test/run':32} {'expect':10} outcome")
     for row in rows:
-        outcome, reason, seconds = results[row["id"]]
+        outcome, reason, seconds, cpu = results[row["id"]]
         place = f"{row['file']}:{row['line']}"
         mark = "" if outcome == row["expect"] else "  <-- MISMATCH"
         print(f"{row['id']:6} {row['unit']:10} {row['kind']:9} {place:40} {row['test'] + '/' + row['run']:32} "
