@@ -765,11 +765,13 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - Records in order with picture start and end, 10,000-cycle stall, aborts
      - passed
    * - Top-level intra
-     - ``top_intra``: 23 runs; ``long_runs``: 1 run outside ``make test``
+     - ``top_intra``: 13 runs; ``long_runs``: 11 runs outside ``make test``
      - ``jv_frame`` intra pictures against the model: records, reconstruction, side data, done records, MD_PASSES
-       and the completion registers, at 8 and 10 bits, slice QPs -12 to 51, a 56-line last row, a width of 200,
-       budget 1,872, noise with every packet within one stage time, AXI stress, a 10,000-cycle sink stall, AXI
-       errors, abort and reset under traffic. The three invariants are checked inside the run: each TU's
+       and the completion registers, at 8 and 10 bits, slice QPs -12 to 51, a width of 200, budget 1,872 with a
+       56-line last row, noise with every packet within one stage time, AXI errors, abort and reset under
+       traffic. ``long_runs`` adds the clip kinds at QPs between the extremes, a 56-line last row at the default
+       budget, AXI stress and a 10,000-cycle sink stall on I pictures, which ``make test`` covers on P pictures
+       in ``top_p``. The three invariants are checked inside the run: each TU's
        neighbor availability against the units a decoder holds in z-order, each TU's reconstruction against
        the model as RECON writes it, and every stage's busy count against 3,000 and the schedule table. Rate
        control on, with the QP moving at every CTU from the fourth on (a run of two pictures at 10 bits is in
@@ -856,10 +858,11 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        stall mid-row and a 48-line last row
      - passed; ``long_runs`` passed by hand
    * - Stream build
-     - ``top_stream``: 9 runs, 1 more in ``long_runs``
+     - ``top_stream``: 7 runs, 3 more in ``long_runs``
      - Every output of ``jv_stream`` against the model on I and P pictures, and the review cases at the top
        level: the row latency of every row on the 4K60 line timing with a 48-line last row, a back-to-back
-       source, a 2,000-cycle row-end stall, blanking, and 10,000-cycle sink stalls mid-row. A size change and
+       source, a 2,000-cycle row-end stall, and 10,000-cycle sink stalls mid-row (random blanking and gaps, and
+       P pictures on rows of 64 lines, in ``long_runs``). A size change and
        then a bit-depth change between pictures that follow each other on the stream, each P command carried
        out as I with FORCED_INTRA, and the geometry that ``jv_stream_src`` samples with each picture's first beat
        against the picture's own command

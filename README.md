@@ -147,6 +147,8 @@ in `make test`:
 | `refc`: `uhd_10bit_s11`, `uhd_8bit_s12` | Reference reads of 3840x2160 pictures | `refc/fast_1080p_s9` |
 | `stream`: `uhd_10bit_s21`, `uhd_8bit_s22` | 3840-wide stream input | `stream/wide_s15` |
 | `top_intra`: `rc_on_10b_q22` | Rate control over two pictures of eight CTUs at 10 bits | `top_intra/rc_on_8b_q30` |
+| `top_intra`: 8 clip-kind runs at QPs 0 to 37, `lines120_8b_q22`, `axi_stress_8b_q22`, `sink_stall_8b_q22` | I pictures of every clip kind, a 56-line last row, AXI stress and a sink stall | `top_intra` runs at QPs -12, 0 and 51, `top_intra/budget1872_8b_q37`, `top_p/axi_stress_10b_q30`, `top_p/sink_stall_8b_q22` |
+| `top_stream`: `p_flow_8b_q30`, `blanking_8b_q22` | P pictures on rows of 64 lines, random blanking and gaps | `top_stream/uhd_timing_p_10b_q30` |
 | `top_p`: `lat576_8b_q30`, `lat576_reads32_8b_q30`, `lat_default_8b_q30` | Gap between done records over 42 CTUs | `period/intra_640_8b_q30`, `refc/period_576_s10` |
 | `top_stream`: `uhd_3840x176_8b_q30` | Row latency of a 3840-wide stream picture on the 4K60 line timing, with a 48-line last row | `top_stream/uhd_timing_48_8b_q30`, `top_stream/uhd_timing_p_10b_q30` |
 | `top_p`: `refresh_w1_wide_8b_q30` | Refresh column swept one column a picture across three CTU columns | `top_p/refresh_w1_8b_q30` (two columns) |
@@ -314,7 +316,7 @@ Missed targets:
 - `make synth TOP=jv_rec_syntax` misses hold by 1.9 ps before placement, on a flop that drives a data pin of the
   above-motion register-file macro directly. Hold is repaired only in layout, which is not run yet.
 - `top_stream` runs that send their pictures back to back, without the vertical blanking of a frame
-  (`back_to_back_10b_q22`, `p_flow_8b_q30`, `geometry_8b_q30`, `sink_stall_10b_q30`), print row latencies above
+  (`back_to_back_10b_q22`, `geometry_8b_q30`, `sink_stall_10b_q30`, and `p_flow_8b_q30` in `long_runs`), print row latencies above
   (CTUs per row + 4) x 3,000 cycles for the first row of a later picture, up to 29,374 against 18,000 cycles,
   because pictures do not overlap in the pipeline and the row's input lands while the picture before it still
   drains. These runs do not check the latency. The runs on the 4K60 line timing, which keep the blanking of a
