@@ -310,6 +310,12 @@ Missed targets:
   (three merge candidates in every CU and every rank 1 candidate inter at a budget of 2,488 or less), which
   comes within a few cycles of the DECIDE bound and has not been run. A service slower than its figures
   overruns the bound (`md`, run `p_qp10_s26`, below).
+- Mode decision weighs rate too lightly at 10 bits. The encoding specification (section "Lambda") keeps one
+  lambda table for both bit depths, but a residual scaled to 10 bits has 16 times the distortion of the same
+  residual at 8 bits for the same rate, so J favors intra and fewer inter CUs are coded: the consecutive-frame
+  pan of `top_p/pan_inter_br_8b_q30` codes 70.6 % of its CUs as inter at 8 bits and 44.5 % at 10 bits in the
+  reference model, and 62.9 % with the lambda of QP + 12 at 10 bits. The specification, model and RTL keep the
+  single table, and no 10-bit run checks the inter share.
 - Rate control moves the QP too slowly for a picture of 40 CTUs to meet its budget, because the QP restarts
   from the slice QP at every picture and follows the lagging counts by at most 2 a CTU: in
   `top_p/rc_p_512x320_8b_q30` the I picture ends 24 % over PIC_BITS and the P pictures 19 to 52 % under it.
