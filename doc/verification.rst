@@ -46,8 +46,10 @@ optional ``gen.py`` writes the run's input files. It is called as ``python3 dv/t
 runner generates C++ with ``verilator --cc --exe --main --timing --assert --x-assign unique --x-initial unique``
 and the include paths ``rtl/include``, ``dv/bfm`` and the test folder. A unit testbench compiles at ``-O0``
 (``--opt`` changes the level), because its compile takes longer than its runs. The top-level testbenches
-``dv/tests/top`` and ``dv/tests/top_stream`` and the reference window's ``dv/tests/refc`` compile their design
-code at ``-O1`` (``--fast-opt``), because their runs take three to four times longer at ``-O0``. A generated
+``dv/tests/top`` and ``dv/tests/top_stream`` and the unit testbenches ``ime``, ``rec``, ``rec_syntax``,
+``refc``, ``stream`` and ``xfm`` compile their design code at ``-O1`` (``--fast-opt``, the set
+``FAST_BUILDS`` of ``dv/run_tests.py``), because their runs take two to five times longer at ``-O0``, by more
+CPU time than the optimized build adds. A generated
 file that holds a test program's coroutines compiles unoptimized in every build, because coroutines take many
 CPU minutes to optimize and run no faster for it. Every run and build reports its CPU seconds, and the summary
 of ``make test`` (``build/test_summary.json``) keeps them. The runner

@@ -22,12 +22,12 @@ TAIL_LINES = 30
 BUILD_TOKENS = 4
 RUN_PRIORITY = 1000
 
-# C++ optimization of the model code. Most unit testbenches compile unoptimized, because their builds outweigh
-# their runs. The testbenches whose runs take far longer than their compile (the shipped builds and the
-# reference window, whose runs cover whole pictures) compile their design code with optimization
+# C++ optimization of the model code. A unit testbench compiles unoptimized when its build outweighs its runs.
+# The testbenches whose runs take two to five times longer at -O0 than at -O1, by more CPU time than the
+# optimized build adds, compile their design code with optimization
 UNIT_OPT = "-O0"
 FAST_OPT = "-O1"
-FAST_BUILDS = {"refc", "top", "top_stream"}
+FAST_BUILDS = {"ime", "rec", "rec_syntax", "refc", "stream", "top", "top_stream", "xfm"}
 
 
 class Run:
