@@ -401,11 +401,11 @@ Storage
      - 5,100
      - ``jv_ram_1r1w``, 1 ``fakeregfile_128x64`` macro
      - One write and one read
-   * - Neighbor lines inside the CTU (``jv_md_lines``, ``g_bank[*].u_row`` and ``u_column``)
-     - 2 x 8 banks of 32 x 80
+   * - Neighbor lines inside the CTU (``jv_md_lines``, ``u_row`` and ``u_column``)
+     - 2 x 32 x 640, eight write lanes of 80 bits each
      - 40,960
-     - Flops, 16 ``jv_ram_1r1w`` arrays of 2,560 bits, with no reason in their access
-     - One write and one read in each group, each at an address shared by the eight banks of the group
+     - ``jv_ram_1r1w``, 14 ``fakeregfile_32x46`` macros each, 28 in all
+     - One write of any lanes and one read of all 640 bits in each RAM
    * - Transpose banks of engine A (``u_xfm.u_tpm``)
      - 32 banks of 64 x 16
      - 32,768
@@ -466,13 +466,13 @@ Storage
      - Flops, below 4,096 bits
      - Two writes, every entry read (left column), one write and four reads (16x16 results)
 
-Three stores of the unit keep more than 4,096 bits in flops without a reason in their access, and they are
+The neighbor lines hold one 80-bit lane per group of eight samples. A row is written a group at a time at
+one address and read whole at one address, so each set of lines (rows and columns) is one RAM whose write data
+is repeated in all eight lanes and whose lane enables pick the group.
+
+Two stores of the unit keep more than 4,096 bits in flops without a reason in their access, and they are
 listed among the known issues:
 
-* The neighbor lines are two groups of eight banks that share their write address and their read address, so
-  each group is one RAM of 32 x 640 bits with eight write lanes. As a ``jv_ram_1r1w`` with ``LANES = 8`` and the
-  write data repeated in every lane, each would take 14 ``fakeregfile_32x46`` macros, 28 in all, with the same
-  read timing as the banks today.
 * The intra costs and header bits are one table of 136 bits a PU, kept as a packed vector so that synthesis
   does not count it as a memory. It takes one write and one read a cycle, which one ``jv_ram_1r1w`` of 85 x 136
   bits (3 ``fakeregfile_128x64`` macros) gives. Its read is combinational today, so the RAM would be read a cycle

@@ -462,7 +462,7 @@ module jv_md (
       .done           (mvp_done)
   );
 
-  // Vectors of the merge and AMVP candidates of every CU, packed so that synthesis does not count a memory
+  // Vectors of the merge and AMVP candidates of every CU, in flops because five are read a cycle
   localparam VECTORS_W = 4 * `JV_MD_VEC_W;
 
   reg [85*VECTORS_W-1:0] vectors_reg;
