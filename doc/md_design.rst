@@ -406,17 +406,16 @@ Storage
      - 40,960
      - ``jv_ram_1r1w``, 14 ``fakeregfile_32x46`` macros each, 28 in all
      - One write of any lanes and one read of all 640 bits in each RAM
+   * - Intra costs and header bits of every PU (``jv_md_rank``, ``u_intra``)
+     - 85 x 136 (116 + 20)
+     - 11,560
+     - ``jv_ram_1r1w``, 3 ``fakeregfile_128x64`` macros
+     - One write at the PU of stage 5, one read at the PU that heads the inter score queue in the next cycle
    * - Transpose banks of engine A (``u_xfm.u_tpm``)
      - 32 banks of 64 x 16
      - 32,768
      - Flops, with no reason in their access (see the design of ``jv_xfm``)
      - One read or one write in every bank, each bank at a row of its own
-   * - Intra costs and header bits of every PU (``jv_md_rank``, ``intra_cost_reg`` and ``intra_header_reg``)
-     - 85 x (116 + 20)
-     - 11,560
-     - Flops, with no reason in their access
-     - One write at the PU of stage 5, one read at the head of the inter score queue, both parts at the same
-       addresses
    * - Merge and AMVP vectors of every CU (``jv_md``, ``vectors_reg``)
      - 85 x 80
      - 6,800
@@ -470,15 +469,14 @@ The neighbor lines hold one 80-bit lane per group of eight samples. A row is wri
 one address and read whole at one address, so each set of lines (rows and columns) is one RAM whose write data
 is repeated in all eight lanes and whose lane enables pick the group.
 
-Two stores of the unit keep more than 4,096 bits in flops without a reason in their access, and they are
-listed among the known issues:
+The final ranking takes the intra costs and header bits of a CU in the cycle that its inter costs leave the
+score queue, so the table is read a cycle ahead, at the PU that the queue will have at its head in the next
+cycle (``head_next`` of ``jv_md_fifo``, the next entry when the head is taken). The RAM returns the old word
+when it reads the address that it writes in the same cycle, so a PU written by stage 5 in the cycle of the read
+is taken from a copy of the write data instead.
 
-* The intra costs and header bits are one table of 136 bits a PU, kept as a packed vector so that synthesis
-  does not count it as a memory. It takes one write and one read a cycle, which one ``jv_ram_1r1w`` of 85 x 136
-  bits (3 ``fakeregfile_128x64`` macros) gives. Its read is combinational today, so the RAM would be read a cycle
-  ahead at the PU that the score queue will have at its head (the next entry when the head is taken), with a
-  bypass for a PU written in the cycle of that read.
-* The transpose banks of engine A, as the design of ``jv_xfm`` describes.
+One store of the unit keeps more than 4,096 bits in flops without a reason in its access and is listed among
+the known issues: the transpose banks of engine A, as the design of ``jv_xfm`` describes.
 
 The vectors, the best options and the motion results are read at several computed PUs in one cycle, more than
 the one read port of a macro gives, so they stay in flops. The lambda table is a constant table built as logic,

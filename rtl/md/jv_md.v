@@ -648,6 +648,7 @@ module jv_md (
   wire                     eval_empty;
   wire                     eval_pop;
   wire [`JV_MD_EVAL_W-1:0] eval_head;
+  wire [`JV_MD_EVAL_W-1:0] eval_head_next;
   wire [4:0]               eval_count;
   wire [12:0]              time_count;
 
@@ -749,6 +750,7 @@ module jv_md (
       .push_data(eval_data),
       .pop      (eval_pop),
       .head     (eval_head),
+      .head_next(eval_head_next),
       .empty    (eval_empty),
       .full     (eval_full),
       .count    (eval_count)
@@ -1063,7 +1065,7 @@ module jv_md (
 
   wire unused_ok = &{1'b0, ring_cons_valid, ring_cons_slot, ring_count, quant_valid,
                      quant_level, quant_dequant, quant_last, quant_size, quant_user, est_nonzero, xfm_out_inverse,
-                     xfm_out_dst, tugen_idle, time_count, eval_count, ctu_width[2:0], ctu_height[2:0],
+                     xfm_out_dst, tugen_idle, time_count, eval_head_next, eval_count, ctu_width[2:0], ctu_height[2:0],
                      width_rest[2:0], budget_scaled[18], budget_scaled[5:0], pass1_cycles[12]};
 
 endmodule

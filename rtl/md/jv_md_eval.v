@@ -43,6 +43,7 @@ module jv_md_eval (
   endfunction
 
   wire [`JV_MD_INFO_W-1:0] info_head;
+  wire [`JV_MD_INFO_W-1:0] info_head_next;
   wire [5:0]               info_count;
   wire                     info_empty;
   wire                     info_pop;
@@ -58,6 +59,7 @@ module jv_md_eval (
       .push_data(info_data),
       .pop      (info_pop),
       .head     (info_head),
+      .head_next(info_head_next),
       .empty    (info_empty),
       .full     (info_full),
       .count    (info_count)
@@ -202,7 +204,7 @@ module jv_md_eval (
 
   // Stage 3: rnd(lambda_sse, R)
   wire [48:0] product = {10'd0, e3_low_reg} + {e3_high_reg, 10'd0};
-  wire        unused_ok = &{1'b0, product[14:0], info_count, est_user[`JV_MD_USER_INTER]};
+  wire        unused_ok = &{1'b0, product[14:0], info_head_next, info_count, est_user[`JV_MD_USER_INTER]};
 
   reg              e4_valid_reg;
   reg [ITEM_W-1:0] e4_info_reg;
@@ -247,11 +249,12 @@ module jv_md_eval (
 
   wire [SKIP_W-1:0] skip_entry = {skip_j, skip_index, skip_pu};
   wire [SKIP_W-1:0] skip_head;
+  wire [SKIP_W-1:0] skip_head_next;
   wire              skip_empty;
   wire              skip_full;
   wire [3:0]        skip_count;
   wire              skip_take = !e5_valid_reg && !skip_empty;
-  wire              unused_skip = &{1'b0, skip_full, skip_count};
+  wire              unused_skip = &{1'b0, skip_head_next, skip_full, skip_count};
 
   jv_md_fifo #(
       .WIDTH(SKIP_W),
@@ -264,6 +267,7 @@ module jv_md_eval (
       .push_data(skip_entry),
       .pop      (skip_take),
       .head     (skip_head),
+      .head_next(skip_head_next),
       .empty    (skip_empty),
       .full     (skip_full),
       .count    (skip_count)

@@ -13,6 +13,7 @@ module jv_md_fifo #(
     input  wire [WIDTH-1:0]   push_data,
     input  wire               pop,
     output wire [WIDTH-1:0]   head,
+    output wire [WIDTH-1:0]   head_next,
     output wire               empty,
     output wire               full,
     output wire [COUNT_W-1:0] count
@@ -57,6 +58,13 @@ module jv_md_fifo #(
       end
     end
   end
+
+  // Give the head of the next cycle, for a RAM read a cycle ahead of the head
+  wire [ADDR_W-1:0] read_next = (!rst_n || flush) ? {ADDR_W{1'b0}} :
+                                !do_pop ? read_reg :
+                                (read_reg == SLOT_LAST) ? {ADDR_W{1'b0}} : read_reg + 1'b1;
+
+  assign head_next = (do_push && write_reg == read_next) ? push_data : memory[read_next*WIDTH+:WIDTH];
 
   assign head  = memory[read_reg*WIDTH+:WIDTH];
   assign empty = (count_reg == {COUNT_W{1'b0}});

@@ -328,6 +328,7 @@ module jv_md_pred (
   assign beat[BEAT_USER+:`JV_MD_USER_W]  = out_user;
 
   wire [BEAT_W-1:0] fifo_head;
+  wire [BEAT_W-1:0] fifo_head_next;
   wire              fifo_full;
   wire              fifo_pop;
 
@@ -342,6 +343,7 @@ module jv_md_pred (
       .push_data(beat),
       .pop      (fifo_pop),
       .head     (fifo_head),
+      .head_next(fifo_head_next),
       .empty    (fifo_empty),
       .full     (fifo_full),
       .count    (fifo_count)
@@ -390,6 +392,6 @@ module jv_md_pred (
                 && (valid_pipe_reg == {(LATENCY - 2){1'b0}}) && (half_reg == 6'd0);
 
   wire unused_inside = &{1'b0, inside_row[2:0], inside_column[3:0]};
-  wire unused_ok = &{1'b0, fifo_full, s1_half_reg[5:3], s1_x_reg[5:4], s1_x_reg[1:0]};
+  wire unused_ok = &{1'b0, fifo_head_next, fifo_full, s1_half_reg[5:3], s1_x_reg[5:4], s1_x_reg[1:0]};
 
 endmodule

@@ -365,10 +365,7 @@ module jv_md_rank (
     end
   end
 
-  // Stage 5: keep the intra costs and header bits of every PU for the final ranking. The cost table is a packed
-  // vector, because as an array it would count as a memory of over 4,096 bits in synthesis
-  reg [85*4*29-1:0] intra_cost_reg;
-  reg [19:0]     intra_header_reg[0:84];
+  // Stage 5: keep the intra costs and header bits of every PU for the final ranking
   reg [84:0]     intra_done_reg;
   reg [17:0]     modes_reg[0:84];
   reg [23:0]     nxn_reg[0:63];
@@ -378,9 +375,7 @@ module jv_md_rank (
 
   always @(posedge clk) begin
     if (r4_valid_reg) begin
-      intra_cost_reg[4*29*r4_pu_reg+:4*29] <= r4_costs_reg;
-      intra_header_reg[r4_pu_reg] <= r4_headers_reg;
-      modes_reg[r4_pu_reg]        <= r4_modes_reg;
+      modes_reg[r4_pu_reg] <= r4_modes_reg;
       if (r4_nxn) begin
         nxn_reg[nxn_index[5:0]] <= r4_nxn_reg;
       end
@@ -406,6 +401,7 @@ module jv_md_rank (
 
   wire [SCORE_W-1:0] score_entry;
   wire [SCORE_W-1:0] score_head;
+  wire [SCORE_W-1:0] score_head_next;
   wire               score_empty;
   wire               score_full;
   wire [3:0]         score_count;
@@ -431,10 +427,45 @@ module jv_md_rank (
       .push_data(score_entry),
       .pop      (head_ready),
       .head     (score_head),
+      .head_next(score_head_next),
       .empty    (score_empty),
       .full     (score_full),
       .count    (score_count)
   );
+
+  // Read the intra table at the PU that heads the queue in the next cycle. A PU written in this cycle is
+  // taken from the write data instead, because the RAM returns the old word on a read of the address it writes
+  wire [6:0]   intra_rd_pu = score_head_next[SCORE_PU+:`JV_PU_W];
+  wire [135:0] intra_rd_data;
+  reg          intra_bypass_reg;
+  reg  [135:0] intra_bypass_data_reg;
+
+  jv_ram_1r1w #(
+      .WIDTH       (136),
+      .DEPTH       (85),
+      .ALWAYS_MACRO(1)
+  ) u_intra (
+      .clk  (clk),
+      .we   (r4_valid_reg),
+      .waddr(r4_pu_reg),
+      .wdata({r4_headers_reg, r4_costs_reg}),
+      .re   (1'b1),
+      .raddr(intra_rd_pu),
+      .rdata(intra_rd_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      intra_bypass_reg <= 1'b0;
+    end else begin
+      intra_bypass_reg <= r4_valid_reg && (r4_pu_reg == intra_rd_pu);
+    end
+    if (r4_valid_reg) begin
+      intra_bypass_data_reg <= {r4_headers_reg, r4_costs_reg};
+    end
+  end
+
+  wire [135:0] head_intra = intra_bypass_reg ? intra_bypass_data_reg : intra_rd_data;
 
   // Stage 6: all eight candidates of one CU, from the intra pipeline or from the inter queue
   function [1:0] pu_level(input [6:0] pu);
@@ -447,8 +478,8 @@ module jv_md_rank (
   wire       take_inter = head_ready;
   wire [6:0] final_pu   = take_inter ? head_pu : r4_pu_reg;
   wire [1:0] final_level = pu_level(final_pu);
-  wire [4*29-1:0] final_intra_cost = take_inter ? intra_cost_reg[4*29*head_pu+:4*29] : r4_costs_reg;
-  wire [19:0]     final_intra_header = take_inter ? intra_header_reg[head_pu] : r4_headers_reg;
+  wire [4*29-1:0] final_intra_cost = take_inter ? head_intra[0+:4*29] : r4_costs_reg;
+  wire [19:0]     final_intra_header = take_inter ? head_intra[4*29+:20] : r4_headers_reg;
 
   reg            f1_valid_reg;
   reg [6:0]      f1_pu_reg;
@@ -632,6 +663,7 @@ module jv_md_rank (
     end
   endgenerate
 
-  wire unused_ok = &{1'b0, nxn_index[6], walk_nxn_index[6], cand_rd_data[`JV_CAND_VALID], score_full, score_count};
+  wire unused_ok = &{1'b0, nxn_index[6], walk_nxn_index[6], cand_rd_data[`JV_CAND_VALID], score_full, score_count,
+                     score_head_next[SCORE_W-1:`JV_PU_W]};
 
 endmodule

@@ -267,7 +267,7 @@ Features not built yet and checks not run:
 
 Missed targets:
 
-- Six stores keep more than 4,096 bits in flops although their access would allow RAM macros, against the rule
+- Five stores keep more than 4,096 bits in flops although their access would allow RAM macros, against the rule
   that such a structure is built from macros behind the RAM wrappers (section "Storage" of each unit's design
   note). They and the change that each would need are:
   - `jv_xfm`, the transpose banks of each engine (engine A in `jv_md`, engine B in `jv_rec_core`), 32,768 bits in
@@ -276,9 +276,6 @@ Missed targets:
     `jv_ram_sp`.
   - `jv_refc`, chroma word 40 of the slot groups, 15,360 bits split into six arrays of 4 x 640 to stay under the
     threshold. One `jv_ram_sp` of 4 x 1,280 a group would place 5 `fakeram7_64x256` macros each.
-  - `jv_md`, the intra costs and header bits of `jv_md_rank`, 11,560 bits in a packed vector with one write and
-    one read a cycle. A `jv_ram_1r1w` of 85 x 136 (3 `fakeregfile_128x64`) would be read a cycle ahead at the
-    next head of the score queue, with a bypass for a PU written in that cycle.
   - `jv_fme`, the source of the three lane sets, 7,680 bits with one set written and one read a cycle. A
     `jv_ram_1r1w` of 3 x 2,560 (56 `fakeregfile_32x46`) would be read a cycle early.
   - `jv_fme`, the result store, 4,165 bits split into arrays of 85 x 25 and 85 x 24 to stay under the threshold.
