@@ -473,7 +473,8 @@ The final ranking takes the intra costs and header bits of a CU in the cycle tha
 score queue, so the table is read a cycle ahead, at the PU that the queue will have at its head in the next
 cycle (``head_next`` of ``jv_md_fifo``, the next entry when the head is taken). The RAM returns the old word
 when it reads the address that it writes in the same cycle, so a PU written by stage 5 in the cycle of the read
-is taken from a copy of the write data instead.
+is taken from a copy of the write data instead. Note that no run of the ``md`` testbench reaches this bypass,
+because the inter costs of a CU arrive long after its intra candidates are ranked.
 
 One store of the unit keeps more than 4,096 bits in flops without a reason in its access and is listed among
 the known issues: the transpose banks of engine A, as the design of ``jv_xfm`` describes.
