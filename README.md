@@ -268,6 +268,11 @@ Features not built yet and checks not run:
   against the aim of 60 minutes on two CPUs and the 120-minute limit of a CI run. No run was moved to
   `long_runs` yet, and the test builds and the top-level mutant builds are the largest items.
 
+- The read-ahead of the intra cost table of `jv_md_rank` has a bypass for a PU written in the cycle of its read.
+  No `md` run reaches it, because the inter costs arrive long after the intra ranking, and no other test
+  covers it. A comparison with the packed-vector table that it replaced, outside the repository under random
+  stimulus, matched over 3,565 bypass reads.
+
 Missed targets:
 
 - Five stores keep more than 4,096 bits in flops although their access would allow RAM macros, against the rule
