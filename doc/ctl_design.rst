@@ -233,7 +233,7 @@ Storage
      - 4 x 454
      - 1,816
      - Flops, below 4,096 bits
-     - One push, the head and the entry after it read
+     - One push, the head and the two entries after it read
    * - Picture parameters of the running picture (``jv_ctl_seq``)
      - 1 x 501
      - 501
@@ -252,8 +252,11 @@ Checkers
 --------
 
 ``dv/checkers/jv_ctl_chk.sv`` checks the queue level and its steps, that no pop takes an empty queue, the abort
-sequence, the interrupt against IRQ_STATUS and IRQ_ENABLE, the hold of the CTU and done handshakes, and that
-every valid and ready output of ``jv_ctl`` is low in reset. You attach it from the testbench with::
+sequence, the interrupt against IRQ_STATUS and IRQ_ENABLE, the hold of the CTU and done handshakes, that
+every valid and ready output of ``jv_ctl`` is low in reset, and the bound of the stream picture described in
+the microarchitecture document (Stream build source). No first beat arrives while the picture on the stream is
+already the third queued command, and once a stream has been seen, no pop comes before the first beat of the
+running picture. You attach it from the testbench with::
 
    bind jv_ctl jv_ctl_chk u_ctl_chk (.*, .irq_status(u_regs.irq_status_reg),
                                      .irq_enable(u_regs.irq_enable_reg));

@@ -246,11 +246,14 @@ the prediction service ``jv_pred`` of DECIDE with its source copy and the six DE
 
 A picture's lines can arrive while the previous picture is still in the pipeline, so ``jv_ctl`` presents the
 geometry of the picture on the stream, not that of the running picture. It counts the pictures whose first beat
-``jv_stream_src`` has taken (``picture_start``) against the commands it has popped, and selects the running
-picture's geometry, the oldest queued command's or the next one's. The picture on the stream is never more than
-two commands ahead of the running picture, because every picture that has landed holds a row-store half until
-LOAD, which takes only the running picture, frees it. The count restarts at reset and at the end
-of an abort, when the queue is cleared.
+``jv_stream_src`` has taken (``picture_start``) against the commands it has popped, and selects the geometry of
+the running picture or of the first, second or third queued command. A picture that is not yet running holds
+the row-store half of its first row from its first beat on, because LOAD takes only the running picture. With
+two halves, at most two pictures that have landed are not yet running, so the picture on the stream is at
+most the third queued command, which the four-entry queue holds. It gets there only when the running picture
+is fully loaded and the oldest queued picture is one CTU row high, and the first beat of the third command
+then waits for a free half. The count restarts at reset and at the end of an abort, when the queue is
+cleared.
 
 Reference window
 ----------------

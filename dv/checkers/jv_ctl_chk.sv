@@ -39,7 +39,11 @@ module jv_ctl_chk (
     input logic [63:0] m_done_tdata,
     input logic        se_abort_valid,
     input logic        s_bits_tready,
-    input logic        s_ref_tready
+    input logic        s_ref_tready,
+
+    // Picture on the stream
+    input logic       stream_sof,
+    input logic [1:0] stream_lead_reg
 );
 
   // Queue level stays within the depth
@@ -115,6 +119,22 @@ module jv_ctl_chk (
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready && !ctu_valid && !rec_done_ready && !m_done_tvalid &&
                    !se_abort_valid && !s_bits_tready && !s_ref_tready && !irq)
   else $error("jv_ctl_chk: valid or ready high in reset");
+
+  // Keep the stream picture within the running picture and three queued commands, as two row-store halves allow
+  assert property (@(posedge clk) disable iff (!rst_n) stream_sof && !queue_pop && !queue_clear |->
+                   stream_lead_reg != 2'd3)
+  else $error("jv_ctl_chk: first beat of a picture beyond the third queued command");
+
+  // Check the low end only in a build that has seen a stream, as the frame build has none
+  logic stream_seen;
+  always_ff @(posedge clk) begin
+    if (!rst_n) stream_seen <= 1'b0;
+    else if (stream_sof) stream_seen <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) stream_seen && queue_pop && !stream_sof && !queue_clear |->
+                   stream_lead_reg != 2'd0)
+  else $error("jv_ctl_chk: pop while the running picture has not started on the stream");
 
   // Hold a descriptor until taken, unless an abort withdraws it
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -205,6 +205,8 @@ module jv_ctl #(
   wire [CMD_W-1:0] push_data;
   wire [CMD_W-1:0] head_data;
   wire [CMD_W-1:0] next_data;
+  wire [CMD_W-1:0] third_data;
+  reg  [CMD_W-1:0] stream_data;
 
   // Control wires
   wire cmd_push;
@@ -246,7 +248,7 @@ module jv_ctl #(
     1'b0,
     s_apb_pprot,
     se_mon_tdata,
-    next_data,
+    stream_data,
     done_sent_data[`JV_DONE_DATA_W-1:`JV_DONE_ERROR],
     done_sent_data[`JV_DONE_ROW],
     done_sent_data[`JV_DONE_COL],
@@ -414,6 +416,7 @@ module jv_ctl #(
       .clear    (queue_clear),
       .head_data(head_data),
       .next_data(next_data),
+      .third_data(third_data),
       .level    (queue_level),
       .empty    (queue_empty),
       .full     (queue_full)
@@ -549,29 +552,38 @@ module jv_ctl #(
       .error        (bits_err)
   );
 
-  // Follow the picture on the stream, which may be the running one, the oldest queued command or the one after
+  // Follow the picture on the stream, which may be the running one or one of the three oldest queued commands
   localparam [1:0] STREAM_RUNNING = 2'd0;
   localparam [1:0] STREAM_HEAD = 2'd1;
   localparam [1:0] STREAM_NEXT = 2'd2;
+  localparam [1:0] STREAM_THIRD = 2'd3;
 
   reg [1:0] stream_lead_reg;
 
+  // Hold at both ends rather than wrap. Neither is passed in use, because only two landed pictures can wait for
+  // LOAD, one row-store half each, and a picture cannot end before its own first beat.
   always @(posedge clk) begin
     if (!rst_n || queue_clear) begin
       stream_lead_reg <= STREAM_HEAD;
-    end else if (stream_sof && !queue_pop && stream_lead_reg != STREAM_NEXT) begin
+    end else if (stream_sof && !queue_pop && stream_lead_reg != STREAM_THIRD) begin
       stream_lead_reg <= stream_lead_reg + 2'd1;
     end else if (queue_pop && !stream_sof && stream_lead_reg != STREAM_RUNNING) begin
       stream_lead_reg <= stream_lead_reg - 2'd1;
     end
   end
 
-  assign stream_width   = stream_lead_reg == STREAM_RUNNING ? pic_width :
-      stream_lead_reg == STREAM_HEAD ? cmd_width : next_data[C_WIDTH+:DW];
-  assign stream_height  = stream_lead_reg == STREAM_RUNNING ? pic_height :
-      stream_lead_reg == STREAM_HEAD ? cmd_height : next_data[C_HEIGHT+:DW];
-  assign stream_ten_bit = stream_lead_reg == STREAM_RUNNING ? pic_ten_bit :
-      stream_lead_reg == STREAM_HEAD ? cmd_ten_bit : next_data[C_TEN_BIT];
+  // Select the geometry of the picture on the stream
+  always @(*) begin
+    case (stream_lead_reg)
+      STREAM_NEXT:  stream_data = next_data;
+      STREAM_THIRD: stream_data = third_data;
+      default:      stream_data = head_data;
+    endcase
+  end
+
+  assign stream_width   = stream_lead_reg == STREAM_RUNNING ? pic_width : stream_data[C_WIDTH+:DW];
+  assign stream_height  = stream_lead_reg == STREAM_RUNNING ? pic_height : stream_data[C_HEIGHT+:DW];
+  assign stream_ten_bit = stream_lead_reg == STREAM_RUNNING ? pic_ten_bit : stream_data[C_TEN_BIT];
 
   jv_ctl_refp u_refp (
       .clk         (clk),

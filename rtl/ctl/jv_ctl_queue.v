@@ -14,6 +14,7 @@ module jv_ctl_queue #(
     input  wire               clear,
     output wire [  WIDTH-1:0] head_data,
     output wire [  WIDTH-1:0] next_data,
+    output wire [  WIDTH-1:0] third_data,
     output wire [LEVEL_W-1:0] level,
     output wire               empty,
     output wire               full
@@ -60,6 +61,7 @@ module jv_ctl_queue #(
 
   assign head_data = entry_reg[read_pointer_reg];
   assign next_data = entry_reg[read_pointer_reg+1'b1];
+  assign third_data = entry_reg[read_pointer_reg+2'd2];
   assign level     = level_reg;
   assign empty     = level_reg == {LEVEL_W{1'b0}};
   assign full      = level_reg == LEVEL_FULL;

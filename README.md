@@ -321,11 +321,6 @@ Missed targets:
 
 Known failing runs:
 
-- `ctl`: `stream_ahead_s7` sends the first beat of a stream picture that belongs to the command after the oldest
-  queued one, which the interface specification allows (Stream input) and the row store permits once the
-  running picture is loaded while the oldest queued picture is one CTU row high. From the next pop on, `jv_ctl`
-  presents the geometry of the command before the one that the next first beat belongs to, also in the cycle of
-  that beat, so `jv_stream_src` would sample the wrong width, height and bit depth for that picture.
 - `md`: `p_qp10_s26` runs the prediction service at twice its figures, and a CTU ends after 3,871 busy cycles,
   past the DECIDE bound and the 3,000-cycle bound, because the fetch charges hold only for the service at its
   own figures. Every word and pass count it compares matches the model.
