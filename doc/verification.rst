@@ -718,7 +718,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - Reset values, access types, unmapped offsets, partial strobes, command checks at each boundary, queue full, pushes in the cycle of a pop, reset in traffic and an access in the first cycle after reset, abort with reads outstanding and the sink stalled, the PIC_START and abort PIC_END records, bit-count errors
      - passed. Since the environment gained the shared checkers only ``regs_s1`` was run, and it passed
    * - Control unit alone
-     - ``ctl``: 7 runs, 1 of them known failing
+     - ``ctl``: 7 runs
      - ``jv_ctl`` of both builds with the APB master, the APB checker and ``jv_ctl_chk``, and a model of the
        stages that takes CTUs and returns their done records and picture-end records. The reset value of every
        register, a write and read of every RW register, RO writes ignored, the MD_BUDGET range, partial
@@ -727,9 +727,9 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        an access in the first cycle after it. In the stream build, pictures of changing size and bit depth
        with first beats before, in and after the pop cycle, across a reset and an abort in traffic.
        ``stream_width``, ``stream_height`` and ``stream_ten_bit`` are compared in every cycle with the command
-       that the next first beat belongs to, whenever that is the running picture, the oldest queued command or
-       the one after it
-     - passed, 1 known failing (README)
+       that the next first beat belongs to, whenever that is the running picture or the first, second or third
+       queued command
+     - passed
    * - Intra preselection
      - ``ipre``: 15 runs
      - Every candidate word against the model, edges and partial CTUs, abort and reset, busy cycles against the schedule
