@@ -349,11 +349,11 @@ Storage
      - 7,680
      - Flops, with no reason in its access
      - One set written whole, one set read whole
-   * - Result store (``jv_fme``, ``u_store_low`` and ``u_store_high``)
-     - 85 x 49, as two ``jv_ram_1r1w`` of 85 x 25 and 85 x 24
+   * - Result store (``jv_fme``, ``u_store``)
+     - 85 x 49
      - 4,165
-     - Flops, two arrays of 2,125 and 2,040 bits
-     - One write and one read, at addresses shared by both halves
+     - ``jv_ram_1r1w``, 1 ``fakeregfile_128x64`` macro
+     - One write and one read
    * - Integer vectors and ``c2`` (``jv_fme_seq``, ``vector_mem``)
      - 85 x 17 and 16
      - 1,461
@@ -370,14 +370,11 @@ Storage
      - Flops, below 4,096 bits
      - One write, three reads
 
-Two stores keep more than 4,096 bits in flops without a reason in their access. The source of the three sets is
-written whole from the source copy and read whole, one set a cycle, which one ``jv_ram_1r1w`` of 3 x 2,560 bits
-gives. The wrapper would build it from 56 ``fakeregfile_32x46`` macros, each using 3 of its 32 rows, and the set
-is known 12 cycles before its read, so the read can be issued a cycle early. The result store is one word of 49
-bits a PU, written and read at one address in both halves, and it is split only so that each half stays under
-the 4,096 bits at which the wrapper places macros. As one ``jv_ram_1r1w`` of 85 x 49 bits it would be one
-``fakeregfile_128x64`` macro. Both are listed among the known issues. The pipeline registers of the
-interpolation and SATD lanes are not listed.
+The source of the three sets keeps more than 4,096 bits in flops without a reason in its access. It is written
+whole from the source copy and read whole, one set a cycle, which one ``jv_ram_1r1w`` of 3 x 2,560 bits gives.
+The wrapper would build it from 56 ``fakeregfile_32x46`` macros, each using 3 of its 32 rows, and the set is
+known 12 cycles before its read, so the read can be issued a cycle early. It is listed among the known issues.
+The pipeline registers of the interpolation and SATD lanes are not listed.
 
 Every select of a wide register uses a constant index or a case over a small index, because a variable
 part-select of a packed vector becomes a barrel shifter as wide as the vector in synthesis. The integer

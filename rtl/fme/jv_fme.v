@@ -348,31 +348,17 @@ module jv_fme (
   reg [`JV_FMV_W-1:0] fmv_data_reg;
   wire [`JV_FMV_W-1:0] store_data;
 
-  // Split the store in two so that each half stays under the size that needs a macro
   jv_ram_1r1w #(
-      .WIDTH(25),
+      .WIDTH(`JV_FMV_W),
       .DEPTH(`JV_PU_COUNT)
-  ) u_store_low (
+  ) u_store (
       .clk  (clk),
       .we   (writing),
       .waddr(pu_reg),
-      .wdata(words_reg[24:0]),
+      .wdata(words_reg[`JV_FMV_W-1:0]),
       .re   (fmv_rd_en),
       .raddr(fmv_rd_pu),
-      .rdata(store_data[24:0])
-  );
-
-  jv_ram_1r1w #(
-      .WIDTH(24),
-      .DEPTH(`JV_PU_COUNT)
-  ) u_store_high (
-      .clk  (clk),
-      .we   (writing),
-      .waddr(pu_reg),
-      .wdata(words_reg[48:25]),
-      .re   (fmv_rd_en),
-      .raddr(fmv_rd_pu),
-      .rdata(store_data[48:25])
+      .rdata(store_data)
   );
 
   always @(posedge clk) begin

@@ -267,7 +267,7 @@ Features not built yet and checks not run:
 
 Missed targets:
 
-- Seven stores keep more than 4,096 bits in flops although their access would allow RAM macros, against the rule
+- Six stores keep more than 4,096 bits in flops although their access would allow RAM macros, against the rule
   that such a structure is built from macros behind the RAM wrappers (section "Storage" of each unit's design
   note). They and the change that each would need are:
   - `jv_xfm`, the transpose banks of each engine (engine A in `jv_md`, engine B in `jv_rec_core`), 32,768 bits in
@@ -283,8 +283,6 @@ Missed targets:
     next head of the score queue, with a bypass for a PU written in that cycle.
   - `jv_fme`, the source of the three lane sets, 7,680 bits with one set written and one read a cycle. A
     `jv_ram_1r1w` of 3 x 2,560 (56 `fakeregfile_32x46`) would be read a cycle early.
-  - `jv_fme`, the result store, 4,165 bits split into arrays of 85 x 25 and 85 x 24 to stay under the threshold.
-    One `jv_ram_1r1w` of 85 x 49 would place one `fakeregfile_128x64`.
   - `jv_ime`, the refinement source of `jv_ime_sad`, 40,960 bits with one 8x8 block written and one quarter of
     10,240 bits read a cycle. A `jv_ram_1r1w` of 4 x 10,240 with 128 write lanes would place 223
     `fakeregfile_32x46`, each using 4 of its 32 rows.
