@@ -155,7 +155,7 @@ Slot store
        ``floor(w / 8)`` (0 to 10), chroma word ``w`` at ``11 + floor(w / 8)`` (11 to 15), in bank ``w mod 8``
    * - Chroma word 40
      - 3 slot groups, bank 0 only
-     - 4 x 1,280 bits, as two halves of 640 bits
+     - 4 x 1,280 bits
      - Chroma word 40 of the four slots of the group, which is the seventeenth word of bank 0
    * - Decimated
      - 12 slots
@@ -211,23 +211,19 @@ Storage
      - 40,960
      - ``jv_ram_1r1w``, 28 ``fakeregfile_32x46`` macros
      - One write and one read
-   * - Chroma word 40 (``jv_refc_store``, ``g_overflow.u_low`` and ``u_high``)
-     - 3 groups of 4 x 1,280, each as two ``jv_ram_sp`` of 4 x 640
+   * - Chroma word 40 (``jv_refc_store``, ``g_group[*].g_bank[0].g_overflow.u_overflow``)
+     - 3 RAMs of 4 x 1,280
      - 15,360
-     - Flops, 6 arrays of 2,560 bits
-     - One read or one write in each group, in place of an access to the bank 0 RAM of the group
+     - ``jv_ram_sp``, 5 ``fakeram7_64x256`` macros a RAM, 15 in all
+     - One read or one write in each RAM, in place of an access to the bank 0 RAM of the group
    * - Fill queue entries (``jv_refc_fill``, ``meta_reg``)
      - 32 x 13
      - 416
      - Flops, below 4,096 bits
      - One write and one read
 
-The chroma-word-40 store is kept in flops without a reason in its access. Each group's store takes at most one
-access a cycle, the same as the bank RAM beside it, and it is split into two halves of 4 x 640 bits only so that
-each array stays under the 4,096 bits at which ``jv_ram_sp`` places macros. As one ``jv_ram_sp`` of 4 x 1,280
-bits per group it would be placed as 5 ``fakeram7_64x256`` macros, 4 of whose 64 rows are used, 15 in all. It is
-listed among the known issues. The row registers of the receive path and the fill (640 bits each) and the read
-data registers of the ports and lanes are pipeline registers and are not listed.
+A chroma-word-40 RAM uses 4 of the 64 rows of its macros. The row registers of the receive path and the fill
+(640 bits each) and the read data registers of the ports and lanes are pipeline registers and are not listed.
 
 Abort, reset and idle
 ---------------------

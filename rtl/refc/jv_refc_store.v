@@ -101,32 +101,19 @@ module jv_refc_store (
         end
 
         if (bank == 0) begin : g_overflow
-          // Keep chroma word 40, the seventeenth word of bank 0, in a store of its own. Two halves keep each
-          // array under the macro size, so it stays in registers.
+          // Keep chroma word 40, the seventeenth word of bank 0, in a store of its own
           wire [PW-1:0] overflow_data;
 
           jv_ram_sp #(
-              .WIDTH(PW / 2),
+              .WIDTH(PW),
               .DEPTH(4)
-          ) u_low (
+          ) u_overflow (
               .clk  (clk),
               .en   ((write || read) && overflow),
               .we   (write),
               .addr (sub),
-              .wdata(wr_data[0+:PW/2]),
-              .rdata(overflow_data[0+:PW/2])
-          );
-
-          jv_ram_sp #(
-              .WIDTH(PW / 2),
-              .DEPTH(4)
-          ) u_high (
-              .clk  (clk),
-              .en   ((write || read) && overflow),
-              .we   (write),
-              .addr (sub),
-              .wdata(wr_data[PW/2+:PW/2]),
-              .rdata(overflow_data[PW/2+:PW/2])
+              .wdata(wr_data),
+              .rdata(overflow_data)
           );
 
           assign bank_data[(group*BANKS+bank)*PW+:PW] = overflow_reg ? overflow_data : main_data;

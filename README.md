@@ -267,15 +267,13 @@ Features not built yet and checks not run:
 
 Missed targets:
 
-- Six stores keep more than 4,096 bits in flops although their access would allow RAM macros, against the rule
+- Five stores keep more than 4,096 bits in flops although their access would allow RAM macros, against the rule
   that such a structure is built from macros behind the RAM wrappers (section "Storage" of each unit's design
   note). They and the change that each would need are:
   - `jv_xfm`, the transpose banks of each engine (engine A in `jv_md`, engine B in `jv_rec_core`), 32,768 bits in
     32 banks of 64 x 16 with one access a bank a cycle. They would need 32 single-port macros an engine of a
     64-row shape such as `fakeram7_64x21`, which `jv_ram_sp` does not place, and placement below 4,096 bits in
     `jv_ram_sp`.
-  - `jv_refc`, chroma word 40 of the slot groups, 15,360 bits split into six arrays of 4 x 640 to stay under the
-    threshold. One `jv_ram_sp` of 4 x 1,280 a group would place 5 `fakeram7_64x256` macros each.
   - `jv_md`, the neighbor lines of `jv_md_lines`, 40,960 bits in 16 arrays of 32 x 80 whose banks share their
     addresses. Two `jv_ram_1r1w` of 32 x 640 with eight write lanes would place 14 `fakeregfile_32x46` each.
   - `jv_md`, the intra costs and header bits of `jv_md_rank`, 11,560 bits in a packed vector with one write and
