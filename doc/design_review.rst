@@ -64,10 +64,10 @@ says why.
        twelve-CTU picture after its first CTU is done, with reads in flight and the sink's bit counts lagging by
        up to three CTUs. It checks the done records before the abort record, the abort PIC_END, the memory of
        every acknowledged CTU, no bit-count error, and a following picture against the model.
-       ``top_p/abort_8b_q30`` aborts a P picture while reference reads, write bursts and bit counts of finished
-       CTUs are all outstanding and requires late counts of the aborted picture after the abort.
-       ``top_p/abort_lag_rc_10b_q30`` does the same with counts lagging by up to six CTUs and rate control on in
-       the next picture, whose QPs a late count booked against it would move
+       ``top_p/abort_lag_rc_10b_q30`` aborts a P picture while reference reads, write bursts and bit counts of
+       finished CTUs are all outstanding, with counts lagging by up to six CTUs, requires late counts of the
+       aborted picture after the abort, and turns rate control on in the next picture, whose QPs a late count
+       booked against it would move (``top_p/abort_8b_q30`` in ``long_runs`` without the lag and rate control)
    * - A P picture at 1280x720 after a 1920x1080 picture reads a crop of the old reference, and a width of
        4096 overruns the line buffers.
      - Medium
@@ -76,7 +76,7 @@ says why.
        control restarts from the slice QP at every picture.
      - ``top_regs/commands_s3`` checks every command rule at both boundaries, and ``top_regs/picture_s4`` a P
        command after reset carried out as I. ``top_p/geometry_8b_q30`` runs a P command after a size change and
-       one after a bit-depth change, both carried out as I, then a P picture, and ``top_p/abort_8b_q30`` and
+       one after a bit-depth change, both carried out as I, then a P picture, and ``top_p/abort_lag_rc_10b_q30`` and
        ``top_p/reset_10b_q37`` a P command after an abort and after a reset, each compared with the model
    * - The 48-line last row of a 2160-line picture lands 136,500 cycles after row 32, while row 32 still needs
        about 174,000 cycles, so the last row's last syntax element leaves about 28,000 cycles late.
@@ -100,7 +100,7 @@ says why.
        boundary takes a CTU every 2,874 to 2,878 cycles, as at the default latency (``period`` long runs
        ``lat576_8b_q30``, ``lat_default_8b_q30`` and ``pan_lat576_8b_q30``, run by ``make test-long``). The
        largest gap between two done records is 3,473 cycles, because RECON's busy count varies by CTU (README
-       known issues). In ``make test`` the unit run above covers the latency and ``period/intra_640_8b_q30``
+       known issues). In ``make test`` the unit run above covers the latency and ``period/pan_640_8b_q30``
        the interval checks at the top level
    * - In DECIDE, engine A takes 16 residual samples a cycle, jv_fme reads every PU's luma and chroma, and the
        intra candidates need source neighbors, about 58,000 samples in 2,900 cycles through a 32-sample port.
@@ -125,8 +125,8 @@ says why.
      - Each ``s_ref_*`` record carries the picture index and the row. Progress is kept separately for the
        reference and for the picture being encoded, and the reports of an aborted picture are dropped.
      - ``top_p/late_rows_10b_q22_three``: the filter-engine model follows every row report with one for the
-       next picture index and reports 2,000 to 8,000 cycles late. ``top_p/abort_8b_q30`` aborts a P picture
-       with reference reads in flight and then runs a P command as an I picture. Both compare every motion
+       next picture index and reports 2,000 to 8,000 cycles late. ``top_p/abort_lag_rc_10b_q30`` aborts a P
+       picture with reference reads in flight and then runs a P command as an I picture. Both compare every motion
        word, record and reconstruction with the model
    * - The stream build starts a row when its last luma line lands, while the CbCr line that follows it is
        still arriving, so LOAD can read chroma that has not been written.

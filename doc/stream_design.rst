@@ -422,7 +422,7 @@ source and on the 4K60 timing.
      - 4K60 line timing, 3840x176 (48-line last row), one I picture
      - 192,000
      - 175,845 (row 1); 166,131 on the 48-line row
-   * - ``sink_stall_uhd_8b_q30`` (reported, not checked)
+   * - ``sink_stall_uhd_8b_q30`` (``make test-long T=top_stream``, reported, not checked)
      - 4K60 line timing, 256x112, a 10,000-cycle sink stall in CTU 5
      - 24,000
      - 20,748 (picture 1, row 1)

@@ -780,7 +780,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        ``long_runs``)
      - every run passed in ``make test`` of this revision. ``long_runs`` passed on the revision before inter decisions
    * - Top-level P pictures
-     - ``top_p``: 20 runs; ``long_runs``: 5 runs outside ``make test``, 3 of them known failing
+     - ``top_p``: 19 runs; ``long_runs``: 6 runs outside ``make test``, 3 of them known failing
      - ``jv_frame`` on an I picture followed by P pictures, each on the reconstruction of the picture before it,
        at 8 and 10 bits: records, reconstruction, side data, done records, MD_PASSES and the completion registers
        against the model's encoder with its full decisions over skip, merge, AMVP and intra candidates. Every
@@ -826,9 +826,10 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - every run passed in ``make test`` of this revision. ``long_runs``: ``rc_p_512x320_8b_q30`` passed on this revision, the 3 known failing
        runs (README) and ``refresh_w1_wide_8b_q30`` were not run on it
    * - CTU period
-     - ``period``: 2 runs; ``long_runs``: 3 runs outside ``make test``
-     - ``jv_frame`` on the P-picture testbench and its model checks, an I picture of ten CTUs a row, an I and a P picture of ten CTUs a row, and in
-       ``long_runs`` P pictures at 576 cycles and at the default read latency. From the sixth CTU of each picture
+     - ``period``: 1 run; ``long_runs``: 4 runs outside ``make test``
+     - ``jv_frame`` on the P-picture testbench and its model checks, an I and a P picture of ten CTUs a row, and
+       in ``long_runs`` an I picture of two rows of ten CTUs and P pictures at 576 cycles and at the default read
+       latency. From the sixth CTU of each picture
        on, the interval between two
        CTUs accepted at each stage boundary (SEARCH, REFINE, DECIDE and RECON) must stay within 3,137 cycles,
        the CTU time of 4K60 at 384 MHz, and so must the mean interval of the done records
@@ -860,7 +861,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        stall mid-row and a 48-line last row
      - passed; ``long_runs`` passed by hand
    * - Stream build
-     - ``top_stream``: 7 runs, 3 more in ``long_runs``
+     - ``top_stream``: 6 runs, 4 more in ``long_runs``
      - Every output of ``jv_stream`` against the model on I and P pictures, and the review cases at the top
        level: the row latency of every row on the 4K60 line timing with a 48-line last row, a back-to-back
        source, a 2,000-cycle row-end stall, and 10,000-cycle sink stalls mid-row (random blanking and gaps, and
@@ -870,7 +871,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        against the picture's own command
      - every run passed in ``make test`` of this revision. ``long_runs`` passed by hand before the eight-bank window
    * - Reference progress
-     - ``top_p``: runs ``late_rows_10b_q22_three``, ``ref_first_8b_q30`` and ``abort_8b_q30``
+     - ``top_p``: runs ``late_rows_10b_q22_three``, ``ref_first_8b_q30`` and ``abort_lag_rc_10b_q30``
      - Review case: a filter-engine model that follows every row report with one for the next picture index,
        back-to-back P pictures with reports 2,000 to 8,000 cycles late, reference rows held back while the rows
        of the picture being coded are reported first, and an abort of a P picture with reference reads in

@@ -149,10 +149,10 @@ in `make test`:
 | `top_intra`: `rc_on_10b_q22` | Rate control over two pictures of eight CTUs at 10 bits | `top_intra/rc_on_8b_q30` |
 | `top_intra`: 8 clip-kind runs at QPs 0 to 37, `lines120_8b_q22`, `axi_stress_8b_q22`, `sink_stall_8b_q22` | I pictures of every clip kind, a 56-line last row, AXI stress and a sink stall | `top_intra` runs at QPs -12, 0 and 51, `top_intra/budget1872_8b_q37`, `top_p/axi_stress_10b_q30`, `top_p/sink_stall_8b_q22` |
 | `top_stream`: `p_flow_8b_q30`, `blanking_8b_q22` | P pictures on rows of 64 lines, random blanking and gaps | `top_stream/uhd_timing_p_10b_q30` |
-| `top_p`: `lat576_8b_q30`, `lat576_reads32_8b_q30`, `lat_default_8b_q30` | Gap between done records over 42 CTUs | `period/intra_640_8b_q30`, `refc/period_576_s10` |
+| `top_p`: `lat576_8b_q30`, `lat576_reads32_8b_q30`, `lat_default_8b_q30` | Gap between done records over 42 CTUs | `period/pan_640_8b_q30`, `refc/period_576_s10` |
 | `top_stream`: `uhd_3840x176_8b_q30` | Row latency of a 3840-wide stream picture on the 4K60 line timing, with a 48-line last row | `top_stream/uhd_timing_48_8b_q30`, `top_stream/uhd_timing_p_10b_q30` |
 | `top_p`: `refresh_w1_wide_8b_q30` | Refresh column swept one column a picture across three CTU columns | `top_p/refresh_w1_8b_q30` (two columns) |
-| `period`: `lat_default_8b_q30`, `lat576_8b_q30`, `pan_lat576_8b_q30` | CTU period of P pictures at the default and at 576 cycles of read latency | `period/intra_640_8b_q30`, `refc/period_576_s10` |
+| `period`: `lat_default_8b_q30`, `lat576_8b_q30`, `pan_lat576_8b_q30` | CTU period of P pictures at the default and at 576 cycles of read latency | `period/pan_640_8b_q30`, `refc/period_576_s10` |
 | `top_p`: `rc_p_512x320_8b_q30` | Rate control over an I picture and three P pictures of 40 CTUs: bits of each picture against PIC_BITS and the QP of every CTU | `top_p/refresh_rc_8b_q30`, `top_p/abort_lag_rc_10b_q30` |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy and SciPy, and
@@ -200,12 +200,12 @@ slow corner for setup and fast corner for hold).
 | Inter CUs of the P picture of a pan run on consecutive clip frames, a shift of 6 by 2 samples (`top_p`, run `pan_inter_br_8b_q30`, which fails unless more than half are inter) | most CUs inter | 48 of 68 CUs (70.6 %) and 84.4 % of the luma samples, in 32 skip, 0 merge and 16 AMVP CUs beside 20 intra |
 | Coded inter CUs whose luma footprint leaves the picture across an edge of the run's corner (`top_p`, runs `pan_br_8b_q22`, `pan_bl_10b_q30`, `pan_tr_8b_q37`, `pan_tl_10b_q22`) | at least one at each corner | 7, 6, 7 and 9 (1, 0, 1 and 0 across both edges) |
 | Bits of each picture with rate control on, against its budget, with a sink that counts 32 bits a record (`top_intra`, run `rc_on_8b_q30`, and `make test-long T=top_intra`, run `rc_on_10b_q22`; counts from the reference model, which the records match) | PIC_BITS | 91,264 against 20,000 (6 CTUs); 111,008 and 111,648 against 30,000 (8 CTUs). These pictures are too short for the QP, which moves at most 2 a CTU and reacts after 3 CTUs, to reach the budget |
-| CTU period of `jv_frame` once the pipeline is full, I picture of ten CTUs a row: interval between CTUs at every stage boundary and mean interval of the done records (`period`, run `intra_640_8b_q30`) | 3,137 cycles | DECIDE 2,730 to 2,734, done records 2,434 to 2,974 |
+| CTU period of `jv_frame` once the pipeline is full, I picture of ten CTUs a row: interval between CTUs at every stage boundary and mean interval of the done records (`make test-long T=period`, run `intra_640_8b_q30`) | 3,137 cycles | DECIDE 2,730 to 2,734, done records 2,434 to 2,974 |
 | CTU period of P pictures once the pipeline is full, 42 CTUs, default and 576-cycle read latency (`make test-long T=period`, runs `lat_default_8b_q30`, `lat576_8b_q30`), and two pictures of 28 CTUs at 576 cycles (run `pan_lat576_8b_q30`) | 3,137 cycles | every stage boundary 2,730 to 2,734 cycles (mean 2,731), done records mean 2,746, 2,746 and 2,755, window grant wait at most 1 cycle |
 | Integer-motion and fractional-motion words of every CTU in `jv_frame` against the model (`top_p`, every run) | equal | equal, 0 differing words |
 | Reference reads of `jv_frame` on a P picture (`top_p`, runs `lines120_8b_q30` and `late_rows_10b_q22_three`) | under 2.6 times the reference, equal to the model's bytes | 1.844 (128x120) and 1.792 (128x128), equal to the model's bytes |
 | Integer and fractional vectors of clean CTUs past the clean edge of the encoding specification, luma 8-tap and chroma 4-tap footprints (`top_p`, runs `refresh_w1_8b_q30`, `refresh_w2_10b_q22` and `refresh_rc_8b_q30`) | none | 0 of 934, 436 of them within 8 samples of the edge |
-| Reference reads in a CTU row not yet reported for the reference on `s_ref_*` (`top_p`, runs `ref_first_8b_q30`, which holds the reference rows back 15,000 to 20,000 cycles, `late_rows_10b_q22_three`, `refresh_*`, `geometry_8b_q30`, `axi_error_8b_q30`, `abort_8b_q30`, `reset_10b_q37`, `sink_stall_8b_q22`, `axi_stress_10b_q30` and the `pan_*` runs) | none | none |
+| Reference reads in a CTU row not yet reported for the reference on `s_ref_*` (`top_p`, runs `ref_first_8b_q30`, which holds the reference rows back 15,000 to 20,000 cycles, `late_rows_10b_q22_three`, `refresh_*`, `geometry_8b_q30`, `axi_error_8b_q30`, `abort_lag_rc_10b_q30`, `reset_10b_q37`, `sink_stall_8b_q22`, `axi_stress_10b_q30` and the `pan_*` runs) | none | none |
 | RECON busy cycles with inter CUs, every CU of one size and TU split, noise at QP 0 (`rec`, runs `inter_cu*`) | 3,000 (schedule 2,560) | 8x8: 2,602 and 2,599 (4x4 TUs); 16x16: 1,416 and 2,609 (8x8 TUs); 32x32: 1,073 and 1,434; 64x64: 1,073 and 1,440 |
 | SEARCH busy cycles of `jv_ime`, full, 56-line and 8-line CTUs (`ime`) | 3,000 (schedule 1,694 + 64) | 1,699, 1,694, 1,697 |
 | REFINE busy cycles of `jv_ime`, full and 56-line CTUs (`ime`) | 3,000 (schedule 2,376 + 64) | 2,406 |
@@ -213,7 +213,7 @@ slow corner for setup and fast corner for hold).
 | DECIDE busy cycles of `jv_fme`, 56x40, 40x64, 40x48, 64x24, 24x32 and 16x16 CTUs (`fme`, the smallest also at every window phase in the `*_grant*` runs) | 3,000 (schedule 484, 616, 418, 264, 132 and 44, each + 64) | 498, 642, 459, 287, 183 to 185, 98 to 104 |
 | Worst prediction request mix of a full CTU, three merge scores for each of the 85 CUs and then the pass 1 and pass 2 sample requests (`pred`, runs `mix_s17` and `mix_share_s22`) | within DECIDE's 2,900 cycles beside `jv_fme` and the closing decision | 2,971 cycles on lanes 1, 3 and 5 alone; 2,600 with `jv_fme`'s lanes lent from 1,430 cycles after the first request |
 | CTU row latency of `jv_stream` on the 4K60 line timing, 256x112 with a 48-line last row, two I pictures (`top_stream`, run `uhd_timing_48_8b_q30`) | (CTUs per row + 4) x 3,000 = 24,000 cycles | 14,768 at most, 13,433 on the 48-line row |
-| The same with a 10,000-cycle sink stall in the second row (`top_stream`, run `sink_stall_uhd_8b_q30`) | 24,000 cycles | 20,089 |
+| The same with a 10,000-cycle sink stall in the second row (`make test-long T=top_stream`, run `sink_stall_uhd_8b_q30`) | 24,000 cycles | 20,089 |
 | CTU row latency of `jv_stream` on the 4K60 line timing, I then P picture of 256x112 at 10 bits with inter decisions (`top_stream`, run `uhd_timing_p_10b_q30`) | 24,000 cycles | P picture 16,813 at most, 15,531 on the 48-line row; I picture 15,503 and 14,567 |
 | CTU row latency of a 3840x176 stream picture on the 4K60 line timing (`make test-long T=top_stream`, run `uhd_3840x176_8b_q30`) | 192,000 cycles | 167,208 at most, 151,637 on the 48-line row |
 | Bits of each picture with rate control on over an I picture and three P pictures of 40 CTUs, with inter decisions, against PIC_BITS, and the QP path (`make test-long T=top_p`, run `rc_p_512x320_8b_q30`; records equal to the model's) | 600,000 bits | I picture 744,608; P pictures 488,352, 353,536 and 286,784. The QP starts every picture at 30 and ends it at 32 (I), then 26, 22 and 20 |
