@@ -149,6 +149,9 @@ in `make test`:
 | `top_intra`: `rc_on_10b_q22` | Rate control over two pictures of eight CTUs at 10 bits | `top_intra/rc_on_8b_q30` |
 | `top_intra`: 8 clip-kind runs at QPs 0 to 37, `lines120_8b_q22`, `axi_stress_8b_q22`, `sink_stall_8b_q22` | I pictures of every clip kind, a 56-line last row, AXI stress and a sink stall | `top_intra` runs at QPs -12, 0 and 51, `top_intra/budget1872_8b_q37`, `top_p/axi_stress_10b_q30`, `top_p/sink_stall_8b_q22` |
 | `top_stream`: `p_flow_8b_q30`, `blanking_8b_q22` | P pictures on rows of 64 lines, random blanking and gaps | `top_stream/uhd_timing_p_10b_q30` |
+| `top_stream`: `sink_stall_uhd_8b_q30` | Row latency with a 10,000-cycle sink stall on the 4K60 line timing (reported, not checked) | `top_stream/sink_stall_10b_q30` |
+| `top_p`: `abort_8b_q30` | Abort of a P picture with reads, writes and bit counts outstanding | `top_p/abort_lag_rc_10b_q30` |
+| `period`: `intra_640_8b_q30` | CTU period of an I picture of two rows of ten CTUs | `period/pan_640_8b_q30` |
 | `top_p`: `lat576_8b_q30`, `lat576_reads32_8b_q30`, `lat_default_8b_q30` | Gap between done records over 42 CTUs | `period/pan_640_8b_q30`, `refc/period_576_s10` |
 | `top_stream`: `uhd_3840x176_8b_q30` | Row latency of a 3840-wide stream picture on the 4K60 line timing, with a 48-line last row | `top_stream/uhd_timing_48_8b_q30`, `top_stream/uhd_timing_p_10b_q30` |
 | `top_p`: `refresh_w1_wide_8b_q30` | Refresh column swept one column a picture across three CTU columns | `top_p/refresh_w1_8b_q30` (two columns) |
