@@ -447,8 +447,11 @@ WC setup slack is written to ``summary.txt`` (``wc_reset_setup_slack_ps``) for i
 decide the exit status. Logic levels count the cells on the worst path after its launching register,
 buffers included. Cells count standard cells and macros, and the area is the flow's own figure for the
 synthesized netlist, macros included. Flops count the edge-triggered register cells that OpenSTA finds,
-macros excluded. The peak memory is the largest resident set of any process of the flow's synthesis step, as
-GNU ``time`` reports it, and ``summary.txt`` gives that of the timing run as well (``sta_peak_mb``).
+macros excluded. The peak memory is the largest resident set of any process of the flow's synthesis step, and
+``summary.txt`` gives that of the timing run as well (``sta_peak_mb``). It is the larger of the figure that GNU
+``time`` reports and the peak that ``syn/synth.sh`` reads from ``/proc`` every 5 s for every process below it.
+The sampling is needed for a run stopped at ``SYNTH_LIMIT``, because the stop ends Yosys after its parent, which
+never waits for it, so GNU ``time`` never sees its memory.
 
 In the fast-corner library of the PDK, some XOR, XNOR and half-adder cells have timing arcs that the
 slow-corner library does not have, and OpenSTA warns about them (STA-1111) when it reads both corners. Those
@@ -684,16 +687,16 @@ LOAD were connected, when synthesis removed the logic whose results reach no out
      - -
      - -
    * - ``jv_pred``
-     - -
-     - -
-     - not run
-     - -
-     - -
+     - This revision
+     - Flat
+     - stopped
      - -
      - -
      - -
      - -
      - -
+     - 3,600
+     - 9,073
    * - ``jv_rec_core``
      - -
      - -
@@ -820,6 +823,11 @@ Known misses
   6.3 GB, against 95 minutes to the ABC mapping before. It was then killed by the machine's out-of-memory
   handler while 18 GB of the machine's 23 GB were taken by other synthesis and elaboration runs, so it has no
   netlist and no timing figure yet. It did not reach the run's own limit of 16 GB.
+* The flat run of ``jv_pred`` (``make synth TOP=jv_pred`` with ``SYNTH_LIMIT=3600``) was stopped at the limit
+  of 3,600 s, just after ABC had started on the flattened unit. Most of the hour went to Yosys's optimization
+  passes (``opt``) around the technology mapping, on a machine with a load average of 19 to 23 on 8 cores. The peak of 9,073 MB is the largest resident set of Yosys read with ``ps`` during the run,
+  because the script did not sample the memory of a stopped run then and reported only the 336 MB of the
+  flow's reading step.
 * ``jv_md``, ``jv_rec_core``, ``jv_rec`` and the connected ``jv_frame`` have not been run. A Yosys run by hand of
   the steps in which the flow counts memories (``read_slang`` and ``synth -run :fine`` with the flow's options)
   finds no array over 4,096 bits in any file list, so the flow does not refuse them, but they have no timing

@@ -37,23 +37,55 @@ flow() {
   "${flow_command[@]}" "$@"
 }
 
-# Run a command under the run's time limit, if one is set, and write its peak resident memory in KB
+# List every process below the one given
+descendants() {
+  local child
+  for child in $(pgrep -P "$1" || true); do
+    echo "$child"
+    descendants "$child"
+  done
+}
+
+# Write the largest peak resident memory in KB of any process below this script every 5 s. GNU time misses a
+# process that the time limit ends, because its parent dies first and never waits for it.
+sample_peak() {
+  local peak=0 pid kilobytes
+  while true; do
+    for pid in $(descendants $$ || true); do
+      kilobytes=$(awk '/^VmHWM:/ { print $2 }' "/proc/$pid/status" 2> /dev/null || true)
+      if [ -n "$kilobytes" ] && [ "$kilobytes" -gt "$peak" ]; then peak=$kilobytes; fi
+    done
+    echo "$peak" > "$1"
+    sleep 5
+  done
+}
+
+# Run a command under the run's time limit, if one is set, and write its peak resident memory in KB to the
+# file named, and the sampled peak beside it
 limit=${SYNTH_LIMIT:-0}
 measured() {
   local seconds=$1
   local peak_file=$2
   shift 2
+  local rc=0
+  sample_peak "${peak_file%.txt}_sampled.txt" &
+  sampler=$!
+  trap 'kill "$sampler" 2> /dev/null || true' EXIT
   if [ "$seconds" -gt 0 ]; then
-    /usr/bin/time -f %M -o "$peak_file" timeout "$seconds" "$@"
+    /usr/bin/time -f %M -o "$peak_file" timeout "$seconds" "$@" || rc=$?
   else
-    /usr/bin/time -f %M -o "$peak_file" "$@"
+    /usr/bin/time -f %M -o "$peak_file" "$@" || rc=$?
   fi
+  kill "$sampler" 2> /dev/null || true
+  wait "$sampler" 2> /dev/null || true
+  trap - EXIT
+  return $rc
 }
 
-# Read the peak resident memory of a timed command in MB
+# Read the larger of the measured and the sampled peak resident memory of a timed command in MB
 peak_mb() {
   local kilobytes
-  kilobytes=$(grep -E '^[0-9]+$' "$1" | tail -1)
+  kilobytes=$(cat "$1" "${1%.txt}_sampled.txt" 2> /dev/null | grep -E '^[0-9]+$' | sort -n | tail -1 || true)
   if [ -n "$kilobytes" ]; then echo $(((kilobytes + 1023) / 1024)); else echo unknown; fi
 }
 

@@ -233,6 +233,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
 | `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
 | `jv_stream_src` (hierarchical mapping), earlier, before the fill engine | 355,607 | 588,759 | 366 | +172.0 | +19.2 | |
+| `jv_pred` | stopped | | | | | 3,600 s, 9.1 GB |
 
 ## Known issues
 
@@ -244,15 +245,15 @@ Features not built yet and checks not run:
 - `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
 - `make synth` has no figure of this revision for `jv_ipre`, `jv_refc`, `jv_src`, `jv_ime`, `jv_md`, `jv_fme`,
   `jv_pred`, `jv_rec_core`, `jv_rec`, `jv_stream_src`, `jv_stream` and `jv_frame`. `jv_ipre` and `jv_fme` no
-  longer select wide vectors by part-selects at computed positions, which Yosys built as barrel shifters over
-  up to 30,720 bits. The restructured `jv_ipre` passed technology mapping in about 11 minutes at 6.3 GB (before:
-  killed at 10.7 GB after 95 minutes) and was then killed by the machine's out-of-memory handler while other
-  runs held most of the memory. The flat run of `jv_fme` passed technology mapping at a peak of 11.3 GB (before:
-  killed at 17.2 GB) and was stopped by hand before ABC after 50 minutes on a loaded machine. The run of
-  `jv_pred` was killed by the out-of-memory handler at 9.9 GB after 2,652 s while other builds shared the
-  machine. `jv_md`, `jv_rec_core`, `jv_rec` and the changed `jv_stream_src` did not get a run. The earlier run of
-  `jv_ime` took 4,451 s, over the 60 minutes that a unit may take, because of its register strips and
-  1,024-lane difference array, which only an architecture change would shrink.
+  longer select wide vectors by part-selects at computed positions, which Yosys built as barrel shifters over up
+  to 30,720 bits. The restructured `jv_ipre` passed technology mapping in about 11 minutes at 6.3 GB (before:
+  killed at 10.7 GB after 95 minutes) and was then killed by the machine's out-of-memory handler while other runs
+  held most of the memory. The flat run of `jv_fme` passed technology mapping at a peak of 11.3 GB (before: killed
+  at 17.2 GB) and was stopped by hand before ABC after 50 minutes on a loaded machine. The flat run of `jv_pred`
+  was stopped at the limit of 60 minutes, at 9.1 GB, just after ABC had started. `jv_md`, `jv_rec_core`, `jv_rec`
+  and the changed `jv_stream_src` did not get a run. The earlier run of `jv_ime` took 4,451 s, over the 60 minutes
+  that a unit may take, because of its register strips and 1,024-lane difference array, which only an architecture
+  change would shrink.
 - `jv_frame` and `jv_stream` do not fit a flat synthesis in 24 GB. `make synth-top` times either top assembled
   from the unit netlists at both corners, and has not been run, because most units have no netlist of this
   revision. The `jv_xfm` figures are those of engine A, so engine B's direct 8x8 path has not been timed.
