@@ -676,16 +676,16 @@ LOAD were connected, when synthesis removed the logic whose results reach no out
      - 3,211
      - 17,200
    * - ``jv_md``
-     - -
-     - -
-     - not run
-     - -
-     - -
+     - This revision
+     - Flat
+     - killed
      - -
      - -
      - -
      - -
      - -
+     - 2,393
+     - 14,198
    * - ``jv_pred``
      - This revision
      - Flat
@@ -828,7 +828,12 @@ Known misses
   passes (``opt``) around the technology mapping, on a machine with a load average of 19 to 23 on 8 cores. The peak of 9,073 MB is the largest resident set of Yosys read with ``ps`` during the run,
   because the script did not sample the memory of a stopped run then and reported only the 336 MB of the
   flow's reading step.
-* ``jv_md``, ``jv_rec_core``, ``jv_rec`` and the connected ``jv_frame`` have not been run. A Yosys run by hand of
+* The flat run of ``jv_md`` (``make synth TOP=jv_md``) was killed by the machine's out-of-memory handler after
+  2,393 s, at a resident set of 14,198 MB, in the optimization passes right after the technology mapping
+  (``techmap``) of the fine synthesis. Its memory stayed under 2.3 GB for the first 34 minutes and then rose to
+  14 GB within 5 minutes. Its address space was 14.9 GB of the run's limit of 16 GB at that point and still
+  rising.
+* ``jv_rec_core``, ``jv_rec`` and the connected ``jv_frame`` have not been run. A Yosys run by hand of
   the steps in which the flow counts memories (``read_slang`` and ``synth -run :fine`` with the flow's options)
   finds no array over 4,096 bits in any file list, so the flow does not refuse them, but they have no timing
   figure yet. ``jv_xfm`` alone takes about 25 minutes of hierarchical synthesis on this machine, and each of
