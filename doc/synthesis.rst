@@ -825,14 +825,22 @@ Known misses
   netlist and no timing figure yet. It did not reach the run's own limit of 16 GB.
 * The flat run of ``jv_pred`` (``make synth TOP=jv_pred`` with ``SYNTH_LIMIT=3600``) was stopped at the limit
   of 3,600 s, just after ABC had started on the flattened unit. Most of the hour went to Yosys's optimization
-  passes (``opt``) around the technology mapping, on a machine with a load average of 19 to 23 on 8 cores. The peak of 9,073 MB is the largest resident set of Yosys read with ``ps`` during the run,
+  passes (``opt``) around the technology mapping, on a machine with a load average of 19 to 23 on 8 cores.
+  Read in the same way as ``jv_md``, the unit holds 56 part-selects at computed positions with 135,680 input
+  bits, 115,200 of them in ``jv_pred_eval``, as well as 1,496 multipliers, most of them the chroma filter taps
+  of ``jv_fme_chroma``. The peak of 9,073 MB is the largest resident set of Yosys read with ``ps`` during the run,
   because the script did not sample the memory of a stopped run then and reported only the 336 MB of the
   flow's reading step.
 * The flat run of ``jv_md`` (``make synth TOP=jv_md``) was killed by the machine's out-of-memory handler after
   2,393 s, at a resident set of 14,198 MB, in the optimization passes right after the technology mapping
   (``techmap``) of the fine synthesis. Its memory stayed under 2.3 GB for the first 34 minutes and then rose to
   14 GB within 5 minutes. Its address space was 14.9 GB of the run's limit of 16 GB at that point and still
-  rising.
+  rising. The unit as read by Yosys (``read_slang``, ``proc`` and ``flatten``) holds 293 part-selects at
+  computed positions (``$shiftx``), with 287,992 input bits in all, which the technology mapping builds as
+  barrel shifters over the whole vector. Half of those bits (145,290) are in the reference gather of
+  ``jv_md_ref``, whose 65 top, 64 left and 32 projected side samples are each selected from the 1,290- or
+  640-bit neighbor lines. The next largest are the candidate selects of ``jv_md_lane`` (31,040 bits), the
+  result selects of ``jv_md_close`` and ``jv_md`` (40,800 bits) and those of ``jv_md_pred`` (20,480 bits).
 * ``jv_rec_core``, ``jv_rec`` and the connected ``jv_frame`` have not been run. A Yosys run by hand of
   the steps in which the flow counts memories (``read_slang`` and ``synth -run :fine`` with the flow's options)
   finds no array over 4,096 bits in any file list, so the flow does not refuse them, but they have no timing
