@@ -259,6 +259,43 @@ On the ``p_*`` runs DECIDE ends 117 cycles (``lists_reset10_s37``, a smooth CTU 
 cycles inside the bound. The run ``p_qp10_s26`` runs the service at twice its figures, which the fetch
 charges do not cover, and ends a CTU after 3,871 busy cycles. It is kept as a known failing run.
 
+The fetch charges do not cover the worst request mix in ``jv_frame``, so the last bullet above does not hold.
+``make test T=top_p`` runs the mix on smooth texture whose every 8x8 block moves on its own vector, so that
+nearly every CU has three distinct merge candidates and an inter rank 1 candidate. Each full CTU of the P
+picture sends 239 to 254 score requests and 84 or 85 sample requests. These are the figures of the full CTUs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Budget
+     - ``t_end``
+     - Bound ``t_end + T_close + 64``
+     - DECIDE busy cycles
+   * - ``worst_mix_8b_q30``
+     - 1,872
+     - 2,392
+     - 2,552
+     - 2,686 to 2,859
+   * - ``worst_mix_10b_q30``
+     - 1,872
+     - 2,392
+     - 2,552
+     - 2,686 to 2,859
+   * - ``worst_mix_b2900_8b_q30``
+     - 2,900
+     - 2,792
+     - 2,952
+     - 2,684 to 2,859
+
+DECIDE takes the same time at both budgets, because the service sets it on this mix. The last score request
+is taken 1,857 to 1,972 cycles after the accept and the last sample request, that of the 64x64 CU, 1,970 to
+2,145 cycles after it. In every CTU the commit follows 713 cycles after that request, for that CU's evaluation
+on engine A and the closing decision. At every budget up to 2,488, where ``B_eff`` comes from the pass 1
+charges, DECIDE therefore ends up to 307 cycles past the bound, though still 141 cycles inside the 3,000-cycle
+stage bound. The two runs at budget 1,872 are kept as known failing runs. Their decisions, records and
+reconstruction match the model.
+
 Ports
 -----
 

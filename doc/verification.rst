@@ -780,7 +780,8 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        ``long_runs``)
      - every run passed in ``make test`` of this revision. ``long_runs`` passed on the revision before inter decisions
    * - Top-level P pictures
-     - ``top_p``: 19 runs; ``long_runs``: 6 runs outside ``make test``, 3 of them known failing
+     - ``top_p``: 22 runs, 2 of them known failing; ``long_runs``: 6 runs outside ``make test``, 3 of them
+       known failing
      - ``jv_frame`` on an I picture followed by P pictures, each on the reconstruction of the picture before it,
        at 8 and 10 bits: records, reconstruction, side data, done records, MD_PASSES and the completion registers
        against the model's encoder with its full decisions over skip, merge, AMVP and intra candidates. Every
@@ -797,7 +798,18 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        apart, so the shift of 30 by 10 samples uncovers 35 % of a 128x64 picture, most of it coded intra in 8x8
        CUs, and under half of their CUs are inter (41 of 101 in ``pan_br_8b_q22``). At 10 bits the model codes
        the clip of ``pan_inter_br_8b_q30`` with 57 inter CUs of 128 (44.5 %), so no 10-bit run carries the
-       check. STATUS is read
+       check. The ``worst_mix_*`` runs drive the prediction service's worst request mix: a 192x128 picture of
+       smooth texture (ffmpeg noise under two passes of a 5-tap binomial filter) followed by a P picture whose
+       every 8x8 block moves on its own full-sample vector, at most 2 samples each way and distinct from its
+       neighbors', at budget 1,872 at 8 and 10 bits and at budget 2,900 at 8 bits. With ``+mix_report=1``
+       every DECIDE CTU of a P picture prints its busy count against ``t_end + T_close + 64``, with ``t_end``
+       taken from ``jv_md``'s time counter at the commit, and the run fails when a CTU exceeds it or 3,000,
+       when ``t_end`` differs from the model's, or when the score requests (taken on ``jv_pred``'s request
+       port) differ from the model's merge candidates or the sample requests from its inter evaluations of
+       passes 1 and 3. ``+mix_scores_min=235`` and ``+mix_samples_min=80`` fail the run when a full CTU sends
+       fewer, so that content which misses the mix cannot pass. Every full CTU sends 239 to 254 score and 84 or
+       85 sample requests, and DECIDE takes 2,686 to 2,859 busy cycles against the bound of 2,552 at budget
+       1,872 (both runs known failing) and 2,684 to 2,859 against 2,952 at 2,900. STATUS is read
        at every poll, and FORCED_INTRA must match the picture that STATUS names. The run also compares every
        CTU's 86 integer-motion words (as REFINE commits its slot) and 85 fractional-motion words (as ``jv_fme``
        writes its store) with the encoder's motion search. Panning whose vectors
@@ -823,7 +835,8 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        shared build, so they also watch ``top_intra`` and ``top_regs``.
        ``long_runs`` holds runs at 576 cycles and at the default read latency that check the CTU period once the
        pipeline is full against 3,137 cycles, the CTU time of 4K60 at 384 MHz
-     - every run passed in ``make test`` of this revision. ``long_runs``: ``rc_p_512x320_8b_q30`` passed on this revision, the 3 known failing
+     - every run passed in ``make test`` of this revision, except ``worst_mix_8b_q30`` and ``worst_mix_10b_q30``,
+       which fail on the DECIDE bound (README known issues). ``long_runs``: ``rc_p_512x320_8b_q30`` passed on this revision, the 3 known failing
        runs (README) and ``refresh_w1_wide_8b_q30`` were not run on it
    * - CTU period
      - ``period``: 1 run; ``long_runs``: 4 runs outside ``make test``

@@ -16,8 +16,15 @@ CORNERS = {"br": (False, False), "bl": (True, False), "tr": (False, True), "tl":
 # Codes of a CU in the CU list, as the testbench reads them
 CU_KINDS = {md.PRED_SKIP: 0, md.PRED_MERGE: 1, md.PRED_AMVP: 2}
 CU_INTRA = 3
+INTER_KINDS = ("merge", "amvp")
 
 SCENARIOS = ("normal", "abort", "reset", "axi_error", "geometry", "ref_first")
+
+# Block-motion clip: the largest full-sample vector component of an 8x8 block, the passes of the 5-tap binomial
+# low-pass that turn ffmpeg's noise into smooth texture, and the edge padding that the blocks are copied from
+BLOCK_SPREAD = 2
+BLOCK_SMOOTHING = 2
+BLOCK_PAD = 16
 
 
 def plusargs(arguments):
@@ -46,8 +53,70 @@ def flip(planes, corner):
     return result
 
 
+def smooth(plane, passes, bitdepth):
+    """Low-pass a plane with the binomial (1, 4, 6, 4, 1) in both directions, then stretch it to full range."""
+    kernel = (1, 4, 6, 4, 1)
+    height, width = plane.shape
+    for _ in range(passes):
+        padded = np.pad(plane, 2, mode="edge")
+        rows = sum(tap * padded[:, i:i + width] for i, tap in enumerate(kernel))
+        plane = (sum(tap * rows[i:i + height, :] for i, tap in enumerate(kernel)) + 128) >> 8
+    low, high = int(plane.min()), int(plane.max())
+    top = (1 << bitdepth) - 1
+    return np.clip((plane - low) * top // max(1, high - low), 0, top)
+
+
+def motion_field(width, height, rng):
+    """A full-sample vector for every 8x8 block, never (0, 0) and never that of a block among its left, above,
+    above-left, above-right, two-left and two-above neighbors, so that the merge candidates of every CU
+    differ."""
+    offsets = [(dx, dy) for dy in range(-BLOCK_SPREAD, BLOCK_SPREAD + 1)
+               for dx in range(-BLOCK_SPREAD, BLOCK_SPREAD + 1) if (dx, dy) != (0, 0)]
+    field = {}
+    for by in range(height // 8):
+        for bx in range(width // 8):
+            taken = {field.get((bx + dx, by + dy))
+                     for dx, dy in ((-1, 0), (0, -1), (-1, -1), (1, -1), (-2, 0), (0, -2))}
+            choices = [offset for offset in offsets if offset not in taken]
+            field[(bx, by)] = choices[int(rng.integers(len(choices)))]
+    return field
+
+
+def move_blocks(planes, field):
+    """Copy every 8x8 luma block, and its 4x4 chroma blocks, from the edge-padded planes at its own vector.
+    Chroma takes the vector halved and rounded down."""
+    result = []
+    for number, plane in enumerate(planes):
+        scale = 1 if number == 0 else 2
+        block = 8 // scale
+        padded = np.pad(plane, BLOCK_PAD, mode="edge")
+        moved = np.empty_like(plane)
+        for (bx, by), (vx, vy) in field.items():
+            x, y = bx * block + BLOCK_PAD + vx // scale, by * block + BLOCK_PAD + vy // scale
+            moved[by * block:(by + 1) * block, bx * block:(bx + 1) * block] = padded[y:y + block, x:x + block]
+        result.append(moved)
+    return result
+
+
+def block_frames(folder, width, height, bitdepth, frames, seed):
+    """Smooth texture from ffmpeg's noise clip, each later frame the one before with every 8x8 block moved on
+    its own vector."""
+    raw = os.path.join(folder, f"noise_{width}x{height}_{bitdepth}.yuv")
+    clips.make_clip("noise", width, height, bitdepth, 1, raw, seed)
+    planes = [smooth(np.asarray(plane, dtype=np.int64), BLOCK_SMOOTHING, bitdepth)
+              for plane in clips.read_frame(raw, width, height, bitdepth, 0)]
+    os.remove(raw)
+    rng = np.random.default_rng(seed)
+    result = [planes]
+    for _ in range(1, frames):
+        result.append(move_blocks(result[-1], motion_field(width, height, rng)))
+    return result
+
+
 def clip_frames(folder, kind, width, height, bitdepth, frames, step, corner, seed):
     """Frames of the run, frame k of the clip taken as picture k / step."""
+    if kind == "blocks":
+        return block_frames(folder, width, height, bitdepth, frames, seed)
     raw = os.path.join(folder, f"clip_{width}x{height}_{bitdepth}.yuv")
     clips.make_clip(kind, width, height, bitdepth, (frames - 1) * step + 1, raw, seed)
     result = []
@@ -93,6 +162,43 @@ def corner_footprints(result, corner):
             edge += int(across or down)
             both += int(across and down)
     return edge, both
+
+
+class MixRecorder:
+    """Keep the request mix of every CTU that the model decides: its CUs, merge candidates (one score request
+    each), CUs whose rank 1 candidate is inter, and inter evaluations of passes 1 and 3 (one sample request
+    each)."""
+
+    def __init__(self):
+        self.ctus = []
+        self.decide = md.md_ctu
+
+    def __call__(self, *arguments, **keywords):
+        decision = self.decide(*arguments, **keywords)
+        inter = keywords.get("inter")
+        motion_ctu = inter is not None and inter["kind"] != "intra"
+        nodes = decision["nodes"]
+        merges = sum(1 for node in nodes for candidate in node.candidates if candidate["kind"] == "merge")
+        rank1 = sum(1 for node in nodes if node.candidates[0]["kind"] in INTER_KINDS)
+
+        # Count the pass 3 evaluations in their order: 8x8 CUs first, each size in z-order
+        order = [node for size in (8, 16, 32, 64) for node in nodes if node.size == size]
+        rank2 = sum(1 for node in order[:decision["passes"][2]] if node.candidates[1]["kind"] in INTER_KINDS)
+        self.ctus.append({"cus": len(nodes), "merges": merges if motion_ctu else 0,
+                          "rank1": rank1 if motion_ctu else 0, "samples": rank1 + rank2 if motion_ctu else 0,
+                          "t_end": decision["t_end"]})
+        return decision
+
+    def write(self, path, result):
+        """Write one line a CTU of the picture just coded and start the next picture."""
+        ctus, self.ctus = self.ctus, []
+        if len(ctus) != len(result["ctus"]):
+            raise AssertionError(f"{len(ctus)} decisions recorded for {len(result['ctus'])} CTUs")
+        with open(path, "w") as handle:
+            for ctu, summary in zip(ctus, result["ctus"]):
+                handle.write(f"{summary['address']} {ctu['cus']} {ctu['merges']} {ctu['rank1']} {ctu['samples']} "
+                             f"{ctu['t_end']} {summary['stages']['decide']}\n")
+        return ctus
 
 
 def write_words(path, words, digits):
@@ -177,6 +283,10 @@ def main():
                  f"clip frames {step} apart")
     refreshes = refresh_plan(geometries, refresh_width, refresh_first)
 
+    # Record the request mix of every CTU that mode decision decides
+    mix = MixRecorder()
+    md.md_ctu = mix
+
     # Command picture 0 as I and every later one as P
     sequence = encoder.Sequence()
     with open(os.path.join(folder, "plan.txt"), "w") as handle:
@@ -212,6 +322,7 @@ def main():
                 result = sequence.encode(planes, picture_width, picture_height, picture_depth, qp,
                                          inter=commanded_p, **options)
             encoder.write_expected(result, folder, f"pic{number}_")
+            mixes = mix.write(os.path.join(folder, f"pic{number}_mix.txt"), result)
             counts = write_cus(os.path.join(folder, f"pic{number}_cus.txt"), result)
             if controlled and refresh is not None and result["inter"] and not check_rate_steps(result, number):
                 return 1

@@ -1207,6 +1207,182 @@ module tb_top_p;
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Request mix of the prediction service under +mix_report: the score and sample requests of every DECIDE CTU
+  // of a P picture, its time counter at the commit and its busy count, against the model's mix and the bound
+  // t_end + T_close + 64 of the encoding specification
+  // ---------------------------------------------------------------------------------------------
+
+  localparam int MD_CLOSE_CYCLES = 96;
+  localparam int DECIDE_DRAIN = 64;
+
+  // The model's mix of one CTU, from pic<n>_mix.txt
+  typedef struct {
+    int address;
+    int cus;
+    int merges;
+    int rank1;
+    int samples;
+    int t_end;
+    int decide;
+  } mix_ctu_t;
+
+  // What the service saw of one DECIDE CTU, in the order DECIDE accepted them
+  class decide_ctu_c;
+    int picture;
+    int address;
+    int scores;
+    int samples;
+    int t_end = -1;
+    int busy = -1;
+    longint unsigned accepted;
+    int last_score = -1;
+    int last_sample = -1;
+    int committed = -1;
+  endclass
+
+  bit mix_report;
+  int mix_scores_min;
+  int mix_samples_min;
+  mix_ctu_t mix_model [int][$];
+  decide_ctu_c decide_log [$];
+  int decide_committed;
+  int decide_reported;
+
+  wire                          decide_accept = env.`JV_TOP_CORE.decide_accept;
+  wire [`JV_DESC_W-1:0]         decide_desc = env.`JV_TOP_CORE.u_md.in_desc;
+  wire                          decide_stat_valid = env.`JV_TOP_CORE.decide_stat_valid;
+  wire [`JV_CYCLE_COUNT_W-1:0]  decide_stat_cycles = env.`JV_TOP_CORE.decide_stat_cycles;
+  wire                          md_commit = env.`JV_TOP_CORE.u_md.commit;
+  wire [12:0]                   md_time_count = env.`JV_TOP_CORE.u_md.time_count;
+  wire                          service_take = env.`JV_TOP_CORE.pred_req_valid && env.`JV_TOP_CORE.pred_req_ready;
+  wire                          service_score = env.`JV_TOP_CORE.pred_req_score;
+
+  function automatic void read_mix(int number);
+    int fd;
+    mix_ctu_t ctu;
+    fd = $fopen($sformatf("pic%0d_mix.txt", number), "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open pic%0d_mix.txt", number));
+      return;
+    end
+    mix_model[number] = {};
+    while ($fscanf(fd, "%d %d %d %d %d %d %d\n", ctu.address, ctu.cus, ctu.merges, ctu.rank1, ctu.samples, ctu.t_end,
+                   ctu.decide) == 7) begin
+      mix_model[number].push_back(ctu);
+    end
+    $fclose(fd);
+    if (mix_model[number].size() != pictures[number].ctus) begin
+      fail($sformatf("pic%0d_mix.txt gives %0d CTUs, the picture has %0d", number, mix_model[number].size(),
+                     pictures[number].ctus));
+    end
+  endfunction
+
+  // Requests of a CTU arrive between its accept and its commit, and the next CTU is accepted only once the
+  // service is idle, so every request belongs to the CTU accepted last
+  always @(posedge env.clk) begin
+    if (!env.rst_n) begin
+      decide_log.delete();
+      decide_committed = 0;
+      decide_reported = 0;
+    end else if (active && mix_report) begin
+      if (service_take) begin
+        if (decide_log.size() == 0) begin
+          fail("service request before DECIDE accepted a CTU");
+        end else if (service_score) begin
+          decide_log[$].scores++;
+          decide_log[$].last_score = int'(env.cycle - decide_log[$].accepted);
+        end else begin
+          decide_log[$].samples++;
+          decide_log[$].last_sample = int'(env.cycle - decide_log[$].accepted);
+        end
+      end
+      if (decide_accept) begin
+        automatic decide_ctu_c ctu = new();
+        automatic picture_c picture = picture_of(decide_desc);
+        ctu.picture = picture == null ? -1 : picture.number;
+        ctu.address = int'(decide_desc[`JV_DESC_ADDR]);
+        ctu.accepted = env.cycle;
+        decide_log.push_back(ctu);
+      end
+      if (md_commit && decide_committed < decide_log.size()) begin
+        decide_log[decide_committed].t_end = int'(md_time_count);
+        decide_log[decide_committed].committed = int'(env.cycle - decide_log[decide_committed].accepted);
+        decide_committed++;
+      end
+      if (decide_stat_valid && decide_reported < decide_log.size()) begin
+        decide_log[decide_reported].busy = int'(decide_stat_cycles);
+        decide_reported++;
+      end
+    end
+  end
+
+  // Print every CTU of each P picture against the bound and compare its requests with the model's mix. A full
+  // CTU must reach the run's minimum of score and sample requests, or the content did not make the mix
+  function automatic void report_mix();
+    int worst_margin = 1 << 30;
+    int full_ctus = 0;
+    foreach (pictures[number]) begin
+      int ctus_seen = 0;
+      if (!pictures[number].coded_p || !mix_model.exists(number)) continue;
+      foreach (decide_log[i]) begin
+        decide_ctu_c ctu = decide_log[i];
+        mix_ctu_t model;
+        int bound;
+        if (ctu.picture != number) continue;
+        ctus_seen++;
+        if (ctu.address >= mix_model[number].size()) begin
+          fail($sformatf("picture %0d CTU %0d is not in the model's mix", number, ctu.address));
+          continue;
+        end
+        model = mix_model[number][ctu.address];
+        bound = ctu.t_end + MD_CLOSE_CYCLES + DECIDE_DRAIN;
+        $display("picture %0d CTU %0d: DECIDE %0d busy cycles, bound %0d (t_end %0d + %0d + %0d, model t_end %0d), margin %0d; %0d score requests (model %0d merge candidates), %0d sample requests (model %0d), %0d of %0d CUs with an inter rank 1 candidate; last score request %0d, last sample request %0d and commit %0d cycles after the accept",
+                 number, ctu.address, ctu.busy, bound, ctu.t_end, MD_CLOSE_CYCLES, DECIDE_DRAIN, model.t_end,
+                 bound - ctu.busy, ctu.scores, model.merges, ctu.samples, model.samples, model.rank1, model.cus,
+                 ctu.last_score, ctu.last_sample, ctu.committed);
+        env.checks += 5;
+        if (ctu.busy < 0 || ctu.t_end < 0) begin
+          fail($sformatf("picture %0d CTU %0d has no commit or no busy count", number, ctu.address));
+          continue;
+        end
+        if (ctu.t_end != model.t_end) begin
+          fail($sformatf("picture %0d CTU %0d commits at t = %0d, the model ends at %0d", number, ctu.address,
+                         ctu.t_end, model.t_end));
+        end
+        if (ctu.busy > bound || ctu.busy > `JV_STAGE_BOUND) begin
+          fail($sformatf("picture %0d CTU %0d: DECIDE took %0d busy cycles, above t_end + T_close + 64 = %0d or %0d",
+                         number, ctu.address, ctu.busy, bound, `JV_STAGE_BOUND));
+        end
+        if (ctu.scores != model.merges) begin
+          fail($sformatf("picture %0d CTU %0d sent %0d score requests for the model's %0d merge candidates", number,
+                         ctu.address, ctu.scores, model.merges));
+        end
+        if (ctu.samples != model.samples) begin
+          fail($sformatf("picture %0d CTU %0d sent %0d sample requests, the model evaluates %0d inter candidates",
+                         number, ctu.address, ctu.samples, model.samples));
+        end
+        if (model.cus == `JV_PU_COUNT) begin
+          full_ctus++;
+          if (bound - ctu.busy < worst_margin) worst_margin = bound - ctu.busy;
+          if (ctu.scores < mix_scores_min || ctu.samples < mix_samples_min) begin
+            fail($sformatf("picture %0d CTU %0d sent %0d score and %0d sample requests, under the mix of %0d and %0d",
+                           number, ctu.address, ctu.scores, ctu.samples, mix_scores_min, mix_samples_min));
+          end
+        end
+      end
+      env.checks++;
+      if (ctus_seen != pictures[number].ctus) begin
+        fail($sformatf("DECIDE reported %0d CTUs of picture %0d, it has %0d", ctus_seen, number,
+                       pictures[number].ctus));
+      end
+    end
+    env.checks++;
+    if (full_ctus == 0) fail("no full CTU of a P picture was measured for the request mix");
+    else $display("request mix: %0d full CTUs of P pictures, smallest margin to t_end + T_close + 64 %0d cycles",
+                  full_ctus, worst_margin);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
 
@@ -1227,6 +1403,9 @@ module tb_top_p;
     corner_check = jv_plusarg_int("corner_check", 0) != 0;
     inter_share_min = jv_plusarg_int("inter_share_min", -1);
     inter_share_checked = 0;
+    mix_report = jv_plusarg_int("mix_report", 0) != 0;
+    mix_scores_min = jv_plusarg_int("mix_scores_min", 0);
+    mix_samples_min = jv_plusarg_int("mix_samples_min", 0);
     vectors_decoded = 0;
     period_worst = 0;
     period_ctus = 0;
@@ -1246,6 +1425,10 @@ module tb_top_p;
     columns = jv_ctu_columns(width);
     rows = jv_ctu_rows(height);
     read_plan();
+    if (mix_report) begin
+      if (scenario != "normal") fail("+mix_report needs the normal scenario");
+      foreach (pictures[i]) if (pictures[i].coded_p) read_mix(i);
+    end
     env.check_recon_invariants(width, height);
     foreach (pictures[i]) begin
       env.expect_recon(pictures[i].recon, pictures[i].coded_p && pictures[i].refresh, pictures[i].coded_p);
@@ -1329,6 +1512,8 @@ module tb_top_p;
       env.checks++;
       if (corner_total == 0) fail($sformatf("no coded inter CU reads past the %s corner", corner));
     end
+
+    if (mix_report) report_mix();
 
     // Require a checked P picture under +inter_share_min
     if (inter_share_min >= 0) begin

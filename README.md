@@ -215,6 +215,7 @@ slow corner for setup and fast corner for hold).
 | DECIDE busy cycles of `jv_fme`, full, 56-line, 48-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792, 704 and 88, each + 64) | 1,350, 781, 706, 136 |
 | DECIDE busy cycles of `jv_fme`, 56x40, 40x64, 40x48, 64x24, 24x32 and 16x16 CTUs (`fme`, the smallest also at every window phase in the `*_grant*` runs) | 3,000 (schedule 484, 616, 418, 264, 132 and 44, each + 64) | 498, 642, 459, 287, 183 to 185, 98 to 104 |
 | Worst prediction request mix of a full CTU, three merge scores for each of the 85 CUs and then the pass 1 and pass 2 sample requests (`pred`, runs `mix_s17` and `mix_share_s22`) | within DECIDE's 2,900 cycles beside `jv_fme` and the closing decision | 2,971 cycles on lanes 1, 3 and 5 alone; 2,600 with `jv_fme`'s lanes lent from 1,430 cycles after the first request |
+| DECIDE busy cycles of the full CTUs of a P picture under the worst request mix in `jv_frame`, 239 to 254 score and 84 or 85 sample requests a CTU (`top_p`, runs `worst_mix_8b_q30` and `worst_mix_10b_q30` at budget 1,872, `worst_mix_b2900_8b_q30` at 2,900) | `t_end + T_close + 64`: 2,552 at budget 1,872 and 2,952 at 2,900; 3,000 | 2,686 to 2,859 at budget 1,872, up to 307 over the bound (known failing); 2,684 to 2,859 at 2,900, at least 93 under it |
 | CTU row latency of `jv_stream` on the 4K60 line timing, 256x112 with a 48-line last row, two I pictures (`top_stream`, run `uhd_timing_48_8b_q30`) | (CTUs per row + 4) x 3,000 = 24,000 cycles | 14,768 at most, 13,433 on the 48-line row |
 | The same with a 10,000-cycle sink stall in the second row (`make test-long T=top_stream`, run `sink_stall_uhd_8b_q30`) | 24,000 cycles | 20,089 |
 | CTU row latency of `jv_stream` on the 4K60 line timing, I then P picture of 256x112 at 10 bits with inter decisions (`top_stream`, run `uhd_timing_p_10b_q30`) | 24,000 cycles | P picture 16,813 at most, 15,531 on the 48-line row; I picture 15,503 and 14,567 |
@@ -308,10 +309,15 @@ Missed targets:
   which the FIFO absorbs only if the source has paused since it last filled, and no run covers a source that
   has not.
 - The fetch charges of mode decision's time counter are a fixed table from the prediction service's own figures
-  on lanes 1, 3 and 5. That they cover the service's real time rests on an estimate of the worst request mix
-  (three merge candidates in every CU and every rank 1 candidate inter at a budget of 2,488 or less), which
-  comes within a few cycles of the DECIDE bound and has not been run. A service slower than its figures
-  overruns the bound (`md`, run `p_qp10_s26`, below).
+  on lanes 1, 3 and 5, and they do not cover the service's worst request mix at budgets up to 2,488, where
+  `B_eff` comes from the pass 1 charges. `make test T=top_p`, runs `worst_mix_8b_q30` and `worst_mix_10b_q30`,
+  code a P picture of 192x128 at budget 1,872 whose every 8x8 block moves on its own vector, so that every full
+  CTU sends 239 to 254 score requests and 84 or 85 sample requests. The time counter ends at 2,392, and DECIDE
+  takes 2,686 to 2,859 busy cycles against the bound `t_end + T_close + 64` of 2,552, up to 307 over it and 141
+  under 3,000. The last sample request is taken 1,970 to 2,145 cycles after the accept, and the commit follows
+  713 cycles after it. The same picture at budget 2,900 (`worst_mix_b2900_8b_q30`) takes the same 2,684 to 2,859
+  cycles and passes, so the service, not the budget, sets DECIDE's time on this mix. A service slower than its figures
+  overruns the bound further (`md`, run `p_qp10_s26`, below).
 - Mode decision weighs rate too lightly at 10 bits. The encoding specification (section "Lambda") keeps one
   lambda table for both bit depths, but a residual scaled to 10 bits has 16 times the distortion of the same
   residual at 8 bits for the same rate, so J favors intra and fewer inter CUs are coded: the consecutive-frame
@@ -332,6 +338,9 @@ Missed targets:
 
 Known failing runs:
 
+- `top_p`: `worst_mix_8b_q30` and `worst_mix_10b_q30` end DECIDE up to 307 cycles past `t_end + T_close + 64`
+  under the worst request mix at budget 1,872, as the missed targets above describe. Every record,
+  reconstruction, motion word, decision count and request count that they compare matches the model.
 - `md`: `p_qp10_s26` runs the prediction service at twice its figures, and a CTU ends after 3,871 busy cycles,
   past the DECIDE bound and the 3,000-cycle bound, because the fetch charges hold only for the service at its
   own figures. Every word and pass count it compares matches the model.
