@@ -100,7 +100,7 @@ build share one testbench build, `dv/tests/top`, and `top_stream` has its own.
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang (Verilog-2005, warnings as errors) on every file list `rtl/<top>.f` |
-| `make test` | The reference model's unit tests (one process per test class, two at a time) beside every testbench in `dv/tests/` on its fixed seeds, with assertions on and random initial state. Unit testbenches compile at -O0 and the two top-level testbenches at -O1, and a build recompiles only changed generated files. The top-level builds fail on a combinational loop. `make test T=name` runs one |
+| `make test` | The reference model's unit tests (one process per test class, two at a time) beside every testbench in `dv/tests/` on its fixed seeds, with assertions on and random initial state. Unit testbenches compile at -O0, and the two top-level testbenches and those of `ime`, `rec`, `rec_syntax`, `refc`, `stream` and `xfm`, whose runs are long, at -O1. A build recompiles only changed generated files. The top-level builds fail on a combinational loop. `make test T=name` runs one |
 | `make elab` | Yosys reads each file list and fails on a latch, a combinational loop, an undriven or a multiply driven net. In `jv_frame`, `jv_stream` and `jv_rec`, the units that their own file lists check are black boxes. Lint and elab run the builds in parallel |
 | `make test-long` | The runs of each test's `long_runs` file, outside CI (`make test-long T=name` for one test) |
 | `make formal` | The SymbiYosys proofs in `dv/formal/` (outside CI) |
@@ -128,15 +128,13 @@ unit and on both shipped builds), an open and a doubly connected output of `jv_r
 `make elab` on both shipped builds), and a loop through `jv_rec_syntax` and `jv_rc` (found only by the builds of
 both top-level testbenches, as `%Error-UNOPTFLAT`).
 
-`.ci/run` passed on a clean clone of this revision in 64 minutes (3,864 s) with `J=6` on an 8-core machine
-with 23 GB, held to six CPUs until the mutants started: `make lint` 118 s (298 CPU seconds), `make test` 1,802 s
-(7,735 CPU seconds, 409 runs passed and 2 known failing, 164 model tests) with `make elab` beside it (494 s, 744
-CPU seconds), and `make mutants` 1,943 s (4,709 CPU seconds, 80 rows as expected). That is 13,486 CPU seconds,
-so on two CPUs the run takes at least 112 minutes, against the aim of 60. A run on two CPUs (`taskset -c 0,1`,
-`J=2`) of the revision before inter decisions took 171 s for `make lint` and 4,417 s for `make test` with
-`make elab` beside it (7,678 and 824 CPU seconds); its mutants were not timed to the end. On two CPUs the test
-builds take about 35 minutes, and the mutants that rebuild a top-level testbench at -O1 take most of the
-mutant time.
+`.ci/run` passed on a clean clone on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) in 86 minutes, of
+which `make ci` took 5,143 s: `make lint` 170 s (271 CPU seconds), `make test` 3,438 s (5,942 CPU seconds, 408
+runs passed and 2 known failing, 164 model tests) with `make elab` beside it (907 s, 695 CPU seconds), and
+`make mutants` 1,534 s (2,249 CPU seconds, 80 rows as expected). That run was made on the tree before the three
+worst-mix runs of `top_p` were added, which take about 140 CPU seconds more. The test builds take 2,915 CPU
+seconds, 1,790 of them for the two top-level testbenches, and the runs 2,886. On eight CPUs with `J=6` an earlier
+revision took 64 minutes. Both figures miss the aim of 60 minutes on two CPUs (see the known issues).
 
 The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
 pictures is in its test's `long_runs` file, and every requirement that a long run measures also has a short run
@@ -271,10 +269,6 @@ Features not built yet and checks not run:
 - The `top_p` long runs of 42 CTUs were not run on this revision. The `period` long runs of the same clip,
   `period/pan_lat576_8b_q30` and `top_intra/rc_on_10b_q22` passed on the revision before inter decisions and
   were not run again after it.
-- `.ci/run` takes 64 minutes on six to eight CPUs and needs at least 112 minutes on two (13,486 CPU seconds),
-  against the aim of 60 minutes on two CPUs and the 120-minute limit of a CI run. No run was moved to
-  `long_runs` yet, and the test builds and the top-level mutant builds are the largest items.
-
 - The read-ahead of the intra cost table of `jv_md_rank` has a bypass for a PU written in the cycle of its read.
   No `md` run reaches it, because the inter costs arrive long after the intra ranking, and no other test
   covers it. A comparison with the packed-vector table that it replaced, outside the repository under random
@@ -282,6 +276,12 @@ Features not built yet and checks not run:
 
 Missed targets:
 
+- `.ci/run` takes 86 minutes on two CPUs (9,157 CPU seconds), against the aim of 60 minutes, after two rounds
+  of cuts: the top-level testbenches compile once each at -O1, 15 top-level runs moved to `long_runs` with their
+  short counterparts named, and every mutant runs on a unit testbench. The two top-level builds (1,790 CPU
+  seconds) and the rebuild of a unit testbench for each mutant (about 30 CPU seconds each) are the largest
+  items left. Verilator inlines the whole design into the environment module of each top-level testbench, so
+  the two builds share none of their code.
 - Three stores keep more than 4,096 bits in flops although their access would allow RAM macros, against the rule
   that such a structure is built from macros behind the RAM wrappers (section "Storage" of each unit's design
   note). They and the change that each would need are:
