@@ -228,9 +228,11 @@ says why.
        DECIDE took 2,994 busy cycles against its bound of 2,962, and jv_md 3,021, past the 3,000-cycle bound.
      - High: the stage bound fails on inter content
      - The counter charges every pass 1 evaluation of a CTU with motion, and every inter pass 3 evaluation, a
-       fixed prediction fetch by CU size from the service's figures, and the effective budget of such a CTU is
+       fixed prediction fetch by CU size from the service's figures, raised for 8x8 and 16x16 CUs so that it
+       also covers the merge scores of the service's worst request mix. The effective budget of such a CTU is
        at least the allowance plus its pass 1 charges, so pass 1 still always fits.
      - ``md`` runs ``p_*`` (panned, random and noise references, budgets 1,872 to 2,900, cut CTUs, refresh),
        which hold DECIDE within its bound with a service model at jv_pred's figures, and every P-picture run of
-       ``top_p``, ``period`` and ``top_stream`` with the real service. ``md/p_qp10_s26`` runs the service at twice
+       ``top_p``, ``period`` and ``top_stream`` with the real service, including the worst mix in
+       ``top_p/worst_mix_*``. ``md/p_qp10_s26`` runs the service at twice
        its figures and still fails (a known issue)

@@ -736,24 +736,30 @@ Evaluation  8x8  16x16  32x32  64x64
 In a CTU with motion (a CTU of a P picture outside the refresh column) an inter evaluation also needs its
 prediction from the prediction service, which engine A cannot hide, because the service works for the merge
 scores of later CUs at the same time. Each evaluation that fetches new prediction samples is therefore charged
-the fetch cycles of this table on top of its engine cycles. The charge is the service's stream time of one
-sample request on its own lanes 1, 3 and 5 (microarchitecture specification, section "Predictions for mode
-decision"), rounded up, so it does not depend on the samples or on the service's timing:
+the fetch cycles of this table on top of its engine cycles. The charge is fixed per CU size, so it does not
+depend on the samples or on the service's timing:
 
-=======  ===  =====  =====  =====
-Charge   8x8  16x16  32x32  64x64
-=======  ===  =====  =====  =====
-  Fetch    6      8     14     48
-=======  ===  =====  =====  =====
+======  ===  =====  =====  =====
+Charge  8x8  16x16  32x32  64x64
+======  ===  =====  =====  =====
+ Fetch   11     11     14     48
+======  ===  =====  =====  =====
+
+The 32x32 and 64x64 charges are the service's stream time of one sample request on its own lanes 1, 3 and 5
+(microarchitecture specification, section "Predictions for mode decision"), rounded up. The 8x8 and 16x16
+charges are raised above that time (6 and 8 cycles) to carry the merge scores as well, as described below.
 
 Pass 1 of a CTU with motion charges the fetch to every CU, also to a CU whose rank 1 candidate is intra,
 because the rank of a CU is known only once its merge scores have returned, while the pass 2 checks of the
-first CUs are made long before. The merge scores are not charged on their own, because the service computes
-them while engine A works on the pass 1 evaluations of earlier CUs. A full CTU needs up to about 2,000 cycles
-of service for its scores and pass 1 samples on three lanes, and ``T_lead`` with the 616 cycles of pass 1
-fetch charges covers what this takes beyond the 1,536 engine cycles of pass 1. A pass 3 evaluation is charged
-the fetch when its candidate is inter, and a pass 2 evaluation never is, because it reuses the prediction of
-its pass 1 evaluation.
+first CUs are made long before. The merge scores have no charge of their own. The service computes them while
+engine A works on the pass 1 evaluations of earlier CUs, but under the worst request mix (every CU with three
+distinct merge candidates and an inter rank 1 candidate) a full CTU sends up to 254 score and 85 sample
+requests, and the last sample request, that of the 64x64 CU, is taken up to 2,145 cycles after the CTU is
+accepted. The 64x64 CU's evaluation on engine A and the closing decision then take 713 more cycles, and DECIDE
+ends after up to 2,859 cycles (``make test T=top_p``). The pass 1 fetch charges of a full CTU add up to 984
+cycles, so the bound ``T_lead + 1,536 + 984 + T_close + 64 = 2,920`` stays 61 cycles above it. A pass 3
+evaluation is charged the fetch when its candidate is inter, and a pass 2 evaluation never is, because it
+reuses the prediction of its pass 1 evaluation.
 
 You set ``budget`` in the MD_BUDGET register, whose legal range is 1,872 to 2,900 cycles. The budget of a
 CTU is scaled by its valid 8x8 blocks, with an unscaled allowance ``A`` for the lead and the closing decision,
@@ -786,7 +792,7 @@ The passes run in this order, over the CUs inside the picture:
 Pass 1 always fits. Without motion it costs at most 24 cycles per valid 8x8 block (6 for each of the four CU
 sizes that can hold the block), so ``T_lead + (pass 1) + T_close <= A + 24 * n8 <= B_eff`` for every
 ``budget`` of at least ``A + 1536 = 1872``. With motion ``B_eff`` is at least ``A + P1`` by its definition. A
-full CTU with motion has ``P1 = 2,152``, so its ``B_eff`` is at least 2,488 and a CTU with motion takes more
+full CTU with motion has ``P1 = 2,520``, so its ``B_eff`` is at least 2,856 and a CTU with motion takes more
 than ``budget`` when ``budget`` is below that, but never more than 2,900. Every CU therefore has at least one
 evaluated option. Hardware meets the counter by construction and ends DECIDE within 64 cycles of
 ``t + T_close``, while the decisions depend on ``t`` alone. Hardware may therefore take the evaluations in
@@ -795,8 +801,9 @@ evaluations of the smaller CUs, because its jv_fme result and merge scores arriv
 
 At the full budget a full CTU without motion completes pass 1 and pass 2 (``t`` reaches 2,800). Pass 3 is then
 reached only when some rank 1 candidates are NxN, because those CUs have no pass 2 evaluation. A full CTU with
-motion ends pass 1 at 2,392 and has 412 cycles left for pass 2. The numbers of completed evaluations of each
-pass are reported in the MD_PASSES register.
+motion ends pass 1 at 2,760 and has only 44 cycles left for pass 2 at the full budget, enough for up to eleven
+8x8 CUs, and none at budgets below 2,860. This is the cost of charging the merge scores to pass 1. The
+numbers of completed evaluations of each pass are reported in the MD_PASSES register.
 
 Closing decision
 ~~~~~~~~~~~~~~~~

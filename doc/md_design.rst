@@ -97,13 +97,13 @@ rank 2 has one. The CU is then appended to two lists: all CUs in post-order, and
 
 ``jv_md_seq`` walks the CUs in post-order and issues each CU's pass 1 evaluation and, right after it, its pass 2
 evaluation, so that both read one prediction. The time counter ``t`` therefore starts at ``T_lead`` plus the pass 1
-charges of every CU inside the CTU (6, 24, 96 and 384 for the four CU sizes, and 12, 32, 110 and 432 in a CTU with
+charges of every CU inside the CTU (6, 24, 96 and 384 for the four CU sizes, and 17, 35, 110 and 432 in a CTU with
 motion), which is the value it has after pass 1 in the specification's order. ``jv_md`` forms the sum from the
 CTU's CU counts and, in the cycle after the start, raises ``B_eff`` to ``A`` plus that sum. Each pass 2 check
 ``t + cycles + T_close <= B_eff`` is then made with exactly the value of ``t`` that the specification gives it, and
 the first failing check stops pass 2 and rules out pass 3, while the pass 1 evaluations of the remaining CUs still
 go out. Pass 3 follows on the size list with its own checks, and an inter pass 3 evaluation adds its fetch charge
-(6, 8, 14 or 48). The checks use the counter, not results, so the sequencer runs ahead of engine A by up to 16
+(11, 11, 14 or 48). The checks use the counter, not results, so the sequencer runs ahead of engine A by up to 16
 evaluations, and the final counter, the pass counts and every decision equal the specification's. Only the order in
 which engine A sees the evaluations differs, which the specification allows.
 
@@ -222,10 +222,10 @@ Schedule
      - 74 to 112
    * - Last beat into engine A
      - ``t_end - 212``
-     - ``t_end - 460`` at the latest
+     - ``t_end - 492`` at the latest
    * - Busy cycles reported
      - ``t_end - 71``, at most 2,733
-     - at most ``t_end - 319`` (2,473)
+     - at most ``t_end - 351`` (2,453)
 
 The figures were measured by ``make test T=md``, the second column on the runs ``p_pan8_s21`` and
 ``p_noise8_qp0_s23``. In a CTU without motion the last estimate trails the last beat by about 88 cycles,
@@ -244,25 +244,34 @@ the encoding specification (section "Passes and budget"). They were chosen for t
 * Every CU of a CTU with motion is charged its fetch in pass 1, whatever its rank 1 candidate. The sequencer
   can then start the counter with the whole of pass 1 before the first CU is ranked, as in a CTU without
   motion, and make each pass 2 check right after the CU's pass 1 evaluation.
-* A full CTU adds 616 cycles in pass 1, which cuts pass 2 by the same engine work. The service works while
-  engine A runs pass 1, and its scores and samples (up to about 2,000 cycles on three lanes) take longer than
-  the 1,536 engine cycles of pass 1, so the time that the service needs beyond engine A is taken from pass 2.
-* The raised ``B_eff`` keeps pass 1 complete at every budget. At a budget of 1,872 a full CTU with motion
-  takes up to 2,488 cycles of the counter and DECIDE ends within 2,552, inside the 2,900-cycle budget that the
-  stage must meet.
+* The 32x32 and 64x64 charges are the service's stream time of one sample request. The 8x8 and 16x16 charges
+  are 11 cycles, above their stream times of 6 and 8, so that pass 1 also pays for the merge scores, which
+  the service computes on the same three lanes. A full CTU adds 984 cycles in pass 1, which cuts pass 2 by the
+  same engine work. Under the worst request mix the last sample request goes out up to 2,145 cycles after the
+  accept and the commit follows 713 cycles later, and the bound ``T_lead + 1,536 + 984 + T_close + 64`` of
+  2,920 holds that with a margin of 61 cycles.
+* The raised ``B_eff`` keeps pass 1 complete at every budget. At every budget up to 2,856 a full CTU with
+  motion takes 2,856 cycles of the counter and DECIDE ends within 2,920, inside the 3,000-cycle bound of the
+  stage.
+* The cost is pass 2 in CTUs with motion. A full CTU with motion ends pass 1 at ``t = 2,760``, so at the full
+  budget of 2,900 only 44 cycles remain for pass 2 (up to eleven 8x8 CUs), and below a budget of 2,860 it gets
+  no pass 2 at all.
 
 A two-counter model (engine and service, each evaluation starting when both are free) would be tighter, but the
 pass 2 checks would then depend on the rank 1 candidates of every CU, which the sequencer knows only when the
 64x64 CU is ranked.
 
-On the ``p_*`` runs DECIDE ends 117 cycles (``lists_reset10_s37``, a smooth CTU at budget 2,300) to 767
-cycles inside the bound. The run ``p_qp10_s26`` runs the service at twice its figures, which the fetch
-charges do not cover, and ends a CTU after 3,871 busy cycles. It is kept as a known failing run.
+On the ``p_*`` and ``lists_*`` runs every CTU with motion ends DECIDE at least 244 cycles inside the bound
+(``p_cut10_s25``, a CTU 8 samples wide), and ``lists_reset10_s37``, a smooth CTU at budget 2,300, ends 485
+cycles inside it. The run ``p_qp10_s26`` runs the service at twice its figures, which the fetch charges do not
+cover, and ends a CTU after 3,871 busy cycles. It is kept as a known failing run.
 
-The fetch charges do not cover the worst request mix in ``jv_frame``, so the last bullet above does not hold.
-``make test T=top_p`` runs the mix on smooth texture whose every 8x8 block moves on its own vector, so that
-nearly every CU has three distinct merge candidates and an inter rank 1 candidate. Each full CTU of the P
-picture sends 239 to 254 score requests and 84 or 85 sample requests. These are the figures of the full CTUs:
+``make test T=top_p`` runs the worst request mix in ``jv_frame`` on smooth texture whose every 8x8 block moves
+on its own vector, so that nearly every CU has three distinct merge candidates and an inter rank 1 candidate.
+Each full CTU of the P picture sends 239 to 254 score requests and 84 or 85 sample requests. With sample
+stream charges alone (6 and 8 cycles for 8x8 and 16x16) the counter ended at 2,392 and DECIDE overran the bound
+of 2,552 by up to 307 cycles, which is why the 8x8 and 16x16 charges are 11. These are the figures of the full
+CTUs:
 
 .. list-table::
    :header-rows: 1
@@ -274,26 +283,25 @@ picture sends 239 to 254 score requests and 84 or 85 sample requests. These are 
      - DECIDE busy cycles
    * - ``worst_mix_8b_q30``
      - 1,872
-     - 2,392
-     - 2,552
+     - 2,760
+     - 2,920
      - 2,686 to 2,859
    * - ``worst_mix_10b_q30``
      - 1,872
-     - 2,392
-     - 2,552
+     - 2,760
+     - 2,920
      - 2,686 to 2,859
    * - ``worst_mix_b2900_8b_q30``
      - 2,900
-     - 2,792
-     - 2,952
-     - 2,684 to 2,859
+     - 2,804
+     - 2,964
+     - 2,686 to 2,859
 
 DECIDE takes the same time at both budgets, because the service sets it on this mix. The last score request
-is taken 1,857 to 1,972 cycles after the accept and the last sample request, that of the 64x64 CU, 1,970 to
+is taken 1,859 to 1,972 cycles after the accept and the last sample request, that of the 64x64 CU, 1,972 to
 2,145 cycles after it. In every CTU the commit follows 713 cycles after that request, for that CU's evaluation
-on engine A and the closing decision. At every budget up to 2,488, where ``B_eff`` comes from the pass 1
-charges, DECIDE therefore ends up to 307 cycles past the bound, though still 141 cycles inside the 3,000-cycle
-stage bound. The two runs at budget 1,872 are kept as known failing runs. Their decisions, records and
+on engine A and the closing decision. DECIDE therefore ends at least 61 cycles inside the bound at budget
+1,872 and 105 cycles inside it at 2,900, where the CTUs run 8 pass 2 evaluations. Their decisions, records and
 reconstruction match the model.
 
 Ports

@@ -808,8 +808,8 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        port) differ from the model's merge candidates or the sample requests from its inter evaluations of
        passes 1 and 3. ``+mix_scores_min=235`` and ``+mix_samples_min=80`` fail the run when a full CTU sends
        fewer, so that content which misses the mix cannot pass. Every full CTU sends 239 to 254 score and 84 or
-       85 sample requests, and DECIDE takes 2,686 to 2,859 busy cycles against the bound of 2,552 at budget
-       1,872 (both runs known failing) and 2,684 to 2,859 against 2,952 at 2,900. STATUS is read
+       85 sample requests, and DECIDE takes 2,686 to 2,859 busy cycles against the bound of 2,920 at budget
+       1,872 and of 2,964 at 2,900, at least 61 and 105 cycles inside it. STATUS is read
        at every poll, and FORCED_INTRA must match the picture that STATUS names. The run also compares every
        CTU's 86 integer-motion words (as REFINE commits its slot) and 85 fractional-motion words (as ``jv_fme``
        writes its store) with the encoder's motion search. Panning whose vectors
@@ -835,9 +835,9 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        shared build, so they also watch ``top_intra`` and ``top_regs``.
        ``long_runs`` holds runs at 576 cycles and at the default read latency that check the CTU period once the
        pipeline is full against 3,137 cycles, the CTU time of 4K60 at 384 MHz
-     - every run passed in ``make test`` of this revision, except ``worst_mix_8b_q30`` and ``worst_mix_10b_q30``,
-       which fail on the DECIDE bound (README known issues). ``long_runs``: ``rc_p_512x320_8b_q30`` passed on this revision, the 3 known failing
-       runs (README) and ``refresh_w1_wide_8b_q30`` were not run on it
+     - every run passed in ``make test T=top_p`` of this revision. ``long_runs``: ``rc_p_512x320_8b_q30`` passed on the
+       revision before the fetch charges were raised, the 3 known failing runs (README) and
+       ``refresh_w1_wide_8b_q30`` were not run on it
    * - CTU period
      - ``period``: 1 run; ``long_runs``: 4 runs outside ``make test``
      - ``jv_frame`` on the P-picture testbench and its model checks, an I and a P picture of ten CTUs a row, and

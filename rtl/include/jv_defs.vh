@@ -43,8 +43,8 @@
 `define JV_MD_CYCLES_16    13'd24
 `define JV_MD_CYCLES_32    13'd96
 `define JV_MD_CYCLES_64    13'd384
-`define JV_MD_FETCH_8      13'd6
-`define JV_MD_FETCH_16     13'd8
+`define JV_MD_FETCH_8      13'd11
+`define JV_MD_FETCH_16     13'd11
 `define JV_MD_FETCH_32     13'd14
 `define JV_MD_FETCH_64     13'd48
 

@@ -52,9 +52,9 @@ MD_PASS_CYCLES = {
     3: {size: evaluation_cycles(size, True) for size in CU_SIZES},
 }
 
-# Fetch charge of an evaluation with new prediction samples, the service's sample stream figure on its own three
-# lanes rounded up
-MD_FETCH_CYCLES = {8: 6, 16: 8, 32: 14, 64: 48}
+# Fetch charge of an evaluation with new prediction samples. The 8x8 and 16x16 charges are raised from the
+# service's sample stream figure (6 and 8) so that pass 1 also covers the merge scores of the worst request mix
+MD_FETCH_CYCLES = {8: 11, 16: 11, 32: 14, 64: 48}
 
 # Pass 1 spends at most this much per valid 8x8 block, one CU of each size covering it
 PASS1_CYCLES_PER_BLOCK = sum(MD_PASS_CYCLES[1][size] * 64 // (size * size) for size in CU_SIZES)

@@ -123,15 +123,15 @@ class TestBudget(unittest.TestCase):
 
     def test_fetch_charges(self):
         print("Fetch charges and the raised budget of a CTU with motion")
-        self.assertEqual([tables.pass1_charge(size, True) for size in (8, 16, 32, 64)], [12, 32, 110, 432])
+        self.assertEqual([tables.pass1_charge(size, True) for size in (8, 16, 32, 64)], [17, 35, 110, 432])
         self.assertEqual([tables.pass1_charge(size, False) for size in (8, 16, 32, 64)], [6, 24, 96, 384])
         self.assertEqual(tables.pass3_charge(32, True), 110)
         self.assertEqual(tables.pass3_charge(32, False), 96)
 
-        # A full CTU with motion needs 2,152 cycles of pass 1, so every budget below 2,488 is raised to it
+        # A full CTU with motion needs 2,520 cycles of pass 1, so every budget below 2,856 is raised to it
         full = sum(tables.pass1_charge(size, True) * (64 // size) ** 2 for size in (8, 16, 32, 64))
-        self.assertEqual(full, 2152)
-        self.assertEqual(tables.effective_budget(1872, 64, full), 2488)
+        self.assertEqual(full, 2520)
+        self.assertEqual(tables.effective_budget(1872, 64, full), 2856)
         self.assertEqual(tables.effective_budget(2900, 64, full), 2900)
         self.assertLessEqual(tables.effective_budget(tables.MD_BUDGET_MIN, 64, full), tables.MD_BUDGET_MAX)
         self.assertEqual(tables.effective_budget(1872, 48, 0), 336 + 1152)

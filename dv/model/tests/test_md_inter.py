@@ -194,17 +194,17 @@ class PictureTest(unittest.TestCase):
         for result in results:
             self.assertEqual(result["kind"], "open")
 
-            # Charge 6 + 6, 24 + 8, 96 + 14 and 384 + 48 for each CU, counted here from the CU counts
+            # Charge 6 + 11, 24 + 11, 96 + 14 and 384 + 48 for each CU, counted here from the CU counts
             columns, rows = 8, result["n8"] // 8
             count16 = (columns // 2) * (rows // 2)
             count32 = (columns // 4) * (rows // 4)
             count64 = 1 if rows == 8 else 0
-            charges = 12 * result["n8"] + 32 * count16 + 110 * count32 + 432 * count64
+            charges = 17 * result["n8"] + 35 * count16 + 110 * count32 + 432 * count64
             self.assertEqual(result["passes"][0], result["n8"] + count16 + count32 + count64)
             self.assertEqual(result["b_eff"], max(336 + ((1536 * result["n8"]) >> 6), 336 + charges))
             self.assertGreaterEqual(result["t_end"], 240 + charges)
             self.assertLessEqual(result["t_end"] + MD_CLOSE_CYCLES, result["b_eff"])
-        self.assertEqual([result["b_eff"] for result in results], [2488, 2488, 1680, 1680])
+        self.assertEqual([result["b_eff"] for result in results], [2856, 2856, 1928, 1928])
 
 
 class NeighborTest(unittest.TestCase):

@@ -177,7 +177,7 @@ slow corner for setup and fast corner for hold).
 | LOAD busy cycles per CTU, frame build (`src`) | 3,000 | 230 at 8 bits, 430 at 10 bits for a full CTU; every CTU within its schedule figure plus 64 |
 | LOAD busy cycles of the 8x8 CTU of a 200x72 picture at 10 bits (`top_intra`, run `width200_10b_q37`) | schedule 44 | 44 |
 | SEARCH busy cycles, full CTU (`ipre`) | 3,000 (schedule 1,728) | 1,759 |
-| DECIDE busy cycles, worst CTU at budget 2,900 (`md`) | 3,000 | 2,733 on intra CTUs, 2,473 on CTUs with motion (`p_pan8_s21`) |
+| DECIDE busy cycles, worst CTU at budget 2,900 (`md`) | 3,000 | 2,733 on intra CTUs, 2,453 on CTUs with motion (`p_pan8_s21`) |
 | RECON busy cycles, noise at QP 0 with every TU 4x4 (`rec`) | 3,000 (schedule 2,560) | 2,585 |
 | RECON busy cycles, noise at QP 0 with every TU 8x8, 10 bits (`rec`) | 3,000 (schedule 2,560) | 2,589 |
 | Busy cycles per stage in `jv_frame`, noise at QP 0, 8 bits (`top_intra`, run `worst_noise_8b_q0`) | 3,000 each | LOAD 226, SEARCH 1,759, DECIDE 2,733, RECON 1,981 |
@@ -215,7 +215,7 @@ slow corner for setup and fast corner for hold).
 | DECIDE busy cycles of `jv_fme`, full, 56-line, 48-line and 8-wide CTUs (`fme`) | 3,000 (schedule 1,408, 792, 704 and 88, each + 64) | 1,350, 781, 706, 136 |
 | DECIDE busy cycles of `jv_fme`, 56x40, 40x64, 40x48, 64x24, 24x32 and 16x16 CTUs (`fme`, the smallest also at every window phase in the `*_grant*` runs) | 3,000 (schedule 484, 616, 418, 264, 132 and 44, each + 64) | 498, 642, 459, 287, 183 to 185, 98 to 104 |
 | Worst prediction request mix of a full CTU, three merge scores for each of the 85 CUs and then the pass 1 and pass 2 sample requests (`pred`, runs `mix_s17` and `mix_share_s22`) | within DECIDE's 2,900 cycles beside `jv_fme` and the closing decision | 2,971 cycles on lanes 1, 3 and 5 alone; 2,600 with `jv_fme`'s lanes lent from 1,430 cycles after the first request |
-| DECIDE busy cycles of the full CTUs of a P picture under the worst request mix in `jv_frame`, 239 to 254 score and 84 or 85 sample requests a CTU (`top_p`, runs `worst_mix_8b_q30` and `worst_mix_10b_q30` at budget 1,872, `worst_mix_b2900_8b_q30` at 2,900) | `t_end + T_close + 64`: 2,552 at budget 1,872 and 2,952 at 2,900; 3,000 | 2,686 to 2,859 at budget 1,872, up to 307 over the bound (known failing); 2,684 to 2,859 at 2,900, at least 93 under it |
+| DECIDE busy cycles of the full CTUs of a P picture under the worst request mix in `jv_frame`, 239 to 254 score and 84 or 85 sample requests a CTU (`top_p`, runs `worst_mix_8b_q30` and `worst_mix_10b_q30` at budget 1,872, `worst_mix_b2900_8b_q30` at 2,900) | `t_end + T_close + 64`: 2,920 at budget 1,872 and 2,964 at 2,900; 3,000 | 2,686 to 2,859 at both budgets, at least 61 under the bound at 1,872 and 105 under it at 2,900 |
 | CTU row latency of `jv_stream` on the 4K60 line timing, 256x112 with a 48-line last row, two I pictures (`top_stream`, run `uhd_timing_48_8b_q30`) | (CTUs per row + 4) x 3,000 = 24,000 cycles | 14,768 at most, 13,433 on the 48-line row |
 | The same with a 10,000-cycle sink stall in the second row (`make test-long T=top_stream`, run `sink_stall_uhd_8b_q30`) | 24,000 cycles | 20,089 |
 | CTU row latency of `jv_stream` on the 4K60 line timing, I then P picture of 256x112 at 10 bits with inter decisions (`top_stream`, run `uhd_timing_p_10b_q30`) | 24,000 cycles | P picture 16,813 at most, 15,531 on the 48-line row; I picture 15,503 and 14,567 |
@@ -308,16 +308,21 @@ Missed targets:
   `short_tiny_s31`). An early start of frame holds the head of the three-beat input FIFO for one or two cycles,
   which the FIFO absorbs only if the source has paused since it last filled, and no run covers a source that
   has not.
-- The fetch charges of mode decision's time counter are a fixed table from the prediction service's own figures
-  on lanes 1, 3 and 5, and they do not cover the service's worst request mix at budgets up to 2,488, where
-  `B_eff` comes from the pass 1 charges. `make test T=top_p`, runs `worst_mix_8b_q30` and `worst_mix_10b_q30`,
-  code a P picture of 192x128 at budget 1,872 whose every 8x8 block moves on its own vector, so that every full
-  CTU sends 239 to 254 score requests and 84 or 85 sample requests. The time counter ends at 2,392, and DECIDE
-  takes 2,686 to 2,859 busy cycles against the bound `t_end + T_close + 64` of 2,552, up to 307 over it and 141
-  under 3,000. The last sample request is taken 1,970 to 2,145 cycles after the accept, and the commit follows
-  713 cycles after it. The same picture at budget 2,900 (`worst_mix_b2900_8b_q30`) takes the same 2,684 to 2,859
-  cycles and passes, so the service, not the budget, sets DECIDE's time on this mix. A service slower than its figures
-  overruns the bound further (`md`, run `p_qp10_s26`, below).
+- The fetch charges of mode decision's time counter pay for the prediction service's merge scores as well as its
+  samples, so a CTU with motion has little room for pass 2. The 8x8 and 16x16 charges are 11 cycles, above the
+  service's sample stream figures of 6 and 8 on lanes 1, 3 and 5, because `make test T=top_p`, runs
+  `worst_mix_8b_q30` and `worst_mix_10b_q30`, showed the service's worst request mix overrunning the bound by up
+  to 307 cycles with the stream figures alone. These runs code a P picture of 192x128 at budget 1,872 whose every
+  8x8 block moves on its own vector, so that every full CTU sends 239 to 254 score requests and 84 or 85 sample
+  requests. The last sample request is taken 1,972 to 2,145 cycles after the accept, the commit follows 713 cycles
+  after it, and DECIDE takes 2,686 to 2,859 busy cycles. With the raised charges the time counter ends at 2,760,
+  and the bound `t_end + T_close + 64` of 2,920 holds with a margin of 61 cycles. The same picture at budget 2,900
+  (`worst_mix_b2900_8b_q30`) takes the same cycles against a bound of 2,964, so the service, not the budget, sets
+  DECIDE's time on this mix. The cost is that a full CTU with motion ends pass 1 at `t = 2,760` and gets only 44
+  cycles of pass 2 at budget 2,900 (8 pass 2 evaluations in that run), and none below 2,860. A better fix, not
+  built, would have the service answer the 64x64 CU's merge scores first or lend it more lanes, so that the fetch
+  charges could return to the stream figures. A service slower than its figures overruns the bound (`md`, run
+  `p_qp10_s26`, below).
 - Mode decision weighs rate too lightly at 10 bits. The encoding specification (section "Lambda") keeps one
   lambda table for both bit depths, but a residual scaled to 10 bits has 16 times the distortion of the same
   residual at 8 bits for the same rate, so J favors intra and fewer inter CUs are coded: the consecutive-frame
@@ -338,9 +343,6 @@ Missed targets:
 
 Known failing runs:
 
-- `top_p`: `worst_mix_8b_q30` and `worst_mix_10b_q30` end DECIDE up to 307 cycles past `t_end + T_close + 64`
-  under the worst request mix at budget 1,872, as the missed targets above describe. Every record,
-  reconstruction, motion word, decision count and request count that they compare matches the model.
 - `md`: `p_qp10_s26` runs the prediction service at twice its figures, and a CTU ends after 3,871 busy cycles,
   past the DECIDE bound and the 3,000-cycle bound, because the fetch charges hold only for the service at its
   own figures. Every word and pass count it compares matches the model.
