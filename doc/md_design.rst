@@ -420,7 +420,7 @@ Storage
      - 85 x 80
      - 6,800
      - Flops, because five entries are read a cycle at computed PUs
-     - One write, five reads (the walk and the four blocks of a decision row)
+     - One write, one read at the walk's PU and one read of the four blocks of a decision row
    * - Best option of every CU (``jv_md_eval``, ``best_j_reg``, ``best_key_reg``, ``best_rate_reg``)
      - 85 x (40 + 5 + 20)
      - 5,525
@@ -483,6 +483,18 @@ The vectors, the best options and the motion results are read at several compute
 the one read port of a macro gives, so they stay in flops. The lambda table is a constant table built as logic,
 and the reference samples of ``jv_md_ref`` and the lanes of ``jv_md_pred`` are pipeline registers, so they are
 not listed.
+
+Synthesis builds a part-select at a computed position as a shifter over the whole vector, one for each select.
+The wide selects are therefore shared or narrowed:
+
+* ``jv_md_ref`` shifts the above line and the left column down by the TU position in six steps, one for each
+  bit of the position, and takes the 65 top and 64 left samples from fixed positions of the result.
+* ``jv_md_close`` reads the tables of the best options and the vectors by 16x16 group. All four blocks of a
+  decision row lie in one leaf CU, or in the four 8x8 CUs of the group, whose entries are consecutive, so one
+  read of a group and one of a larger CU serve the four blocks. The children of a 16x16 node are read the same
+  way.
+* Each lane of ``jv_md_pred`` first gathers the 16 samples of the four banks that it can take, and then picks
+  one of them.
 
 Abort and reset
 ---------------

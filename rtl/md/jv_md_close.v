@@ -19,7 +19,7 @@ module jv_md_close (
     // Modes of the leaf CUs
     output wire [4*`JV_PU_W-1:0]       word_pu,
     input  wire [4*`JV_MD_WORD_W-1:0]  word_modes,
-    input  wire [16*`JV_MD_VEC_W-1:0]  word_vectors,
+    input  wire [85*4*`JV_MD_VEC_W-1:0] best_vectors,
 
     // Decision words, four 8x8 blocks a row
     output wire                        dec_wr_en,
@@ -42,6 +42,8 @@ module jv_md_close (
   localparam [1:0]  KIND_NONE  = 2'd0;
   localparam [1:0]  KIND_INTRA = 2'd1;
   localparam [1:0]  KIND_INTER = 2'd2;
+  localparam        KEY_W      = `JV_MD_KEY_W;
+  localparam        VECTORS_W  = 4 * `JV_MD_VEC_W;
 
   function [39:0] sat40(input [42:0] value);
     begin
@@ -85,6 +87,12 @@ module jv_md_close (
   wire [3:0] g16 = node_reg[3:0];
   wire [1:0] q32 = node_reg[1:0];
 
+  // Options of the node and its four children, each read once from the table of its size
+  wire [4*40-1:0]  j32       = best_j[40*1+:4*40];
+  wire [16*40-1:0] j16       = best_j[40*5+:16*40];
+  wire [64*40-1:0] j8        = best_j[40*21+:64*40];
+  wire [4*40-1:0]  j8_group  = j8[4*40*g16+:4*40];
+
   reg  [39:0]  own;
   reg  [159:0] children;
   reg          whole;
@@ -93,15 +101,15 @@ module jv_md_close (
   always @(*) begin
     children = 160'd0;
     if (at16) begin
-      own    = best_j[40*(5+{28'd0, g16})+:40];
+      own    = j16[40*g16+:40];
       whole  = node_inside({g16[2], g16[0], 1'b0}, {g16[3], g16[1], 1'b0}, 4'd2, ctu_width8, ctu_height8);
       for (k = 0; k < 4; k = k + 1) begin
         if (node_exists({g16[2], g16[0], k[0]}, {g16[3], g16[1], k[1]}, ctu_width8, ctu_height8)) begin
-          children[40*k+:40] = best_j[40*(21+4*{28'd0, g16}+k)+:40];
+          children[40*k+:40] = j8_group[40*k+:40];
         end
       end
     end else if (at32) begin
-      own    = best_j[40*(1+{30'd0, q32})+:40];
+      own    = j32[40*q32+:40];
       whole  = node_inside({q32[0], 2'b00}, {q32[1], 2'b00}, 4'd4, ctu_width8, ctu_height8);
       for (k = 0; k < 4; k = k + 1) begin
         if (node_exists({q32[0], k[0], 1'b0}, {q32[1], k[1], 1'b0}, ctu_width8, ctu_height8)) begin
@@ -228,6 +236,60 @@ module jv_md_close (
   wire [`JV_MD_ABOVE_W-1:0] above_entry[0:3];
   wire [21:0]               rate_term[0:3];
 
+  // Size of the leaf CUs of the group, the same for its four blocks
+  reg [1:0] level;
+
+  always @(*) begin
+    if (!split64_reg) begin
+      level = 2'd3;
+    end else if (!split32_reg[quad]) begin
+      level = 2'd2;
+    end else if (!split16_reg[group_reg]) begin
+      level = 2'd1;
+    end else begin
+      level = 2'd0;
+    end
+  end
+
+  // Read the options of the group's leaves once: one 64x64, 32x32 or 16x16 CU, or four 8x8 CUs in a row
+  wire [4*KEY_W-1:0]          keys32    = best_key[KEY_W*1+:4*KEY_W];
+  wire [16*KEY_W-1:0]         keys16    = best_key[KEY_W*5+:16*KEY_W];
+  wire [64*KEY_W-1:0]         keys8     = best_key[KEY_W*21+:64*KEY_W];
+  wire [4*20-1:0]             rates32   = best_rate[20*1+:4*20];
+  wire [16*20-1:0]            rates16   = best_rate[20*5+:16*20];
+  wire [64*20-1:0]            rates8    = best_rate[20*21+:64*20];
+  wire [4*VECTORS_W-1:0]      vectors32 = best_vectors[VECTORS_W*1+:4*VECTORS_W];
+  wire [16*VECTORS_W-1:0]     vectors16 = best_vectors[VECTORS_W*5+:16*VECTORS_W];
+  wire [64*VECTORS_W-1:0]     vectors8  = best_vectors[VECTORS_W*21+:64*VECTORS_W];
+
+  reg [KEY_W-1:0]     wide_key;
+  reg [19:0]          wide_rate;
+  reg [VECTORS_W-1:0] wide_vectors;
+
+  always @(*) begin
+    case (level)
+      2'd3: begin
+        wide_key     = best_key[0+:KEY_W];
+        wide_rate    = best_rate[0+:20];
+        wide_vectors = best_vectors[0+:VECTORS_W];
+      end
+      2'd2: begin
+        wide_key     = keys32[KEY_W*quad+:KEY_W];
+        wide_rate    = rates32[20*quad+:20];
+        wide_vectors = vectors32[VECTORS_W*quad+:VECTORS_W];
+      end
+      default: begin
+        wide_key     = keys16[KEY_W*group_reg+:KEY_W];
+        wide_rate    = rates16[20*group_reg+:20];
+        wide_vectors = vectors16[VECTORS_W*group_reg+:VECTORS_W];
+      end
+    endcase
+  end
+
+  wire [4*KEY_W-1:0]     group_keys    = keys8[4*KEY_W*group_reg+:4*KEY_W];
+  wire [4*20-1:0]        group_rates   = rates8[4*20*group_reg+:4*20];
+  wire [4*VECTORS_W-1:0] group_vectors = vectors8[4*VECTORS_W*group_reg+:4*VECTORS_W];
+
   genvar block;
   generate
     for (block = 0; block < 4; block = block + 1) begin : g_word
@@ -237,26 +299,13 @@ module jv_md_close (
       wire present = node_exists(x8, y8, ctu_width8, ctu_height8);
 
       // Leaf CU that covers the block
-      reg [1:0] level;
-      reg [6:0] leaf;
+      wire [6:0] leaf = (level == 2'd3) ? 7'd0 : (level == 2'd2) ? 7'd1 + {5'd0, quad} :
+                        (level == 2'd1) ? 7'd5 + {3'd0, group_reg} : 7'd21 + {1'b0, z};
+      wire       four_leaves = (level == 2'd0);
 
-      always @(*) begin
-        if (!split64_reg) begin
-          level = 2'd3;
-          leaf  = 7'd0;
-        end else if (!split32_reg[quad]) begin
-          level = 2'd2;
-          leaf  = 7'd1 + {5'd0, quad};
-        end else if (!split16_reg[group_reg]) begin
-          level = 2'd1;
-          leaf  = 7'd5 + {3'd0, group_reg};
-        end else begin
-          level = 2'd0;
-          leaf  = 7'd21 + {1'b0, z};
-        end
-      end
-
-      wire [`JV_MD_KEY_W-1:0]  key        = best_key[`JV_MD_KEY_W*leaf+:`JV_MD_KEY_W];
+      wire [KEY_W-1:0]         key        = four_leaves ? group_keys[KEY_W*block+:KEY_W] : wide_key;
+      wire [19:0]              rate       = four_leaves ? group_rates[20*block+:20] : wide_rate;
+      wire [VECTORS_W-1:0]     vectors    = four_leaves ? group_vectors[VECTORS_W*block+:VECTORS_W] : wide_vectors;
       wire [`JV_MD_CAND_W-1:0] candidate  = key[`JV_MD_KEY_CAND];
       wire                     nxn        = (candidate == `JV_MD_CAND_NXN);
       wire                     inter      = !candidate[2];
@@ -269,7 +318,7 @@ module jv_md_close (
       wire [2:0]               prediction = nxn ? `JV_PRED_INTRA_NXN : !inter ? `JV_PRED_INTRA :
                                             skip ? `JV_PRED_SKIP :
                                             (candidate == `JV_MD_CAND_AMVP) ? `JV_PRED_AMVP : `JV_PRED_MERGE;
-      wire [`JV_MD_VEC_W-1:0]  vector     = word_vectors[`JV_MD_VEC_W*(4*block+{30'd0, candidate[1:0]})+:`JV_MD_VEC_W];
+      wire [`JV_MD_VEC_W-1:0]  vector     = vectors[`JV_MD_VEC_W*candidate[1:0]+:`JV_MD_VEC_W];
       wire [15:0]              mv_x       = inter ? {{5{vector[10]}}, vector[`JV_MD_VEC_X]} : 16'd0;
       wire [15:0]              mv_y       = inter ? {{7{vector[19]}}, vector[`JV_MD_VEC_Y]} : 16'd0;
       wire [`JV_DEC_W-1:0]     word;
@@ -315,7 +364,7 @@ module jv_md_close (
                          + {2'b00, z[1:0] == 2'd0 && split64_reg && split32_reg[quad]
                                    && node_inside({z[4], z[2], 1'b0}, {z[5], z[3], 1'b0}, 4'd2, ctu_width8,
                                                   ctu_height8)};
-      assign rate_term[block] = {19'd0, flags} + ((present && leaf_first) ? {2'd0, best_rate[20*leaf+:20]} : 22'd0);
+      assign rate_term[block] = {19'd0, flags} + ((present && leaf_first) ? {2'd0, rate} : 22'd0);
     end
   endgenerate
 

@@ -180,6 +180,7 @@ module jv_md_pred (
   wire [159:0] lane_copy;
 
   genvar lane;
+  genvar word;
   generate
     for (lane = 0; lane < 16; lane = lane + 1) begin : g_source
       localparam [3:0] L = lane;
@@ -207,8 +208,19 @@ module jv_md_pred (
         endcase
       end
 
-      assign lane_source[10*lane+:10] = store_rd_data[160*{30'd0, bank}+10*(4*{30'd0, bank_row}+{30'd0, L[1:0]})+:10];
-      assign lane_copy[10*lane+:10]   = copy_rd_data[160*{30'd0, bank}+10*(4*{30'd0, bank_row}+{30'd0, L[1:0]})+:10];
+      // Gather the lane's sixteen candidate samples, then pick one by bank and row
+      wire [159:0] source_column;
+      wire [159:0] copy_column;
+
+      for (word = 0; word < 16; word = word + 1) begin : g_word
+        assign source_column[10*word+:10] = store_rd_data[10*(4*word+lane%4)+:10];
+        assign copy_column[10*word+:10]   = copy_rd_data[10*(4*word+lane%4)+:10];
+      end
+
+      wire [3:0] slot = {bank, bank_row};
+
+      assign lane_source[10*lane+:10] = source_column[10*slot+:10];
+      assign lane_copy[10*lane+:10]   = copy_column[10*slot+:10];
     end
   endgenerate
 

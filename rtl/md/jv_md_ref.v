@@ -152,19 +152,28 @@ module jv_md_ref (
   wire [1289:0] top_source = (p1_y == 6'd0) ? above_line : {640'd0, row_rd_data, left_of_row};
   wire [639:0]  left_source = (p1_x == 6'd0) ? left_line : column_rd_data;
 
-  wire [649:0] raw_top;
-  wire [639:0] raw_left;
+  // Shift both lines down by the TU position, one stage a position bit. A part-select at a computed
+  // position in each lane would build one wide shifter a lane in synthesis
+  wire [7*1290-1:0] top_stages;
+  wire [7*640-1:0]  left_stages;
+
+  assign top_stages[0+:1290] = top_source;
+  assign left_stages[0+:640] = left_source;
 
   genvar k;
   generate
-    for (k = 0; k < 65; k = k + 1) begin : g_raw_top
-      assign raw_top[10*k+:10] = top_source[10*(p1_x+k)+:10];
-    end
-    for (k = 0; k < 64; k = k + 1) begin : g_raw_left
-      wire [6:0] row = {1'b0, p1_y} + k;
-      assign raw_left[10*k+:10] = row[6] ? 10'd0 : left_source[10*row[5:0]+:10];
+    for (k = 0; k < 6; k = k + 1) begin : g_shift
+      wire [1289:0] top_in  = top_stages[1290*k+:1290];
+      wire [639:0]  left_in = left_stages[640*k+:640];
+      assign top_stages[1290*(k+1)+:1290] = p1_x[k] ? top_in >> (10 << k) : top_in;
+      assign left_stages[640*(k+1)+:640]  = p1_y[k] ? left_in >> (10 << k) : left_in;
     end
   endgenerate
+
+  // Take T[0..64] and L[0..63]; the left samples below the column are zero
+  wire [649:0] raw_top  = top_stages[6*1290+:650];
+  wire [639:0] raw_left = left_stages[6*640+:640];
+  wire         unused_top = &{1'b0, top_stages[6*1290+650+:640]};
 
   reg                   p2_valid_reg;
   reg [`JV_MD_TU_W-1:0] p2_tu_reg;
@@ -338,7 +347,7 @@ module jv_md_ref (
   wire         vertical = (p4_mode >= 6'd18) || (p4_mode < 6'd2);
   wire         project = (p4_mode >= 6'd11) && (p4_mode <= 6'd25);
   wire [639:0] main_line = vertical ? p4_top_reg : p4_left_reg;
-  wire [639:0] side_line = vertical ? p4_left_reg : p4_top_reg;
+  wire [319:0] side_line = vertical ? p4_left_reg[319:0] : p4_top_reg[319:0];
 
   wire [969:0] extended;
 
