@@ -678,6 +678,17 @@ LOAD were connected, when synthesis removed the logic whose results reach no out
    * - ``jv_md``
      - This revision
      - Flat
+     - stopped
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 2,545
+     - 5,585
+   * - ``jv_md``
+     - Earlier, before its selects changed
+     - Flat
      - killed
      - -
      - -
@@ -831,16 +842,81 @@ Known misses
   of ``jv_fme_chroma``. The peak of 9,073 MB is the largest resident set of Yosys read with ``ps`` during the run,
   because the script did not sample the memory of a stopped run then and reported only the 336 MB of the
   flow's reading step.
-* The flat run of ``jv_md`` (``make synth TOP=jv_md``) was killed by the machine's out-of-memory handler after
-  2,393 s, at a resident set of 14,198 MB, in the optimization passes right after the technology mapping
+* ``jv_md``: the earlier flat run (``make synth TOP=jv_md``) was killed by the machine's out-of-memory handler
+  after 2,393 s, at a resident set of 14,198 MB, in the optimization passes right after the technology mapping
   (``techmap``) of the fine synthesis. Its memory stayed under 2.3 GB for the first 34 minutes and then rose to
-  14 GB within 5 minutes. Its address space was 14.9 GB of the run's limit of 16 GB at that point and still
-  rising. The unit as read by Yosys (``read_slang``, ``proc`` and ``flatten``) holds 293 part-selects at
-  computed positions (``$shiftx``), with 287,992 input bits in all, which the technology mapping builds as
-  barrel shifters over the whole vector. Half of those bits (145,290) are in the reference gather of
-  ``jv_md_ref``, whose 65 top, 64 left and 32 projected side samples are each selected from the 1,290- or
-  640-bit neighbor lines. The next largest are the candidate selects of ``jv_md_lane`` (31,040 bits), the
-  result selects of ``jv_md_close`` and ``jv_md`` (40,800 bits) and those of ``jv_md_pred`` (20,480 bits).
+  14 GB within 5 minutes. The unit then held many part-selects at computed positions (``$shiftx``), which the
+  technology mapping builds as barrel shifters over the whole vector, most of them in the reference gather of
+  ``jv_md_ref``, where each of the 65 top and 64 left samples was selected from the 1,290- or 640-bit neighbor
+  line. The gather now shifts each line once, the closing decision reads its tables by 16x16 group, and the lanes
+  of ``jv_md_pred`` pick among 16 samples (see the design of the mode decision unit, section "Storage"). The table
+  below counts the part-selects as Yosys reads the unit for the flow (``read_slang`` with ``JV_ASAP7_MACROS`` and
+  the macros as black boxes, then ``proc`` and ``flatten``), with the width of the selected vector summed over
+  them. The changed modules were compared with their previous sources by a Yosys equivalence proof
+  (``equiv_make``, ``equiv_simple`` and ``equiv_induct``) outside the repository, which proved every register and
+  output equal. The run of this revision (``make synth TOP=jv_md`` with ``SYNTH_LIMIT=3600``) finished the
+  technology mapping and the flip-flop mapping in about 27 minutes at a peak of 5,585 MB, and handed ABC a flat
+  netlist of 978,745 gates. It was stopped by hand after 2,545 s, 15 minutes into ABC and before the limit, so the
+  unit has no netlist and no timing figure yet.
+
+  .. list-table:: Part-selects at computed positions in ``jv_md``
+     :header-rows: 1
+
+     * - Module
+       - Before
+       - Input bits before
+       - After
+       - Input bits after
+     * - ``jv_md_ref``
+       - 166
+       - 148,500
+       - 37
+       - 13,450
+     * - ``jv_md``
+       - 7
+       - 34,336
+       - 3
+       - 7,136
+     * - ``jv_md_close``
+       - 22
+       - 30,252
+       - 20
+       - 12,572
+     * - ``jv_md_pred``
+       - 32
+       - 20,480
+       - 32
+       - 5,120
+     * - ``jv_md_lane``
+       - 32
+       - 31,040
+       - 32
+       - 31,040
+     * - ``jv_md_fifo``
+       - 15
+       - 12,904
+       - 15
+       - 12,904
+     * - ``jv_ram_1r1w``
+       - 18
+       - 4,380
+       - 18
+       - 4,380
+     * - ``jv_md_eval``, ``jv_md_mvp``, ``jv_md_rank``, ``jv_md_seq``, ``jv_md_score``, ``jv_md_tugen``
+       - 22
+       - 6,568
+       - 22
+       - 6,568
+     * - Total
+       - 314
+       - 288,460
+       - 179
+       - 93,170
+
+  The largest that remain are the two reference samples of each of the 16 lanes of ``jv_md_lane``, each picked
+  among the 97 samples of the extended reference at a position of the lane's own. The others are single read
+  ports of register tables: the walk's read of the vectors in ``jv_md``, the heads of the register FIFOs and
+  the best option that the evaluation compares.
 * ``jv_rec_core``, ``jv_rec`` and the connected ``jv_frame`` have not been run. A Yosys run by hand of
   the steps in which the flow counts memories (``read_slang`` and ``synth -run :fine`` with the flow's options)
   finds no array over 4,096 bits in any file list, so the flow does not refuse them, but they have no timing

@@ -240,7 +240,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
 | `jv_stream_src` (hierarchical mapping), earlier, before the fill engine | 355,607 | 588,759 | 366 | +172.0 | +19.2 | |
 | `jv_pred` | stopped | | | | | 3,600 s, 9.1 GB |
-| `jv_md` | killed | | | | | 2,393 s, 14.2 GB |
+| `jv_md` | stopped in ABC | | | | | 2,545 s, 5.5 GB |
 
 ## Known issues
 
@@ -257,9 +257,10 @@ Features not built yet and checks not run:
   killed at 10.7 GB after 95 minutes) and was then killed by the machine's out-of-memory handler while other runs
   held most of the memory. The flat run of `jv_fme` passed technology mapping at a peak of 11.3 GB (before: killed
   at 17.2 GB) and was stopped by hand before ABC after 50 minutes on a loaded machine. The flat run of `jv_pred`
-  was stopped at the limit of 60 minutes, at 9.1 GB, just after ABC had started. The flat run of `jv_md` was
-  killed by the out-of-memory handler after 2,393 s at 14.2 GB, right after technology mapping, with 14.9 GB of
-  its 16 GB of address space in use. `jv_rec_core`, `jv_rec` and the changed `jv_stream_src` did not get a run.
+  was stopped at the limit of 60 minutes, at 9.1 GB, just after ABC had started. `jv_md` no longer builds a
+  shifter for each lane of its reference gather and each block of its closing decision. Its flat run passed
+  technology mapping in about 27 minutes at 5.5 GB (before: killed at 14.2 GB after 40 minutes) and was stopped by
+  hand in ABC after 2,545 s. `jv_rec_core`, `jv_rec` and the changed `jv_stream_src` did not get a run.
   The earlier run of `jv_ime` took 4,451 s, over the 60 minutes that a unit may take, because of its register
   strips and 1,024-lane difference array, which only an architecture change would shrink.
 - `jv_frame` and `jv_stream` do not fit a flat synthesis in 24 GB. `make synth-top` times either top assembled
