@@ -238,22 +238,46 @@ module jv_pred_eval (
   wire [2:0] frac_x_3 = tag_3[TAG_FRAC_X+:3];
   wire [2:0] frac_y_3 = tag_3[TAG_FRAC_Y+:3];
 
-  // Take 24 samples of each row from the column group, with the words in footprint order
-  reg [16*TILE_COLUMNS*SW-1:0] rows_reg;
+  // Take the step's column group of 24 samples from both rows of every bank word
+  function [TILE_COLUMNS*SW-1:0] column_group;
+    input [ROW_SAMPLES*SW-1:0] row;
+    input [1:0] column;
+    begin
+      case (column)
+        2'd0: column_group = row[0+:TILE_COLUMNS*SW];
+        2'd1: column_group = row[16*SW+:TILE_COLUMNS*SW];
+        2'd2: column_group = row[32*SW+:TILE_COLUMNS*SW];
+        default: column_group = row[48*SW+:TILE_COLUMNS*SW];
+      endcase
+    end
+  endfunction
+
+  localparam integer GROUP_W = 2 * TILE_COLUMNS * SW;
+
+  wire [8*GROUP_W-1:0] bank_groups;
   genvar w;
   genvar half;
   generate
     for (w = 0; w < 8; w = w + 1) begin : g_word
-      wire [2:0] bank_index = rotate_1 + w;
-      wire [DATA_W-1:0] bank_word = bank_rdata[DATA_W*bank_index+:DATA_W];
       for (half = 0; half < 2; half = half + 1) begin : g_half
-        always @(posedge clk) begin
-          rows_reg[TILE_COLUMNS*SW*(2*w+half)+:TILE_COLUMNS*SW] <=
-              bank_word[ROW_SAMPLES*SW*half+16*SW*column_1+:TILE_COLUMNS*SW];
-        end
+        assign bank_groups[GROUP_W*w+TILE_COLUMNS*SW*half+:TILE_COLUMNS*SW] = column_group(
+            bank_rdata[DATA_W*w+ROW_SAMPLES*SW*half+:ROW_SAMPLES*SW], column_1);
       end
     end
   endgenerate
+
+  // Rotate the banks into footprint order, word w from bank rotate + w
+  wire [8*GROUP_W-1:0] rotate_by_1 = rotate_1[0] ?
+      {bank_groups[0+:GROUP_W], bank_groups[8*GROUP_W-1:GROUP_W]} : bank_groups;
+  wire [8*GROUP_W-1:0] rotate_by_2 = rotate_1[1] ?
+      {rotate_by_1[0+:2*GROUP_W], rotate_by_1[8*GROUP_W-1:2*GROUP_W]} : rotate_by_1;
+  wire [8*GROUP_W-1:0] rotate_by_4 = rotate_1[2] ?
+      {rotate_by_2[0+:4*GROUP_W], rotate_by_2[8*GROUP_W-1:4*GROUP_W]} : rotate_by_2;
+
+  reg [16*TILE_COLUMNS*SW-1:0] rows_reg;
+  always @(posedge clk) begin
+    rows_reg <= rotate_by_4;
+  end
 
   // Luma tiles A and B, eight samples apart
   wire [2559:0] tile_a;

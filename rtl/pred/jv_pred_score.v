@@ -40,14 +40,20 @@ module jv_pred_score #(
   function [639:0] quadrant_corner;
     input [639:0] block;
     input [1:0] quadrant;
+    reg [639:0] shifted;
     integer yy;
     integer xx;
     begin
+      case (quadrant)
+        2'd0: shifted = block;
+        2'd1: shifted = {{4 * SW{1'b0}}, block[639:4*SW]};
+        2'd2: shifted = {{32 * SW{1'b0}}, block[639:32*SW]};
+        default: shifted = {{36 * SW{1'b0}}, block[639:36*SW]};
+      endcase
       quadrant_corner = {640{1'b0}};
       for (yy = 0; yy < 4; yy = yy + 1) begin
         for (xx = 0; xx < 4; xx = xx + 1) begin
-          quadrant_corner[SW*(8*yy+xx)+:SW] =
-              block[SW*(8*(yy+4*quadrant[1])+xx+4*quadrant[0])+:SW];
+          quadrant_corner[SW*(8*yy+xx)+:SW] = shifted[SW*(8*yy+xx)+:SW];
         end
       end
     end
