@@ -91,7 +91,8 @@ luma first.
    * - 0
      - Footprint bank reads
    * - 1
-     - Bank data, rotated into footprint order, 24 samples of each of 16 rows taken from the step's column group
+     - 24 samples of both rows of every bank word taken from the step's column group, then the banks rotated into
+       footprint order
    * - 2
      - Luma tiles of 16x16 into two ``jv_fme_interp`` (offset by the row parity), chroma windows of 11x11
        selected by the parity
@@ -101,6 +102,10 @@ luma first.
      - Source store read of a score request
    * - 8
      - Predictions out: slot writes, or the score datapath
+
+The column group is a four-way select of fixed slices in every bank word, and the rotation is three stages
+that each move the eight banks by one, two or four places. Neither is written as a part-select at a computed
+position, which synthesis would build as a shifter over all 11,520 bits of the bank reads.
 
 The score datapath registers the predictions with their source blocks, then runs two ``jv_fme_satd`` and two
 ``jv_pred_sse`` instances of six cycles each. For an 8x8 CU the second luma block is not counted, and the

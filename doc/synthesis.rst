@@ -696,7 +696,7 @@ LOAD were connected, when synthesis removed the logic whose results reach no out
      - -
      - -
      - 3,600
-     - 9,073
+     - 8,110
    * - ``jv_rec_core``
      - -
      - -
@@ -824,13 +824,17 @@ Known misses
   handler while 18 GB of the machine's 23 GB were taken by other synthesis and elaboration runs, so it has no
   netlist and no timing figure yet. It did not reach the run's own limit of 16 GB.
 * The flat run of ``jv_pred`` (``make synth TOP=jv_pred`` with ``SYNTH_LIMIT=3600``) was stopped at the limit
-  of 3,600 s, just after ABC had started on the flattened unit. Most of the hour went to Yosys's optimization
-  passes (``opt``) around the technology mapping, on a machine with a load average of 19 to 23 on 8 cores.
-  Read in the same way as ``jv_md``, the unit holds 56 part-selects at computed positions with 135,680 input
-  bits, 115,200 of them in ``jv_pred_eval``, as well as 1,496 multipliers, most of them the chroma filter taps
-  of ``jv_fme_chroma``. The peak of 9,073 MB is the largest resident set of Yosys read with ``ps`` during the run,
-  because the script did not sample the memory of a stopped run then and reported only the 336 MB of the
-  flow's reading step.
+  of 3,600 s in ABC, at a peak of 8,110 MB. Yosys finished the coarse and fine synthesis and the technology
+  mapping in about 36 minutes and gave ABC a netlist of about 2.26 million gates, which ABC had not mapped 24
+  minutes later. The load average was about 7 on 8 cores at the end of the run. The unit as read by Yosys
+  (``read_slang``, ``proc`` and ``flatten``) no longer holds part-selects at computed positions. It held 56
+  (``$shiftx``) with 135,680 input bits: the bank rotation and column-group selects of ``jv_pred_eval``
+  (115,200 bits) and the quadrant select of ``jv_pred_score`` (20,480 bits). With them, the run was stopped at
+  the same limit just after ABC had started, at 9,073 MB. What remains large is the arithmetic of the four
+  interpolators: the 8-tap filters of the two ``jv_fme_interp`` instances (11,040 adders and subtractors with
+  229,440 result bits) and the 1,216 multipliers of the two ``jv_fme_chroma`` instances, whose taps are chosen
+  by the fraction at run time. ``jv_fme_chroma`` is shared with ``jv_fme`` and was left unchanged. The next
+  largest select is the lane-to-bank write multiplexer of ``jv_pred_fetch`` (70,069 multiplexer bits).
 * The flat run of ``jv_md`` (``make synth TOP=jv_md``) was killed by the machine's out-of-memory handler after
   2,393 s, at a resident set of 14,198 MB, in the optimization passes right after the technology mapping
   (``techmap``) of the fine synthesis. Its memory stayed under 2.3 GB for the first 34 minutes and then rose to

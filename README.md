@@ -239,7 +239,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
 | `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
 | `jv_stream_src` (hierarchical mapping), earlier, before the fill engine | 355,607 | 588,759 | 366 | +172.0 | +19.2 | |
-| `jv_pred` | stopped | | | | | 3,600 s, 9.1 GB |
+| `jv_pred` | stopped in ABC | | | | | 3,600 s, 8.1 GB |
 | `jv_md` | killed | | | | | 2,393 s, 14.2 GB |
 
 ## Known issues
@@ -256,8 +256,10 @@ Features not built yet and checks not run:
   to 30,720 bits. The restructured `jv_ipre` passed technology mapping in about 11 minutes at 6.3 GB (before:
   killed at 10.7 GB after 95 minutes) and was then killed by the machine's out-of-memory handler while other runs
   held most of the memory. The flat run of `jv_fme` passed technology mapping at a peak of 11.3 GB (before: killed
-  at 17.2 GB) and was stopped by hand before ABC after 50 minutes on a loaded machine. The flat run of `jv_pred`
-  was stopped at the limit of 60 minutes, at 9.1 GB, just after ABC had started. The flat run of `jv_md` was
+  at 17.2 GB) and was stopped by hand before ABC after 50 minutes on a loaded machine. `jv_pred` no longer holds such
+  part-selects either. Its flat run reached ABC after 36 minutes (before: just before the limit) and was stopped
+  in ABC at the limit of 60 minutes, at 8.1 GB, with the filter arithmetic of its four interpolators left as
+  the bulk of the netlist. The flat run of `jv_md` was
   killed by the out-of-memory handler after 2,393 s at 14.2 GB, right after technology mapping, with 14.9 GB of
   its 16 GB of address space in use. `jv_rec_core`, `jv_rec` and the changed `jv_stream_src` did not get a run.
   The earlier run of `jv_ime` took 4,451 s, over the 60 minutes that a unit may take, because of its register
