@@ -470,9 +470,10 @@ their unit is run again. Flops and peak memory were not recorded then. Since tho
 its lane and macro parameters, whose defaults build the same logic as before, the storage of ``jv_ipre``,
 ``jv_recw`` and ``jv_src`` changed as their design notes describe, the reader selects of ``jv_refc`` became
 selects of whole words, and ``jv_refc``, ``jv_ime`` and ``jv_rec_syntax`` changed in function. A flat figure of an earlier run is the latest one taken before hierarchical mapping was added.
-A run marked stopped was ended after the time given, with no netlist, and a run marked killed was ended by the
-machine's out-of-memory handler. The earlier ``jv_frame`` figures are those of the unit before the stages after
-LOAD were connected, when synthesis removed the logic whose results reach no output.
+A run marked stopped was ended after the time given, with no netlist, a run marked killed was ended by the
+machine's out-of-memory handler, and a run marked refused was ended by the flow's check of inferred memories.
+The earlier ``jv_frame`` figures are those of the unit before the stages after LOAD were connected, when
+synthesis removed the logic whose results reach no output.
 
 .. list-table:: Unit results at 384 MHz
    :header-rows: 1
@@ -698,16 +699,16 @@ LOAD were connected, when synthesis removed the logic whose results reach no out
      - 3,600
      - 9,073
    * - ``jv_rec_core``
-     - -
-     - -
-     - not run
-     - -
-     - -
+     - This revision
+     - Hierarchical
+     - refused
      - -
      - -
      - -
      - -
      - -
+     - 575
+     - 1,449
    * - ``jv_rec``
      - -
      - -
@@ -841,11 +842,19 @@ Known misses
   ``jv_md_ref``, whose 65 top, 64 left and 32 projected side samples are each selected from the 1,290- or
   640-bit neighbor lines. The next largest are the candidate selects of ``jv_md_lane`` (31,040 bits), the
   result selects of ``jv_md_close`` and ``jv_md`` (40,800 bits) and those of ``jv_md_pred`` (20,480 bits).
-* ``jv_rec_core``, ``jv_rec`` and the connected ``jv_frame`` have not been run. A Yosys run by hand of
-  the steps in which the flow counts memories (``read_slang`` and ``synth -run :fine`` with the flow's options)
-  finds no array over 4,096 bits in any file list, so the flow does not refuse them, but they have no timing
-  figure yet. ``jv_xfm`` alone takes about 25 minutes of hierarchical synthesis on this machine, and each of
-  these units contains at least one copy of it.
+* ``jv_rec_core`` has no figure. Its hierarchical run (``HIER=1 make synth TOP=jv_rec_core``) was refused by
+  the flow's memory check after 575 s, at a peak of 1,449 MB, once the second coarse pass had finished and
+  before technology mapping. The flow infers two register arrays of the motion compensation path as memories
+  over 4,096 bits, the prediction rows ``row_reg`` of ``jv_rec_mc_buf`` (2 x 10,240 bits) and the filter
+  window ``window_reg`` of ``jv_rec_mc_filter`` (1 x 5,120 bits). The storage table of the RECON design note
+  builds both from flops, so they must be written as packed vectors or as registers declared inside generate
+  blocks (section "Register arrays"). The flow runs the check after the coarse synthesis in both mappings, so
+  no flat run was tried. Read by Yosys (``read_slang`` and ``proc``), the unit also holds 911 part-selects at
+  computed positions (``$shiftx``) with 494,848 input bits, 334,848 of them in ``jv_rec_mc_filter``, whose 80
+  sample selects each read a 3,840-bit row pair, and 82,560 in the 64 reference selects of ``jv_rec_lane``.
+* ``jv_rec`` and the connected ``jv_frame`` have not been run. ``jv_rec`` contains ``jv_rec_core`` with the
+  same two arrays, so the same check would refuse it. ``jv_xfm`` alone takes about 25 minutes of hierarchical
+  synthesis on this machine, and ``jv_rec_core`` contains a copy of it.
 * The WC setup slack of ``jv_src`` is +171.7 ps, against +432.1 ps in the flat run taken before its LOAD
   learned to read only the inside of a cut CTU. The worst path runs from the ``rd_plane`` input through the
   clamp of a block outside the picture and the bank address of the read port in ``jv_src_store`` to the address

@@ -237,6 +237,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_xfm` (hierarchical mapping) | 437,330 | 58,635 | 0 | +923.3 | +19.6 | |
 | `jv_src` (hierarchical mapping), earlier, before its neighbor banks moved to macros | 331,805 | 95,228 | 192 | +171.7 | +19.2 | |
 | `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
+| `jv_rec_core` (hierarchical mapping) | refused by the flow's memory check | | | | | 575 s, 1.4 GB |
 | `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
 | `jv_stream_src` (hierarchical mapping), earlier, before the fill engine | 355,607 | 588,759 | 366 | +172.0 | +19.2 | |
 | `jv_pred` | stopped | | | | | 3,600 s, 9.1 GB |
@@ -259,7 +260,10 @@ Features not built yet and checks not run:
   at 17.2 GB) and was stopped by hand before ABC after 50 minutes on a loaded machine. The flat run of `jv_pred`
   was stopped at the limit of 60 minutes, at 9.1 GB, just after ABC had started. The flat run of `jv_md` was
   killed by the out-of-memory handler after 2,393 s at 14.2 GB, right after technology mapping, with 14.9 GB of
-  its 16 GB of address space in use. `jv_rec_core`, `jv_rec` and the changed `jv_stream_src` did not get a run.
+  its 16 GB of address space in use. The hierarchical run of `jv_rec_core` was
+  refused by the flow's memory check after 575 s, because the flow infers the flop arrays `row_reg` of
+  `jv_rec_mc_buf` (20,480 bits) and `window_reg` of `jv_rec_mc_filter` (5,120 bits) as memories over 4,096
+  bits. `jv_rec` contains both arrays and was not run, and the changed `jv_stream_src` did not get a run.
   The earlier run of `jv_ime` took 4,451 s, over the 60 minutes that a unit may take, because of its register
   strips and 1,024-lane difference array, which only an architecture change would shrink.
 - `jv_frame` and `jv_stream` do not fit a flat synthesis in 24 GB. `make synth-top` times either top assembled
