@@ -231,7 +231,7 @@ the assembled figures are the ones that count for a top. Paths inside a unit kee
 and the optimization across unit boundaries that a flat run would do is given up.
 
 The assembled timing has not been run, and neither has the glue synthesis of either top. The timing needs a
-netlist of every unit in the table from the sources of this revision, and only ``jv_recw`` has one so far
+netlist of every unit in the table from the sources of this revision, and only ``jv_recw`` and ``jv_stream_src`` have one so far
 (section "Results").
 
 Memories
@@ -589,16 +589,16 @@ synthesis removed the logic whose results reach no output.
      - 1,280
      - -
    * - ``jv_stream_src``
-     - Earlier
+     - This revision
      - Hierarchical
-     - 355,607
-     - -
-     - 588,759
-     - 366
-     - +172.0
-     - +19.2
-     - 1,229
-     - -
+     - 191,258
+     - 10,303
+     - 569,708
+     - 414
+     - -37,840.0
+     - +13.2
+     - 1,112
+     - 3,373
    * - ``jv_quant``
      - Earlier
      - Flat
@@ -772,9 +772,9 @@ two output valids low during abort, and that run ended during the timing of its 
      - 15
      - ``u_busy.stat_valid`` to ``stat_valid``
    * - ``jv_stream_src``
-     - input ``rd_plane[1]`` to ``u_store.g_slot[0].u_slot.g_main[0].u_ram`` macro pin ``raddr_in[4]``
-     - 15
-     - ``u_busy.stat_valid`` to ``stat_valid``
+     - input ``stream_width[4]`` to the ``wen_in`` pin of a macro of the above-line ring (``u_above``)
+     - 18
+     - ``u_load`` register ``wr_nb_data[0]`` to the ``wdata_in[0]`` pin of a neighbor bank macro
    * - ``jv_frame``
      - input ``s_apb_psel`` to ``s_apb_prdata[10]``
      - 3
@@ -858,9 +858,21 @@ Known misses
 * The WC setup slack of ``jv_src`` is +171.7 ps, against +432.1 ps in the flat run taken before its LOAD
   learned to read only the inside of a cut CTU. The worst path runs from the ``rd_plane`` input through the
   clamp of a block outside the picture and the bank address of the read port in ``jv_src_store`` to the address
-  pin of a slot RAM macro (15 levels, 7 before), and it includes the 780 ps input budget. ``jv_stream_src``
-  shares the store, and its worst path (+172.0 ps, against +24.2 ps in its flat run before the same change) is
-  the same one. Both slacks are positive, so no change was made.
+  pin of a slot RAM macro (15 levels, 7 before), and it includes the 780 ps input budget. The slack is
+  positive, so no change was made.
+* ``jv_stream_src`` misses WC setup by 37,840 ps (``HIER=1 make synth TOP=jv_stream_src``), with 9,852
+  endpoints below zero. The worst path runs from the input ``stream_width[4]`` through the intake and the fill
+  engine to the write enable ``ring_we`` of the above-line ring (``u_above``) and ends at the ``wen_in`` pin
+  of one of its macros (18 levels). ``jv_ram_1r1w`` spreads its lane enables over the bit mask of every macro
+  it places, so with one lane the OR gate that drives ``ring_we`` also drives the ``wmask_in`` pins of all 30
+  macros of the ring directly, 1,924 pins and 9.6 pF in all. No buffer tree is built before placement, so that
+  one gate takes 30.8 ns at WC. Of the negative endpoints, 1,950 lie behind ``ring_we``. The other 7,902 range
+  from -950.3 ps to -64.7 ps, and each of the five examined across that range ends in a gate that drives macro
+  pins directly: the worst, from the ``u_load`` register ``wr_slot[1]`` to the ``wen_in`` pin of a main bank
+  macro of slot 0, passes an AND gate in ``jv_src_store`` that drives 162 pins, mostly the mask pins of slot
+  RAM macros (0.8 pF, 2.6 ns), and the least negative ends in a gate that drives one write address bit of the
+  30 ring macros (0.15 pF, 1.0 ns). The RTL was not changed. The earlier figure of the unit (+172.0 ps, before
+  the fill engine) no longer applies, and its flops and peak memory are recorded for the first time.
 
 Inputs of ``jv_x4``
 ~~~~~~~~~~~~~~~~~~~

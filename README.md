@@ -239,7 +239,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
 | `jv_rec_core` (hierarchical mapping) | refused by the flow's memory check | | | | | 575 s, 1.4 GB |
 | `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
-| `jv_stream_src` (hierarchical mapping), earlier, before the fill engine | 355,607 | 588,759 | 366 | +172.0 | +19.2 | |
+| `jv_stream_src` (hierarchical mapping) | 191,258 (10,303 flops) | 569,708 | 414 | -37,840.0 (unbuffered macro mask net) | +13.2 | 1,112 s, 3.3 GB |
 | `jv_pred` | stopped | | | | | 3,600 s, 9.1 GB |
 | `jv_md` | killed | | | | | 2,393 s, 14.2 GB |
 
@@ -252,7 +252,7 @@ Features not built yet and checks not run:
 
 - `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
 - `make synth` has no figure of this revision for `jv_ipre`, `jv_refc`, `jv_src`, `jv_ime`, `jv_md`, `jv_fme`,
-  `jv_pred`, `jv_rec_core`, `jv_rec`, `jv_stream_src`, `jv_stream` and `jv_frame`. `jv_ipre` and `jv_fme` no
+  `jv_pred`, `jv_rec_core`, `jv_rec`, `jv_stream` and `jv_frame`. `jv_ipre` and `jv_fme` no
   longer select wide vectors by part-selects at computed positions, which Yosys built as barrel shifters over up
   to 30,720 bits. The restructured `jv_ipre` passed technology mapping in about 11 minutes at 6.3 GB (before:
   killed at 10.7 GB after 95 minutes) and was then killed by the machine's out-of-memory handler while other runs
@@ -263,7 +263,7 @@ Features not built yet and checks not run:
   its 16 GB of address space in use. The hierarchical run of `jv_rec_core` was
   refused by the flow's memory check after 575 s, because the flow infers the flop arrays `row_reg` of
   `jv_rec_mc_buf` (20,480 bits) and `window_reg` of `jv_rec_mc_filter` (5,120 bits) as memories over 4,096
-  bits. `jv_rec` contains both arrays and was not run, and the changed `jv_stream_src` did not get a run.
+  bits. `jv_rec` contains both arrays and was not run.
   The earlier run of `jv_ime` took 4,451 s, over the 60 minutes that a unit may take, because of its register
   strips and 1,024-lane difference array, which only an architecture change would shrink.
 - `jv_frame` and `jv_stream` do not fit a flat synthesis in 24 GB. `make synth-top` times either top assembled
@@ -327,6 +327,11 @@ Missed targets:
   `top_p/rc_p_512x320_8b_q30` the I picture ends 24 % over PIC_BITS and the P pictures 19 to 52 % under it.
 - `make synth TOP=jv_rec_syntax` misses hold by 1.9 ps before placement, on a flop that drives a data pin of the
   above-motion register-file macro directly. Hold is repaired only in layout, which is not run yet.
+- `HIER=1 make synth TOP=jv_stream_src` misses WC setup by 37,840 ps before placement, with 9,852 endpoints
+  below zero. Every path examined ends in one gate that drives many macro pins directly. The worst is the write
+  enable of the above-line ring, which `jv_ram_1r1w` also spreads over the bit mask of all 30 ring macros
+  (1,924 pins, 9.6 pF, 30.8 ns through one OR gate at the slow corner), and the next are the slot bank lane
+  enables of `jv_src_store`, each driving 162 pins (-950.3 ps).
 - `top_stream` runs that send their pictures back to back, without the vertical blanking of a frame
   (`back_to_back_10b_q22`, `geometry_8b_q30`, `sink_stall_10b_q30`, and `p_flow_8b_q30` in `long_runs`), print row latencies above
   (CTUs per row + 4) x 3,000 cycles for the first row of a later picture, up to 29,374 against 18,000 cycles,
