@@ -231,8 +231,8 @@ the assembled figures are the ones that count for a top. Paths inside a unit kee
 and the optimization across unit boundaries that a flat run would do is given up.
 
 The assembled timing has not been run, and neither has the glue synthesis of either top. The timing needs a
-netlist of every unit in the table from the sources of this revision, and only ``jv_recw`` and ``jv_stream_src`` have one so far
-(section "Results").
+netlist of every unit in the table from the sources of this revision, and only ``jv_recw`` and
+``jv_stream_src`` have one so far (section "Results").
 
 Memories
 --------
