@@ -231,8 +231,8 @@ the assembled figures are the ones that count for a top. Paths inside a unit kee
 and the optimization across unit boundaries that a flat run would do is given up.
 
 The assembled timing has not been run, and neither has the glue synthesis of either top. The timing needs a
-netlist of every unit in the table from the sources of this revision, and only ``jv_recw`` has one so far
-(section "Results").
+netlist of every unit in the table from the sources of this revision, and only ``jv_recw`` and
+``jv_stream_src`` have one so far (section "Results").
 
 Memories
 --------
@@ -470,9 +470,10 @@ their unit is run again. Flops and peak memory were not recorded then. Since tho
 its lane and macro parameters, whose defaults build the same logic as before, the storage of ``jv_ipre``,
 ``jv_recw`` and ``jv_src`` changed as their design notes describe, the reader selects of ``jv_refc`` became
 selects of whole words, and ``jv_refc``, ``jv_ime`` and ``jv_rec_syntax`` changed in function. A flat figure of an earlier run is the latest one taken before hierarchical mapping was added.
-A run marked stopped was ended after the time given, with no netlist, and a run marked killed was ended by the
-machine's out-of-memory handler. The earlier ``jv_frame`` figures are those of the unit before the stages after
-LOAD were connected, when synthesis removed the logic whose results reach no output.
+A run marked stopped was ended after the time given, with no netlist, a run marked killed was ended by the
+machine's out-of-memory handler, and a run marked refused was ended by the flow's check of inferred memories.
+The earlier ``jv_frame`` figures are those of the unit before the stages after LOAD were connected, when
+synthesis removed the logic whose results reach no output.
 
 .. list-table:: Unit results at 384 MHz
    :header-rows: 1
@@ -588,16 +589,16 @@ LOAD were connected, when synthesis removed the logic whose results reach no out
      - 1,280
      - -
    * - ``jv_stream_src``
-     - Earlier
+     - This revision
      - Hierarchical
-     - 355,607
-     - -
-     - 588,759
-     - 366
-     - +172.0
-     - +19.2
-     - 1,229
-     - -
+     - 191,258
+     - 10,303
+     - 569,708
+     - 414
+     - -37,840.0
+     - +13.2
+     - 1,112
+     - 3,373
    * - ``jv_quant``
      - Earlier
      - Flat
@@ -709,16 +710,16 @@ LOAD were connected, when synthesis removed the logic whose results reach no out
      - 3,600
      - 8,110
    * - ``jv_rec_core``
-     - -
-     - -
-     - not run
-     - -
-     - -
+     - This revision
+     - Hierarchical
+     - refused
      - -
      - -
      - -
      - -
      - -
+     - 575
+     - 1,449
    * - ``jv_rec``
      - -
      - -
@@ -782,9 +783,9 @@ two output valids low during abort, and that run ended during the timing of its 
      - 15
      - ``u_busy.stat_valid`` to ``stat_valid``
    * - ``jv_stream_src``
-     - input ``rd_plane[1]`` to ``u_store.g_slot[0].u_slot.g_main[0].u_ram`` macro pin ``raddr_in[4]``
-     - 15
-     - ``u_busy.stat_valid`` to ``stat_valid``
+     - input ``stream_width[4]`` to the ``wen_in`` pin of a macro of the above-line ring (``u_above``)
+     - 18
+     - ``u_load`` register ``wr_nb_data[0]`` to the ``wdata_in[0]`` pin of a neighbor bank macro
    * - ``jv_frame``
      - input ``s_apb_psel`` to ``s_apb_prdata[10]``
      - 3
@@ -921,17 +922,37 @@ Known misses
   among the 97 samples of the extended reference at a position of the lane's own. The others are single read
   ports of register tables: the walk's read of the vectors in ``jv_md``, the heads of the register FIFOs and
   the best option that the evaluation compares.
-* ``jv_rec_core``, ``jv_rec`` and the connected ``jv_frame`` have not been run. A Yosys run by hand of
-  the steps in which the flow counts memories (``read_slang`` and ``synth -run :fine`` with the flow's options)
-  finds no array over 4,096 bits in any file list, so the flow does not refuse them, but they have no timing
-  figure yet. ``jv_xfm`` alone takes about 25 minutes of hierarchical synthesis on this machine, and each of
-  these units contains at least one copy of it.
+* ``jv_rec_core`` has no figure. Its hierarchical run (``HIER=1 make synth TOP=jv_rec_core``) was refused by
+  the flow's memory check after 575 s, at a peak of 1,449 MB, once the second coarse pass had finished and
+  before technology mapping. The flow infers two register arrays of the motion compensation path as memories
+  over 4,096 bits, the prediction rows ``row_reg`` of ``jv_rec_mc_buf`` (2 x 10,240 bits) and the filter
+  window ``window_reg`` of ``jv_rec_mc_filter`` (1 x 5,120 bits). The storage table of the RECON design note
+  builds both from flops, so they must be written as packed vectors or as registers declared inside generate
+  blocks (section "Register arrays"). The flow runs the check after the coarse synthesis in both mappings, so
+  no flat run was tried. Read by Yosys (``read_slang`` and ``proc``), the unit also holds 911 part-selects at
+  computed positions (``$shiftx``) with 494,848 input bits, 334,848 of them in ``jv_rec_mc_filter``, whose 80
+  sample selects each read a 3,840-bit row pair, and 82,560 in the 64 reference selects of ``jv_rec_lane``.
+* ``jv_rec`` and the connected ``jv_frame`` have not been run. ``jv_rec`` contains ``jv_rec_core`` with the
+  same two arrays, so the same check would refuse it. ``jv_xfm`` alone takes about 25 minutes of hierarchical
+  synthesis on this machine, and ``jv_rec_core`` contains a copy of it.
 * The WC setup slack of ``jv_src`` is +171.7 ps, against +432.1 ps in the flat run taken before its LOAD
   learned to read only the inside of a cut CTU. The worst path runs from the ``rd_plane`` input through the
   clamp of a block outside the picture and the bank address of the read port in ``jv_src_store`` to the address
-  pin of a slot RAM macro (15 levels, 7 before), and it includes the 780 ps input budget. ``jv_stream_src``
-  shares the store, and its worst path (+172.0 ps, against +24.2 ps in its flat run before the same change) is
-  the same one. Both slacks are positive, so no change was made.
+  pin of a slot RAM macro (15 levels, 7 before), and it includes the 780 ps input budget. The slack is
+  positive, so no change was made.
+* ``jv_stream_src`` misses WC setup by 37,840 ps (``HIER=1 make synth TOP=jv_stream_src``), with 9,852
+  endpoints below zero. The worst path runs from the input ``stream_width[4]`` through the intake and the fill
+  engine to the write enable ``ring_we`` of the above-line ring (``u_above``) and ends at the ``wen_in`` pin
+  of one of its macros (18 levels). ``jv_ram_1r1w`` spreads its lane enables over the bit mask of every macro
+  it places, so with one lane the OR gate that drives ``ring_we`` also drives the ``wmask_in`` pins of all 30
+  macros of the ring directly, 1,924 pins and 9.6 pF in all. No buffer tree is built before placement, so that
+  one gate takes 30.8 ns at WC. Of the negative endpoints, 1,950 lie behind ``ring_we``. The other 7,902 range
+  from -950.3 ps to -64.7 ps, and each of the five examined across that range ends in a gate that drives macro
+  pins directly: the worst, from the ``u_load`` register ``wr_slot[1]`` to the ``wen_in`` pin of a main bank
+  macro of slot 0, passes an AND gate in ``jv_src_store`` that drives 162 pins, mostly the mask pins of slot
+  RAM macros (0.8 pF, 2.6 ns), and the least negative ends in a gate that drives one write address bit of the
+  30 ring macros (0.15 pF, 1.0 ns). The RTL was not changed. The earlier figure of the unit (+172.0 ps, before
+  the fill engine) no longer applies, and its flops and peak memory are recorded for the first time.
 
 Inputs of ``jv_x4``
 ~~~~~~~~~~~~~~~~~~~
