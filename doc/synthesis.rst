@@ -534,6 +534,17 @@ synthesis removed the logic whose results reach no output.
      - 689
      - 6,267
    * - ``jv_ipre``
+     - This revision
+     - Hierarchical
+     - stopped
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 2,373
+     - 3,756
+   * - ``jv_ipre``
      - Earlier
      - Flat
      - killed
@@ -823,7 +834,13 @@ Known misses
   step in 31 s and its coarse synthesis and technology mapping (``techmap``) in about 11 minutes, at a peak of
   6.3 GB, against 95 minutes to the ABC mapping before. It was then killed by the machine's out-of-memory
   handler while 18 GB of the machine's 23 GB were taken by other synthesis and elaboration runs, so it has no
-  netlist and no timing figure yet. It did not reach the run's own limit of 16 GB.
+  netlist and no timing figure yet. It did not reach the run's own limit of 16 GB. The hierarchical run
+  (``HIER=1 make synth TOP=jv_ipre`` with ``SYNTH_LIMIT=3600``) merged the 273 modules read into 246, passed
+  both coarse passes and the technology mapping, and reached ABC after 21 minutes. It was stopped by hand
+  after 2,373 s, at a peak of 3,756 MB, during the ABC mapping of ``jv_ipre_satd``, the seventh kept module
+  that ABC took in turn, 18 minutes into ABC, before the run's limit. Counted over the whole unit
+  (``read_slang`` and ``proc``), the unit holds 753 part-selects at computed positions with 87,120 input bits,
+  none wider than 640 bits, 688 of them (80,960 bits) in ``jv_ipre_tile``.
 * The flat run of ``jv_pred`` (``make synth TOP=jv_pred`` with ``SYNTH_LIMIT=3600``) was stopped at the limit
   of 3,600 s, just after ABC had started on the flattened unit. Most of the hour went to Yosys's optimization
   passes (``opt``) around the technology mapping, on a machine with a load average of 19 to 23 on 8 cores.

@@ -238,6 +238,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_src` (hierarchical mapping), earlier, before its neighbor banks moved to macros | 331,805 | 95,228 | 192 | +171.7 | +19.2 | |
 | `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
 | `jv_rec_core` (hierarchical mapping) | refused by the flow's memory check | | | | | 575 s, 1.4 GB |
+| `jv_ipre` (hierarchical mapping) | stopped by hand in ABC | | | | | 2,373 s, 3.7 GB |
 | `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
 | `jv_stream_src` (hierarchical mapping) | 191,258 (10,303 flops) | 569,708 | 414 | -37,840.0 (unbuffered macro mask net) | +13.2 | 1,112 s, 3.3 GB |
 | `jv_pred` | stopped | | | | | 3,600 s, 9.1 GB |
@@ -256,7 +257,8 @@ Features not built yet and checks not run:
   longer select wide vectors by part-selects at computed positions, which Yosys built as barrel shifters over up
   to 30,720 bits. The restructured `jv_ipre` passed technology mapping in about 11 minutes at 6.3 GB (before:
   killed at 10.7 GB after 95 minutes) and was then killed by the machine's out-of-memory handler while other runs
-  held most of the memory. The flat run of `jv_fme` passed technology mapping at a peak of 11.3 GB (before: killed
+  held most of the memory. Its hierarchical run reached ABC after 21 minutes at 3.7 GB and was stopped by hand
+  after 2,373 s, during the ABC mapping of `jv_ipre_satd`. The flat run of `jv_fme` passed technology mapping at a peak of 11.3 GB (before: killed
   at 17.2 GB) and was stopped by hand before ABC after 50 minutes on a loaded machine. The flat run of `jv_pred`
   was stopped at the limit of 60 minutes, at 9.1 GB, just after ABC had started. The flat run of `jv_md` was
   killed by the out-of-memory handler after 2,393 s at 14.2 GB, right after technology mapping, with 14.9 GB of
