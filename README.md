@@ -258,7 +258,8 @@ Features not built yet and checks not run:
   to 30,720 bits. The restructured `jv_ipre` passed technology mapping in about 11 minutes at 6.3 GB (before:
   killed at 10.7 GB after 95 minutes) and was then killed by the machine's out-of-memory handler while other runs
   held most of the memory. Its hierarchical run reached ABC after 21 minutes at 3.7 GB and was stopped by hand
-  after 2,373 s, during the ABC mapping of `jv_ipre_satd`. The flat run of `jv_fme` passed technology mapping at a peak of 11.3 GB (before: killed
+  after 2,373 s, during the ABC mapping of `jv_ipre_satd`. The flat run of `jv_fme` passed technology mapping
+  at a peak of 11.3 GB (before: killed
   at 17.2 GB) and was stopped by hand before ABC after 50 minutes on a loaded machine. The flat run of `jv_pred`
   was stopped at the limit of 60 minutes, at 9.1 GB, just after ABC had started. The flat run of `jv_md` was
   killed by the out-of-memory handler after 2,393 s at 14.2 GB, right after technology mapping, with 14.9 GB of
