@@ -237,6 +237,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_src` (hierarchical mapping), earlier, before its neighbor banks moved to macros | 331,805 | 95,228 | 192 | +171.7 | +19.2 | |
 | `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
 | `jv_rec_core` (hierarchical mapping) | refused by the flow's memory check | | | | | 575 s, 1.4 GB |
+| `jv_ipre` (hierarchical mapping) | stopped by hand in ABC | | | | | 2,373 s, 3.7 GB |
 | `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
 | `jv_stream_src` (hierarchical mapping) | 191,258 (10,303 flops) | 569,708 | 414 | -37,840.0 (unbuffered macro mask net) | +13.2 | 1,112 s, 3.3 GB |
 | `jv_pred` | stopped in ABC | | | | | 3,600 s, 8.1 GB |
@@ -253,19 +254,21 @@ Features not built yet and checks not run:
 - `make synth` has no figure of this revision for `jv_ipre`, `jv_refc`, `jv_src`, `jv_ime`, `jv_md`, `jv_fme`,
   `jv_pred`, `jv_rec_core`, `jv_rec`, `jv_stream` and `jv_frame`. `jv_ipre` and `jv_fme` no longer select wide
   vectors by part-selects at computed positions, which Yosys built as barrel shifters over up to 30,720 bits. The
-  restructured `jv_ipre` passed technology mapping in about 11 minutes at 6.3 GB (before: killed at 10.7 GB after 95
-  minutes) and was then killed by the machine's out-of-memory handler while other runs held most of the memory. The
-  flat run of `jv_fme` passed technology mapping at a peak of 11.3 GB (before: killed at 17.2 GB) and was stopped by
-  hand before ABC after 50 minutes on a loaded machine. `jv_pred` no longer holds such part-selects either. Its flat
-  run reached ABC after 36 minutes (before: just before the limit) and was stopped in ABC at the limit of 60
-  minutes, at 8.1 GB, with the filter arithmetic of its four interpolators left as the bulk of the netlist. `jv_md`
-  no longer builds a shifter for each lane of its reference gather and each block of its closing decision. Its flat
-  run passed technology mapping in about 27 minutes at 5.5 GB (before: killed at 14.2 GB after 40 minutes) and was
-  stopped by hand in ABC after 2,545 s. The hierarchical run of `jv_rec_core` was refused by the flow's memory check
-  after 575 s, because the flow infers the flop arrays `row_reg` of `jv_rec_mc_buf` (20,480 bits) and `window_reg`
-  of `jv_rec_mc_filter` (5,120 bits) as memories over 4,096 bits. `jv_rec` contains both arrays and was not run. The
-  earlier run of `jv_ime` took 4,451 s, over the 60 minutes that a unit may take, because of its register strips and
-  1,024-lane difference array, which only an architecture change would shrink.
+  restructured `jv_ipre` passed technology mapping in about 11 minutes at 6.3 GB (before: killed at 10.7 GB after
+  95 minutes) and was then killed by the machine's out-of-memory handler while other runs held most of the memory.
+  Its hierarchical run reached ABC after 21 minutes at 3.7 GB and was stopped by hand after 2,373 s, during the
+  ABC mapping of `jv_ipre_satd`. The flat run of `jv_fme` passed technology mapping at a peak of 11.3 GB (before:
+  killed at 17.2 GB) and was stopped by hand before ABC after 50 minutes on a loaded machine. `jv_pred` no longer
+  holds such part-selects either. Its flat run reached ABC after 36 minutes (before: just before the limit) and
+  was stopped in ABC at the limit of 60 minutes, at 8.1 GB, with the filter arithmetic of its four interpolators
+  left as the bulk of the netlist. `jv_md` no longer builds a shifter for each lane of its reference gather and
+  each block of its closing decision. Its flat run passed technology mapping in about 27 minutes at 5.5 GB
+  (before: killed at 14.2 GB after 40 minutes) and was stopped by hand in ABC after 2,545 s. The hierarchical run
+  of `jv_rec_core` was refused by the flow's memory check after 575 s, because the flow infers the flop arrays
+  `row_reg` of `jv_rec_mc_buf` (20,480 bits) and `window_reg` of `jv_rec_mc_filter` (5,120 bits) as memories over
+  4,096 bits. `jv_rec` contains both arrays and was not run. The earlier run of `jv_ime` took 4,451 s, over the 60
+  minutes that a unit may take, because of its register strips and 1,024-lane difference array, which only an
+  architecture change would shrink.
 - `jv_frame` and `jv_stream` do not fit a flat synthesis in 24 GB. `make synth-top` times either top assembled
   from the unit netlists at both corners, and has not been run, because most units have no netlist of this
   revision. The `jv_xfm` figures are those of engine A, so engine B's direct 8x8 path has not been timed.
