@@ -462,7 +462,8 @@ Results
 -------
 
 The figures below were measured with ``make synth TOP=<unit>``, one unit at a time under a 16 GB address-space
-limit, on a machine shared with other work (load average about 14 to 28 on 8 cores), so the times are long and
+limit (14 GB for the runs of ``jv_md``, ``jv_pred``, ``jv_rec_core``, ``jv_stream_src`` and the hierarchical
+run of ``jv_ipre``), on a machine shared with other work (load average about 14 to 28 on 8 cores), so the times are long and
 vary. The time is that of the whole run, synthesis and timing, and the peak memory is the largest resident set
 of the synthesis step. Cells and area include the macros, and flops exclude them. Rows marked "This revision"
 were run on the sources of this revision. Rows marked "Earlier" were run on earlier sources and are kept until
