@@ -128,13 +128,13 @@ unit and on both shipped builds), an open and a doubly connected output of `jv_r
 `make elab` on both shipped builds), and a loop through `jv_rec_syntax` and `jv_rc` (found only by the builds of
 both top-level testbenches, as `%Error-UNOPTFLAT`).
 
-`.ci/run` passed on a clean clone on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) in 86 minutes, of
-which `make ci` took 5,143 s: `make lint` 170 s (271 CPU seconds), `make test` 3,438 s (5,942 CPU seconds, 408
-runs passed and 2 known failing, 164 model tests) with `make elab` beside it (907 s, 695 CPU seconds), and
-`make mutants` 1,534 s (2,249 CPU seconds, 80 rows as expected). That run was made on the tree before the three
-worst-mix runs of `top_p` were added, which take about 140 CPU seconds more. The test builds take 2,915 CPU
-seconds, 1,790 of them for the two top-level testbenches, and the runs 2,886. On eight CPUs with `J=6` an earlier
-revision took 64 minutes. Both figures miss the aim of 60 minutes on two CPUs (see the known issues).
+`.ci/run` passed on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) in
+83 minutes, of which `make ci` took 4,952 s: `make lint` 172 s (270 CPU seconds), `make test` 3,401 s (5,887 CPU
+seconds, 411 runs passed and 2 known failing, 164 model tests) with `make elab` beside it (896 s, 639 CPU
+seconds), and `make mutants` 1,379 s (2,087 CPU seconds, 80 rows as expected). On six CPUs (`taskset -c 2-7`,
+`J=6`) the same revision took 40 minutes (`make ci` 2,373 s, 8,788 CPU seconds in all). The test builds take
+about 2,900 CPU seconds, 1,790 of them for the two top-level testbenches, and the runs about the same. Both
+figures miss the aim of 60 minutes on two CPUs (see the known issues).
 
 The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
 pictures is in its test's `long_runs` file, and every requirement that a long run measures also has a short run
@@ -284,7 +284,7 @@ Features not built yet and checks not run:
 
 Missed targets:
 
-- `.ci/run` takes 86 minutes on two CPUs (9,157 CPU seconds), against the aim of 60 minutes, after two rounds
+- `.ci/run` takes 83 minutes on two CPUs (8,883 CPU seconds), against the aim of 60 minutes, after two rounds
   of cuts: the top-level testbenches compile once each at -O1, 15 top-level runs moved to `long_runs` with their
   short counterparts named, and every mutant runs on a unit testbench. The two top-level builds (1,790 CPU
   seconds) and the rebuild of a unit testbench for each mutant (about 30 CPU seconds each) are the largest
