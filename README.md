@@ -132,8 +132,8 @@ both top-level testbenches, as `%Error-UNOPTFLAT`).
 83 minutes, of which `make ci` took 4,952 s: `make lint` 172 s (270 CPU seconds), `make test` 3,401 s (5,887 CPU
 seconds, 411 runs passed and 2 known failing, 164 model tests) with `make elab` beside it (896 s, 639 CPU
 seconds), and `make mutants` 1,379 s (2,087 CPU seconds, 80 rows as expected). On six CPUs (`taskset -c 2-7`,
-`J=6`) the same revision took 40 minutes (`make ci` 2,373 s, 8,788 CPU seconds in all). The test builds take
-about 2,900 CPU seconds, 1,790 of them for the two top-level testbenches, and the runs about the same. Both
+`J=6`) the same revision took 40 minutes (`make ci` 2,373 s, 8,788 CPU seconds in all). The test builds took
+2,741 CPU seconds, 1,635 of them for the two top-level testbenches, and the runs 3,017. Both
 figures miss the aim of 60 minutes on two CPUs (see the known issues).
 
 The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
@@ -286,7 +286,7 @@ Missed targets:
 
 - `.ci/run` takes 83 minutes on two CPUs (8,883 CPU seconds), against the aim of 60 minutes, after two rounds
   of cuts: the top-level testbenches compile once each at -O1, 15 top-level runs moved to `long_runs` with their
-  short counterparts named, and every mutant runs on a unit testbench. The two top-level builds (1,790 CPU
+  short counterparts named, and every mutant runs on a unit testbench. The two top-level builds (1,635 CPU
   seconds) and the rebuild of a unit testbench for each mutant (about 30 CPU seconds each) are the largest
   items left. Verilator inlines the whole design into the environment module of each top-level testbench, so
   the two builds share none of their code.
