@@ -358,7 +358,9 @@ Known failing runs:
 
 - `md`: `p_qp10_s26` runs the prediction service at twice its figures, and a CTU ends after 3,871 busy cycles,
   past the DECIDE bound and the 3,000-cycle bound, because the fetch charges hold only for the service at its
-  own figures. Every word and pass count it compares matches the model.
+  own figures. At twice the figures the merge scores of a full CTU alone take about as long as the bound, and
+  pass 1, which needs all of them, always completes, so no schedule meets the bound. Every word and pass count
+  it compares matches the model.
 - `stream`: `short_tiny_s31` checks `s_axis_tready` against the store-full rule under 12 one-beat lines back to
   back and fails on the tail job queue (126 cycles low). Every slot it loads matches the model.
 - `top_p` `long_runs`, `lat576_8b_q30` and `lat_default_8b_q30`: these runs check the largest single gap between
