@@ -358,8 +358,9 @@ Known failing runs:
 
 - `md`: `p_qp10_s26` runs the prediction service at twice its figures, and a CTU ends after 3,871 busy cycles,
   past the DECIDE bound and the 3,000-cycle bound, because the fetch charges hold only for the service at its
-  own figures. At twice the figures the merge scores of a full CTU alone take about as long as the bound, and
-  pass 1, which needs all of them, always completes, so no schedule meets the bound. Every word and pass count
+  own figures. At twice the figures the scores and pass 1 samples of a full CTU take about 4,000 cycles of service
+  (twice the figure of the encoding specification), and pass 1, which needs all of them, always completes, so
+  the bound cannot be met at that speed. Every word and pass count
   it compares matches the model.
 - `stream`: `short_tiny_s31` checks `s_axis_tready` against the store-full rule under 12 one-beat lines back to
   back and fails on the tail job queue (126 cycles low). Every slot it loads matches the model.
