@@ -553,7 +553,8 @@ def md_ctu(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, bud
 
     Returns a dict with words (64 decision words of the 8x8 blocks in z-order, 0 outside the picture), cus
     (leaf CU records in z-order), r_ctu, passes (evaluations completed in passes 1, 2 and 3), md_passes (the
-    MD_PASSES layout), t_end (final time counter), b_eff, n8 and j_ctu (J* of the CTU).
+    MD_PASSES layout), inter_evaluations (inter candidates evaluated in passes 1 and 3, one prediction fetch
+    each), t_end (final time counter), b_eff, n8 and j_ctu (J* of the CTU).
     """
     if not MD_BUDGET_MIN <= budget <= MD_BUDGET_MAX:
         raise ValueError(f"budget {budget} outside {MD_BUDGET_MIN}..{MD_BUDGET_MAX}")
@@ -579,6 +580,7 @@ def md_ctu(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, bud
     b_eff = effective_budget(budget, n8, charges if ctx.has_motion else 0)
     t = MD_LEAD_CYCLES
     passes = [0, 0, 0]
+    inter_evaluations = 0
     pass1 = {}
 
     # Pass 1: rank 1 with the largest TUs
@@ -588,6 +590,7 @@ def md_ctu(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, bud
         pass1[id(node)] = option
         t += pass1_charge(node.size, ctx.has_motion)
         passes[0] += 1
+        inter_evaluations += node.candidates[0]["kind"] in ("merge", "amvp")
 
     # Pass 2: rank 1 with TUs split once
     stopped = False
@@ -615,6 +618,7 @@ def md_ctu(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, bud
             node.options.append(evaluate(ctx, node, rank2, LARGEST))
             t += cycles
             passes[2] += 1
+            inter_evaluations += rank2["kind"] in ("merge", "amvp")
 
     # Close the quadtree bottom-up
     for node in root.post_order():
@@ -639,6 +643,7 @@ def md_ctu(src_y, src_cb, src_cr, width, height, ctu_x, ctu_y, bitdepth, qp, bud
         "cus": records,
         "r_ctu": r_ctu,
         "passes": tuple(passes),
+        "inter_evaluations": inter_evaluations,
         "md_passes": pack_passes(passes),
         "t_end": t,
         "b_eff": b_eff,

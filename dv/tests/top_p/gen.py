@@ -180,12 +180,9 @@ class MixRecorder:
         nodes = decision["nodes"]
         merges = sum(1 for node in nodes for candidate in node.candidates if candidate["kind"] == "merge")
         rank1 = sum(1 for node in nodes if node.candidates[0]["kind"] in INTER_KINDS)
-
-        # Count the pass 3 evaluations in their order: 8x8 CUs first, each size in z-order
-        order = [node for size in (8, 16, 32, 64) for node in nodes if node.size == size]
-        rank2 = sum(1 for node in order[:decision["passes"][2]] if node.candidates[1]["kind"] in INTER_KINDS)
         self.ctus.append({"cus": len(nodes), "merges": merges if motion_ctu else 0,
-                          "rank1": rank1 if motion_ctu else 0, "samples": rank1 + rank2 if motion_ctu else 0,
+                          "rank1": rank1 if motion_ctu else 0,
+                          "samples": decision["inter_evaluations"] if motion_ctu else 0,
                           "t_end": decision["t_end"]})
         return decision
 
