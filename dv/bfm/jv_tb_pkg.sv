@@ -13,6 +13,10 @@ package jv_tb_pkg;
   localparam int JV_PLANE_CB = 1;
   localparam int JV_PLANE_CR = 2;
 
+  // Mode decision closing reserve T_close and the fill and drain a stage may add to its CTU
+  localparam int JV_MD_CLOSE_CYCLES = 96;
+  localparam int JV_STAGE_DRAIN = 64;
+
   // ---------------------------------------------------------------------------------------------
   // Random streams
   // ---------------------------------------------------------------------------------------------

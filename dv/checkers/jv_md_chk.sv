@@ -49,8 +49,8 @@ module jv_md_chk (
     input logic        score_full
 );
 
-  localparam int T_CLOSE = 96;
-  localparam int DRAIN = 64;
+  import jv_tb_pkg::JV_MD_CLOSE_CYCLES;
+  import jv_tb_pkg::JV_STAGE_DRAIN;
 
   // Keep every CTU within the stage bound
   jv_busy_chk #(
@@ -87,7 +87,7 @@ module jv_md_chk (
     else $error("jv_md_chk: decision words written without a free slot");
 
   // The time counter ends within the effective budget, which pass 1 always fits
-  a_budget_kept: assert property (@(posedge clk) disable iff (!rst_n) commit |-> (time_count + 13'(T_CLOSE) <= {1'b0, budget_eff}))
+  a_budget_kept: assert property (@(posedge clk) disable iff (!rst_n) commit |-> (time_count + 13'(JV_MD_CLOSE_CYCLES) <= {1'b0, budget_eff}))
     else $error("jv_md_chk: time counter %0d ended above B_eff %0d - T_close", time_count, budget_eff);
 
   // The budget raised for pass 1 of a CTU with motion stays within the largest MD_BUDGET
@@ -101,7 +101,7 @@ module jv_md_chk (
     if (commit) time_at_commit <= time_count;
   end
 
-  a_end_bound: assert property (@(posedge clk) disable iff (!rst_n) stat_valid |-> (int'(stat_cycles) <= int'(time_at_commit) + T_CLOSE + DRAIN))
+  a_end_bound: assert property (@(posedge clk) disable iff (!rst_n) stat_valid |-> (int'(stat_cycles) <= int'(time_at_commit) + JV_MD_CLOSE_CYCLES + JV_STAGE_DRAIN))
     else $error("jv_md_chk: %0d busy cycles, above t_end %0d + T_close + 64", stat_cycles, time_at_commit);
 
   // Engine A takes a beat in every row cycle from the CTU's first beat while beats remain to be sent

@@ -1212,9 +1212,6 @@ module tb_top_p;
   // t_end + T_close + 64 of the encoding specification
   // ---------------------------------------------------------------------------------------------
 
-  localparam int MD_CLOSE_CYCLES = 96;
-  localparam int DECIDE_DRAIN = 64;
-
   // The model's mix of one CTU, from pic<n>_mix.txt
   typedef struct {
     int address;
@@ -1335,9 +1332,9 @@ module tb_top_p;
           continue;
         end
         model = mix_model[number][ctu.address];
-        bound = ctu.t_end + MD_CLOSE_CYCLES + DECIDE_DRAIN;
+        bound = ctu.t_end + JV_MD_CLOSE_CYCLES + JV_STAGE_DRAIN;
         $display("picture %0d CTU %0d: DECIDE %0d busy cycles, bound %0d (t_end %0d + %0d + %0d, model t_end %0d), margin %0d; %0d score requests (model %0d merge candidates), %0d sample requests (model %0d), %0d of %0d CUs with an inter rank 1 candidate; last score request %0d, last sample request %0d and commit %0d cycles after the accept",
-                 number, ctu.address, ctu.busy, bound, ctu.t_end, MD_CLOSE_CYCLES, DECIDE_DRAIN, model.t_end,
+                 number, ctu.address, ctu.busy, bound, ctu.t_end, JV_MD_CLOSE_CYCLES, JV_STAGE_DRAIN, model.t_end,
                  bound - ctu.busy, ctu.scores, model.merges, ctu.samples, model.samples, model.rank1, model.cus,
                  ctu.last_score, ctu.last_sample, ctu.committed);
         env.checks += 5;
