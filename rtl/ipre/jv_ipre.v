@@ -444,12 +444,13 @@ module jv_ipre (
       localparam integer TY = tile / 4;
       localparam integer QUADRANT = (TX / 2) + 2 * (TY / 2);
       localparam integer PU4 = 4 * QUADRANT + 2 * (TY % 2) + (TX % 2);
-      jv_ipre_tile #(
-          .TILE_X(TX),
-          .TILE_Y(TY)
-      ) u_tile (
+      localparam [1:0] TILE_X = TX[1:0];
+      localparam [1:0] TILE_Y = TY[1:0];
+      jv_ipre_tile u_tile (
           .clk       (clk),
           .ten_bit   (ten_bit_reg),
+          .tile_x    (TILE_X),
+          .tile_y    (TILE_Y),
           .kind      (form_kind),
           .sub       (form_sub),
           .big_main  (big_main),
@@ -475,17 +476,30 @@ module jv_ipre (
     end
   endgenerate
 
+  // SATD of 8x8 block q over tiles 4 * y + x, with y / 2 = q / 2 and x / 2 = q % 2
   wire [ 4*21-1:0] satd8;
   wire [16*17-1:0] satd4;
+  genvar block;
+  generate
+    for (block = 0; block < 4; block = block + 1) begin : g_satd
+      localparam integer FIRST = 8 * (block / 2) + 2 * (block % 2);
+      wire [64*10-1:0] block_pred = {
+        pred[16*10*(FIRST+5)+:16*10],
+        pred[16*10*(FIRST+4)+:16*10],
+        pred[16*10*(FIRST+1)+:16*10],
+        pred[16*10*FIRST+:16*10]
+      };
 
-  jv_ipre_satd u_satd (
-      .clk   (clk),
-      .kind  (tag[STAGE_SATD][2:1]),
-      .pred  (pred),
-      .source(source_data),
-      .satd8 (satd8),
-      .satd4 (satd4)
-  );
+      jv_ipre_satd u_satd (
+          .clk   (clk),
+          .kind  (tag[STAGE_SATD][2:1]),
+          .pred  (block_pred),
+          .source(source_data[64*10*block+:64*10]),
+          .satd8 (satd8[21*block+:21]),
+          .satd4 (satd4[4*17*block+:4*17])
+      );
+    end
+  endgenerate
 
   wire [3:0] best_we;
   wire [4*7-1:0] best_pu;

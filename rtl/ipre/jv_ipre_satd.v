@@ -1,29 +1,29 @@
-// Residual and Hadamard SATD of a 16x16 group
+// Residual and Hadamard SATD of an 8x8 block
 
 module jv_ipre_satd (
     input wire clk,
 
-    // Prediction tiles (tile 4 * y + x of the group) and the source blocks (z-order), ten cycles
-    // after issue, with the job kind
-    input wire [         1:0] kind,
-    input wire [16*16*10-1:0] pred,
-    input wire [      2559:0] source,
+    // Prediction of the four 4x4 tiles (2 * row + column, samples in raster order) and the source
+    // block in raster order, ten cycles after issue, with the job kind
+    input wire [      1:0] kind,
+    input wire [64*10-1:0] pred,
+    input wire [64*10-1:0] source,
 
-    // Eight cycles later: SATD8 of the four 8x8 blocks, SATD4 of the sixteen 4x4 blocks in z-order
-    output reg [ 4*21-1:0] satd8,
-    output reg [16*17-1:0] satd4
+    // Eight cycles later: SATD8 of the block, SATD4 of its four 4x4 blocks in z-order
+    output reg [  21-1:0] satd8,
+    output reg [4*17-1:0] satd4
 );
 
   localparam integer SW = 10;
   localparam [1:0] KIND_P4 = 2'd3;
 
-  // Unit 4 * q + 2 * a + b of 16 transformed values: for SATD4 the 4x4 block (row a, column b) of
-  // 8x8 block q, for SATD8 the Hadamard combination (A, B) of the four 4x4 transforms of block q
+  // Unit 2 * a + b of 16 transformed values: for SATD4 the 4x4 block (row a, column b), for SATD8
+  // the Hadamard combination (A, B) of the four 4x4 transforms
   reg [1:0] kind_r[11:13];
-  reg [16*16*11-1:0] residual_11;
-  reg [16*16*13-1:0] rows_12;
-  reg [16*16*15-1:0] columns_13;
-  reg [16*16*18-1:0] units_14;
+  reg [4*16*11-1:0] residual_11;
+  reg [4*16*13-1:0] rows_12;
+  reg [4*16*15-1:0] columns_13;
+  reg [4*16*18-1:0] units_14;
 
   always @(posedge clk) begin
     kind_r[11] <= kind;
@@ -35,15 +35,12 @@ module jv_ipre_satd (
   genvar tile;
   genvar n;
   generate
-    for (tile = 0; tile < 16; tile = tile + 1) begin : g_tile
-      localparam integer TX = tile % 4;
-      localparam integer TY = tile / 4;
-      localparam integer BLOCK = (TX / 2) + 2 * (TY / 2);
+    for (tile = 0; tile < 4; tile = tile + 1) begin : g_tile
       for (n = 0; n < 16; n = n + 1) begin : g_sample
-        localparam integer X = 4 * (TX % 2) + n % 4;
-        localparam integer Y = 4 * (TY % 2) + n / 4;
+        localparam integer X = 4 * (tile % 2) + n % 4;
+        localparam integer Y = 4 * (tile / 2) + n / 4;
         always @(posedge clk) begin
-          residual_11[11*(16*tile+n)+:11] <= {1'b0, source[SW*(64*BLOCK+8*Y+X)+:SW]}
+          residual_11[11*(16*tile+n)+:11] <= {1'b0, source[SW*(8*Y+X)+:SW]}
                                            - {1'b0, pred[SW*(16*tile+n)+:SW]};
         end
       end
@@ -82,38 +79,34 @@ module jv_ipre_satd (
       end
     end
 
-    // Combine the four 4x4 transforms of each 8x8 block, or keep them for SATD4
-    for (tile = 0; tile < 4; tile = tile + 1) begin : g_block
-      localparam integer BX = 2 * (tile % 2);
-      localparam integer BY = 2 * (tile / 2);
-      for (n = 0; n < 16; n = n + 1) begin : g_value
-        wire signed [14:0] t00 = columns_13[15*(16*(4*BY+BX)+n)+:15];
-        wire signed [14:0] t01 = columns_13[15*(16*(4*BY+BX+1)+n)+:15];
-        wire signed [14:0] t10 = columns_13[15*(16*(4*BY+4+BX)+n)+:15];
-        wire signed [14:0] t11 = columns_13[15*(16*(4*BY+4+BX+1)+n)+:15];
-        wire signed [15:0] s0 = t00 + t01;
-        wire signed [15:0] s1 = t00 - t01;
-        wire signed [15:0] s2 = t10 + t11;
-        wire signed [15:0] s3 = t10 - t11;
-        wire signed [16:0] e00 = s0 + s2;
-        wire signed [16:0] e01 = s1 + s3;
-        wire signed [16:0] e10 = s0 - s2;
-        wire signed [16:0] e11 = s1 - s3;
-        wire four = kind_r[13] == KIND_P4;
-        always @(posedge clk) begin
-          units_14[18*(16*(4*tile)+n)+:18]   <= four ? {{3{t00[14]}}, t00} : {e00[16], e00};
-          units_14[18*(16*(4*tile+1)+n)+:18] <= four ? {{3{t01[14]}}, t01} : {e01[16], e01};
-          units_14[18*(16*(4*tile+2)+n)+:18] <= four ? {{3{t10[14]}}, t10} : {e10[16], e10};
-          units_14[18*(16*(4*tile+3)+n)+:18] <= four ? {{3{t11[14]}}, t11} : {e11[16], e11};
-        end
+    // Combine the four 4x4 transforms into the 8x8 transform, or keep them for SATD4
+    for (n = 0; n < 16; n = n + 1) begin : g_value
+      wire signed [14:0] t00 = columns_13[15*n+:15];
+      wire signed [14:0] t01 = columns_13[15*(16+n)+:15];
+      wire signed [14:0] t10 = columns_13[15*(32+n)+:15];
+      wire signed [14:0] t11 = columns_13[15*(48+n)+:15];
+      wire signed [15:0] s0 = t00 + t01;
+      wire signed [15:0] s1 = t00 - t01;
+      wire signed [15:0] s2 = t10 + t11;
+      wire signed [15:0] s3 = t10 - t11;
+      wire signed [16:0] e00 = s0 + s2;
+      wire signed [16:0] e01 = s1 + s3;
+      wire signed [16:0] e10 = s0 - s2;
+      wire signed [16:0] e11 = s1 - s3;
+      wire four = kind_r[13] == KIND_P4;
+      always @(posedge clk) begin
+        units_14[18*n+:18]      <= four ? {{3{t00[14]}}, t00} : {e00[16], e00};
+        units_14[18*(16+n)+:18] <= four ? {{3{t01[14]}}, t01} : {e01[16], e01};
+        units_14[18*(32+n)+:18] <= four ? {{3{t10[14]}}, t10} : {e10[16], e10};
+        units_14[18*(48+n)+:18] <= four ? {{3{t11[14]}}, t11} : {e11[16], e11};
       end
     end
   endgenerate
 
   // Magnitude sums of every unit
-  reg [16*8*18-1:0] pairs_15;
-  reg [16*2*20-1:0] quads_16;
-  reg [  16*21-1:0] units_17;
+  reg [4*8*18-1:0] pairs_15;
+  reg [4*2*20-1:0] quads_16;
+  reg [  4*21-1:0] units_17;
 
   function automatic [16:0] magnitude(input [17:0] value);
     begin
@@ -124,7 +117,7 @@ module jv_ipre_satd (
   integer u;
   integer p;
   always @(posedge clk) begin
-    for (u = 0; u < 16; u = u + 1) begin
+    for (u = 0; u < 4; u = u + 1) begin
       for (p = 0; p < 8; p = p + 1) begin
         pairs_15[18*(8*u+p)+:18] <= {1'b0, magnitude(units_14[18*(16*u+2*p)+:18])} +
             {1'b0, magnitude(units_14[18*(16*u+2*p+1)+:18])};
@@ -140,35 +133,29 @@ module jv_ipre_satd (
   end
 
   // Round the block sums
-  reg [22:0] block_sum [ 0:3];
-  reg [20:0] unit_round[0:15];
+  reg [22:0] block_sum;
+  reg [20:0] unit_round[0:3];
   always @(*) begin
+    block_sum = {2'b00, units_17[20:0]} + {2'b00, units_17[41:21]}
+              + {2'b00, units_17[62:42]} + {2'b00, units_17[83:63]} + 23'd2;
     for (u = 0; u < 4; u = u + 1) begin
-      block_sum[u] = {2'b00, units_17[21*4*u+:21]} + {2'b00, units_17[21*(4*u+1)+:21]}
-                   + {2'b00, units_17[21*(4*u+2)+:21]} + {2'b00, units_17[21*(4*u+3)+:21]} + 23'd2;
-    end
-    for (u = 0; u < 16; u = u + 1) begin
       unit_round[u] = units_17[21*u+:21] + 21'd1;
     end
   end
 
   always @(posedge clk) begin
+    satd8 <= block_sum[22:2];
     for (u = 0; u < 4; u = u + 1) begin
-      satd8[21*u+:21] <= block_sum[u][22:2];
-    end
-    for (u = 0; u < 16; u = u + 1) begin
       satd4[17*u+:17] <= unit_round[u][17:1];
     end
   end
 
   // The rounding bits, and the top bits of a SATD4 sum, which stays below 2^18
-  reg [16*4+4*2-1:0] dropped;
+  reg [4*4+2-1:0] dropped;
   always @(*) begin
+    dropped[1:0] = block_sum[1:0];
     for (u = 0; u < 4; u = u + 1) begin
-      dropped[2*u+:2] = block_sum[u][1:0];
-    end
-    for (u = 0; u < 16; u = u + 1) begin
-      dropped[8+4*u+:4] = {unit_round[u][20:18], unit_round[u][0]};
+      dropped[2+4*u+:4] = {unit_round[u][20:18], unit_round[u][0]};
     end
   end
   wire unused_ok = &{1'b0, dropped};

@@ -2,12 +2,13 @@
 
 `include "jv_defs.vh"
 
-module jv_ipre_tile #(
-    parameter integer TILE_X = 0,
-    parameter integer TILE_Y = 0
-) (
+module jv_ipre_tile (
     input wire clk,
     input wire ten_bit,
+
+    // Tile position in the group, tied off by the parent
+    input wire [1:0] tile_x,
+    input wire [1:0] tile_y,
 
     // Job and references, six cycles after issue
     input wire [1:0] kind,
@@ -45,8 +46,8 @@ module jv_ipre_tile #(
   localparam [1:0] CLASS_PLANAR = 2'd0;
   localparam [1:0] CLASS_DC = 2'd1;
   localparam [1:0] CLASS_ANGULAR = 2'd2;
-  localparam [2:0] TX = TILE_X[2:0];
-  localparam [2:0] TY = TILE_Y[2:0];
+  wire [2:0] tx = {1'b0, tile_x};
+  wire [2:0] ty = {1'b0, tile_y};
 
   // ---------------------------------------------------------------------------------------------
   // Cycle 6: the PU of the tile, its position in engine coordinates and its reference window
@@ -65,23 +66,33 @@ module jv_ipre_tile #(
   wire short_size = kind != KIND_P32;
 
   // Tile position inside its PU, swapped for the horizontal modes
-  wire [2:0] pu_x = big ? ((kind == KIND_P32) ? {sub[0], 2'b00} : 3'd0) + TX : p8 ? {2'b00, TX[0]} : 3'd0;
-  wire [2:0] pu_y = big ? ((kind == KIND_P32) ? {sub[1], 2'b00} : 3'd0) + TY : p8 ? {2'b00, TY[0]} : 3'd0;
+  wire [2:0] pu_x = big ? ((kind == KIND_P32) ? {sub[0], 2'b00} : 3'd0) + tx : p8 ? {2'b00, tx[0]} : 3'd0;
+  wire [2:0] pu_y = big ? ((kind == KIND_P32) ? {sub[1], 2'b00} : 3'd0) + ty : p8 ? {2'b00, ty[0]} : 3'd0;
   wire [2:0] engine_x = horizontal ? pu_y : pu_x;
   wire [2:0] engine_y = horizontal ? pu_x : pu_y;
 
-  // Row angles of the four rows
+  // Row angles and side samples of the four rows, one of eight row positions of the PU
+  reg [4*12-1:0] big_tile_rows;
+  reg [4*SW-1:0] big_side_rows;
+  integer row;
+  always @(*) begin
+    big_tile_rows = big_rows[4*12-1:0];
+    big_side_rows = big_side[4*SW-1:0];
+    for (row = 1; row < 8; row = row + 1) begin
+      if (engine_y == row[2:0]) begin
+        big_tile_rows = big_rows[4*12*row+:4*12];
+        big_side_rows = big_side[4*SW*row+:4*SW];
+      end
+    end
+  end
+  wire [4*12-1:0] p8_tile_rows = engine_y[0] ? p8_rows[4*12+:4*12] : p8_rows[4*12-1:0];
+  wire [4*12-1:0] tile_rows = big ? big_tile_rows : p8 ? p8_tile_rows : p4_rows;
+
   reg [11:0] row_angle[0:3];
   integer j;
   always @(*) begin
     for (j = 0; j < 4; j = j + 1) begin
-      if (big) begin
-        row_angle[j] = big_rows[12*(4*engine_y+j)+:12];
-      end else if (p8) begin
-        row_angle[j] = p8_rows[12*(4*engine_y[0]+j)+:12];
-      end else begin
-        row_angle[j] = p4_rows[12*j+:12];
-      end
+      row_angle[j] = tile_rows[12*j+:12];
     end
   end
 
@@ -122,13 +133,21 @@ module jv_ipre_tile #(
       end
     end
   end
-  wire [8*SW-1:0] window = window_chunk[SW*window_index[2:0]+:8*SW];
+  reg [8*SW-1:0] window;
+  integer step;
+  always @(*) begin
+    window = window_chunk[8*SW-1:0];
+    for (step = 1; step < 8; step = step + 1) begin
+      if (window_index[2:0] == step[2:0]) begin
+        window = window_chunk[SW*step+:8*SW];
+      end
+    end
+  end
   wire unused_index = &{1'b0, window_index[7]};
 
   // Side samples of the rows and the per-PU values
-  wire [4:0] side_row = {engine_y, 2'b00};
-  wire [4*SW-1:0] side_rows = big ? big_side[SW*side_row+:4*SW] :
-                              p8 ? p8_side[SW*side_row+:4*SW] : p4_side[4*SW-1:0];
+  wire [4*SW-1:0] p8_side_rows = engine_y[0] ? p8_side[4*SW+:4*SW] : p8_side[4*SW-1:0];
+  wire [4*SW-1:0] side_rows = big ? big_side_rows : p8 ? p8_side_rows : p4_side[4*SW-1:0];
   wire [SW-1:0] main_first = big ? big_main[SW*33+:SW] : p8 ? p8_main[SW*9+:SW] : p4_main[SW*5+:SW];
   wire [SW-1:0] big_main_far = (kind == KIND_P32) ? big_main[SW*65+:SW] : big_main[SW*49+:SW];
   wire [SW-1:0] big_side_far = (kind == KIND_P32) ? big_side[SW*32+:SW] : big_side[SW*16+:SW];
@@ -197,14 +216,27 @@ module jv_ipre_tile #(
   reg [SW-1:0] left_sample;
   reg [4:0] lane_x;
   reg [4:0] lane_y;
-  reg [1:0] offset;
-  reg [3:0] first;
-  reg [3:0] second;
   integer i;
   integer lane;
   reg dc_edge_x;
   reg dc_edge_y;
   reg [11:0] dc_wide;
+
+  // Pick the five window samples of each row at its offset
+  reg [4*5*SW-1:0] row_run;
+  integer run_row;
+  integer offset;
+  always @(*) begin
+    for (run_row = 0; run_row < 4; run_row = run_row + 1) begin
+      row_run[5*SW*run_row+:5*SW] = window_7[5*SW-1:0];
+      for (offset = 1; offset < 4; offset = offset + 1) begin
+        if (row_offset_7[2*run_row+:2] == offset[1:0]) begin
+          row_run[5*SW*run_row+:5*SW] = window_7[SW*offset+:5*SW];
+        end
+      end
+    end
+  end
+
   always @(*) begin
     dc_wide = {2'b00, dc_7};
     for (lane = 0; lane < 16; lane = lane + 1) begin
@@ -212,11 +244,8 @@ module jv_ipre_tile #(
       j = lane >> 2;
       lane_x = {engine_x_7, 2'b00} + i[4:0];
       lane_y = {engine_y_7, 2'b00} + j[4:0];
-      offset = row_offset_7[2*j+:2];
-      first = {2'b00, offset} + i[3:0];
-      sample_a = window_7[SW*first+:SW];
-      second = first + 4'd1;
-      sample_b = window_7[SW*second+:SW];
+      sample_a = row_run[SW*(5*j+i)+:SW];
+      sample_b = row_run[SW*(5*j+i+1)+:SW];
       top_sample = window_7[SW*i+:SW];
       left_sample = side_rows_7[SW*j+:SW];
       dc_edge_x = short_7 && lane_x == 5'd0;
