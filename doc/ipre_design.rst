@@ -172,7 +172,7 @@ shift register.
      - ``jv_ipre_store``
      - Source store read of the group
    * - 10 to 17
-     - ``jv_ipre_satd``
+     - ``jv_ipre_satd`` (4)
      - Residual, 4x4 Hadamard by rows and columns, 2x2 combination to the 8x8 transform, magnitude sums
    * - 18 to 21
      - ``jv_ipre_rank``
@@ -387,8 +387,14 @@ registers of the tiles and the SATD, are not listed.
 
 Each reference sample of a job is picked among the 16 groups (20 positions for the 16x16 and 32x32 PUs) from
 constant positions of the outer lines, the side line of a negative angle among the eight angles, and a tile
-window in two steps (16 samples at a multiple of 8, then 8 of them). Synthesis then builds small multiplexers
-for these selections, where a part-select at a computed sample position builds a shifter over the whole line.
+window in two steps (16 samples at a multiple of 8, then 8 of them). A tile takes its four row angles and side
+samples among the eight row positions of the PU, and the two samples of each row among the four row offsets
+in its window. Synthesis then builds small multiplexers for these selections, where a part-select at a
+computed sample position builds a shifter over the whole line.
+
+The sixteen tiles are one module without parameters. Each tile gets its position in the group on two input
+ports that the parent ties off, and each ``jv_ipre_satd`` instance takes one 8x8 block of the group, so
+the hierarchical synthesis (``make synth TOP=jv_ipre HIER=1``) maps one tile and one SATD block and reuses them.
 
 Verification
 ------------
