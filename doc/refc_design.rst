@@ -178,9 +178,17 @@ picks its columns from the group outputs, replicates the edge sample of any colu
 72 samples of a lane from the 192 of each row, and registers the result, which is the read data two cycles after
 the request. The output holds until the reader's next read.
 
-Every reader picks its bank among the eight of a group, and its group among the three, as a select of whole
-words by the bank or group number, so synthesis builds one multiplexer per reader instead of a shifter over
-the 30,720 bits of all banks.
+The selects are built so that synthesis finds no shifter over wide words:
+
+- The store rotates the eight bank outputs of each group by the registered phase in three stages, so that
+  reader ``r`` sees bank ``r + phase`` at output ``r``. The rotation takes three two-input multiplexers per
+  output bit, where a bank select for each reader would take seven.
+- A reader picks each column among the three groups as a whole word by the group number.
+- The edge samples of a column outside the picture come from fixed positions of the word (samples 0 and 1,
+  or 62 and 63, of each row), chosen by the plane.
+- A lane shifts each row down by its offset ``x mod 64`` in six stages, one offset bit a stage, over the 135
+  samples that a cut can reach, and keeps the low 72.
+- Port 0 picks the decimated row of each column among the twelve slots as a whole word by the slot number.
 
 Reader 0 serves port 1 whenever it reads. The fill and the padding use reader 0 only in fill frames, and the
 padding yields to the fill, so the three never meet.

@@ -92,12 +92,19 @@ module jv_refc_port #(
   integer lane;
   integer base;
   integer sample;
+  integer slot_index;
   always @(*) begin
     data = {LANES * `JV_WIN_DATA_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       base = lane * `JV_WIN_DATA_W;
       for (position = 0; position < POSITIONS; position = position + 1) begin
-        raw = slot_data[(lane*`JV_WIN_SLOTS+{28'd0, select_reg[position*4+:4]})*SLOT_W+:SLOT_W];
+        // Select the slot as a whole word, to avoid a shifter over the twelve slots
+        raw = {SLOT_W{1'b0}};
+        for (slot_index = 0; slot_index < `JV_WIN_SLOTS; slot_index = slot_index + 1) begin
+          if (select_reg[position*4+:4] == slot_index[3:0]) begin
+            raw = slot_data[(lane*`JV_WIN_SLOTS+slot_index)*SLOT_W+:SLOT_W];
+          end
+        end
         for (sample = 0; sample < POSITION_W / SAMPLE_W; sample = sample + 1) begin
           if (PORT == 0) begin
             data[base+(position*16+sample)*SAMPLE_W+:SAMPLE_W] = left_reg[position] ? raw[16*SAMPLE_W+:SAMPLE_W] :

@@ -109,6 +109,10 @@ module jv_refc_read #(
   // Pick each column and replicate the edge sample outside the picture
   reg     [2*3*ROW_W-1:0] rows;
   reg     [       PW-1:0] raw;
+  reg     [ SAMPLE_W-1:0] left_even;
+  reg     [ SAMPLE_W-1:0] left_odd;
+  reg     [ SAMPLE_W-1:0] right_even;
+  reg     [ SAMPLE_W-1:0] right_odd;
   integer                 half;
   integer                 sample;
   always @(*) begin
@@ -119,13 +123,17 @@ module jv_refc_read #(
         default: raw = group_data[2*PW+:PW];
       endcase
       for (half = 0; half < 2; half = half + 1) begin
+        // Take the edge samples, as Cb and Cr pairs in chroma
+        left_even  = raw[(half*64)*SAMPLE_W+:SAMPLE_W];
+        left_odd   = chroma_reg ? raw[(half*64+1)*SAMPLE_W+:SAMPLE_W] : left_even;
+        right_odd  = raw[(half*64+63)*SAMPLE_W+:SAMPLE_W];
+        right_even = chroma_reg ? raw[(half*64+62)*SAMPLE_W+:SAMPLE_W] : right_odd;
+
         for (sample = 0; sample < 64; sample = sample + 1) begin
           if (left_reg[position]) begin
-            rows[(half*192+position*64+sample)*SAMPLE_W+:SAMPLE_W] =
-                raw[(half*64+(chroma_reg ? sample % 2 : 0))*SAMPLE_W+:SAMPLE_W];
+            rows[(half*192+position*64+sample)*SAMPLE_W+:SAMPLE_W] = (sample % 2 == 1) ? left_odd : left_even;
           end else if (right_reg[position]) begin
-            rows[(half*192+position*64+sample)*SAMPLE_W+:SAMPLE_W] =
-                raw[(half*64+(chroma_reg ? 62 + sample % 2 : 63))*SAMPLE_W+:SAMPLE_W];
+            rows[(half*192+position*64+sample)*SAMPLE_W+:SAMPLE_W] = (sample % 2 == 1) ? right_odd : right_even;
           end else begin
             rows[(half*192+position*64+sample)*SAMPLE_W+:SAMPLE_W] = raw[(half*64+sample)*SAMPLE_W+:SAMPLE_W];
           end
@@ -138,9 +146,25 @@ module jv_refc_read #(
   wire [OUT_W-1:0] data;
   generate
     if (LANE) begin : g_lane
-      wire [3*ROW_W-1:0] row_low = rows[0+:3*ROW_W];
-      wire [3*ROW_W-1:0] row_high = rows[3*ROW_W+:3*ROW_W];
-      assign data = {row_high[offset_reg*SAMPLE_W+:OUT_ROW_W], row_low[offset_reg*SAMPLE_W+:OUT_ROW_W]};
+      // Shift each row by one bit of the offset a stage, because a part-select at the offset would build a
+      // shifter over every bit position of the three columns
+      localparam CUT_W = (72 + 63) * SAMPLE_W;
+      reg     [    CUT_W-1:0] cut;
+      reg     [    OUT_W-1:0] lane_data;
+      integer                 row_index;
+      integer                 stage;
+      always @(*) begin
+        for (row_index = 0; row_index < 2; row_index = row_index + 1) begin
+          cut = rows[row_index*3*ROW_W+:CUT_W];
+          for (stage = 0; stage < 6; stage = stage + 1) begin
+            if (offset_reg[stage]) begin
+              cut = cut >> ((1 << stage) * SAMPLE_W);
+            end
+          end
+          lane_data[row_index*OUT_ROW_W+:OUT_ROW_W] = cut[0+:OUT_ROW_W];
+        end
+      end
+      assign data = lane_data;
     end else begin : g_port
       wire unused_offset = &{1'b0, offset_reg};
       assign data = rows;

@@ -44,7 +44,7 @@ module jv_refc_store (
   localparam DEC_W = 180;
 
   wire [GROUPS*BANKS*PW-1:0] bank_data;
-  reg  [            8*3-1:0] bank_reg;
+  reg  [`JV_WIN_PHASE_W-1:0] phase_reg;
 
   // Split the write slot into its group and its place in the group
   wire [1:0] wr_group;
@@ -56,12 +56,9 @@ module jv_refc_store (
       .sub  (wr_sub)
   );
 
-  // Register the bank that serves each reader, for the data of the next cycle
-  integer reader_index;
+  // Register the phase of the reads, for the data of the next cycle
   always @(posedge clk) begin
-    for (reader_index = 0; reader_index < 8; reader_index = reader_index + 1) begin
-      bank_reg[reader_index*3+:3] <= reader_index[2:0] + phase;
-    end
+    phase_reg <= phase;
   end
 
   genvar group, bank, reader, slot;
@@ -123,21 +120,26 @@ module jv_refc_store (
         end
       end
 
-      // Show each reader the group through the bank that served it
-      // Pick the bank of each reader from the group's eight, as a select of whole words, because a
-      // part-select at a computed offset builds a shifter over every bank of the store
-      for (reader = 0; reader < 8; reader = reader + 1) begin : g_reader
-        reg [PW-1:0] picked;
-        integer bank_index;
-        always @(*) begin
-          picked = {PW{1'b0}};
-          for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
-            if (bank_reg[reader*3+:3] == bank_index[2:0]) begin
-              picked = bank_data[(group*BANKS+bank_index)*PW+:PW];
+      // Rotate the group's banks by the phase, so that reader r sees bank r + phase. The readers share the
+      // rotation, three multiplexers per output bit, where a bank select for each reader would take seven.
+      reg     [BANKS*PW-1:0] rotated;
+      reg     [BANKS*PW-1:0] previous;
+      integer                stage;
+      integer                word;
+      always @(*) begin
+        rotated = bank_data[group*BANKS*PW+:BANKS*PW];
+        for (stage = 0; stage < 3; stage = stage + 1) begin
+          previous = rotated;
+          if (phase_reg[stage]) begin
+            for (word = 0; word < BANKS; word = word + 1) begin
+              rotated[word*PW+:PW] = previous[((word+(1<<stage))%BANKS)*PW+:PW];
             end
           end
         end
-        assign rd_data[(reader*GROUPS+group)*PW+:PW] = picked;
+      end
+
+      for (reader = 0; reader < 8; reader = reader + 1) begin : g_reader
+        assign rd_data[(reader*GROUPS+group)*PW+:PW] = rotated[reader*PW+:PW];
       end
     end
 
