@@ -335,5 +335,6 @@ reference rows and compares the bytes requested on ID 0 with the model. A lane s
      - 3,000 cycles of work
      - 3,006 cycles
 
-The synthesis figures of the earlier window, with ten slots of four row banks, no longer apply, and
-``make synth TOP=jv_refc`` has not been run on this design.
+The synthesis figures of the earlier window, with ten slots of four row banks, no longer apply.
+``make synth TOP=jv_refc`` was started on this design and stopped at its one-hour limit while still in
+synthesis, on a machine shared with other work, so it gave no figures.
