@@ -403,6 +403,9 @@ one clock. Read data appears in the cycle after ``re`` and holds until the next 
 written in the same cycle returns the old word. ``we`` has one bit per write lane (parameter ``LANES``, 1 by
 default), and each bit writes ``WIDTH / LANES`` bits of the word. The behavioral array maps to the ASAP7
 fakeregfile macros in synthesis when it holds more than 4,096 bits, or at any size with ``ALWAYS_MACRO`` set.
+A macro whose bits all lie in one lane is written with that lane's enable on ``wen_in`` and its bit mask held
+high. Only a macro that spans several lanes takes the lane enables on its bit mask. This keeps a lane enable
+off the mask pins, where before placement one gate would drive every mask bit of the RAM.
 
 Storage
 -------

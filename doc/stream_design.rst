@@ -100,6 +100,10 @@ Every line is also copied into the row's pair of the above-line ring, so the pai
 last luma line and its last CbCr line. A ring entry holds 32 luma samples, or 16 Cb and 16 Cr samples. The
 ring is a ``jv_ram_1r1w`` of three pairs, each with a luma and a CbCr line of ``MAX_WIDTH / 32`` entries. The
 intake has priority on its write port, and the fill engine writes in the cycles that the intake leaves.
+The write port is registered in front of the RAM, so an entry reaches the RAM one cycle after the intake or
+the fill engine writes it. This is safe because no entry is read within two cycles of its write. The fill
+engine reads a source line at the earliest two cycles after the cut or the job that wrote its last entry, and
+LOAD reads only the pair of a row that it has already loaded.
 
 A short line (``tlast`` before the width) ends at once in the intake. The beat with ``tlast`` completes its word
 and its ring entry with its last sample (the last Cb and Cr samples on a CbCr line), which also pulses

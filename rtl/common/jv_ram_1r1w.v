@@ -138,18 +138,33 @@ module jv_ram_1r1w #(
 
       genvar row, column;
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
-        wire row_we = any_we && (write_row == row);
+        wire row_selected = write_row == row;
         wire row_re = re && (read_row == row);
 
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+          localparam COLUMN_END = ((column + 1) * MACRO_WIDTH < WIDTH) ? (column + 1) * MACRO_WIDTH : WIDTH;
+          localparam FIRST_LANE = column * MACRO_WIDTH / LANE_W;
+          localparam LAST_LANE = (COLUMN_END - 1) / LANE_W;
+
+          wire macro_we;
           wire [MACRO_WIDTH-1:0] macro_wdata = wide_wdata[column*MACRO_WIDTH+:MACRO_WIDTH];
-          wire [MACRO_WIDTH-1:0] macro_wmask = wide_wmask[column*MACRO_WIDTH+:MACRO_WIDTH];
+          wire [MACRO_WIDTH-1:0] macro_wmask;
           wire [MACRO_WIDTH-1:0] macro_rdata;
+
+          // Write a column inside one lane with that lane's enable and the mask tied high. On the mask, the
+          // lane enable would drive every mask pin of the RAM from one gate, far too slow before placement.
+          if (FIRST_LANE == LAST_LANE) begin : g_whole_lane
+            assign macro_we    = row_selected && we[FIRST_LANE];
+            assign macro_wmask = {MACRO_WIDTH{1'b1}};
+          end else begin : g_lanes
+            assign macro_we    = row_selected && any_we;
+            assign macro_wmask = wide_wmask[column*MACRO_WIDTH+:MACRO_WIDTH];
+          end
 
           if (SHAPE == 0) begin : g_128x64
             fakeregfile_128x64 u_macro (
                 .wclk     (clk),
-                .wen_in   (row_we),
+                .wen_in   (macro_we),
                 .waddr_in (macro_waddr),
                 .wdata_in (macro_wdata),
                 .wmask_in (macro_wmask),
@@ -161,7 +176,7 @@ module jv_ram_1r1w #(
           end else if (SHAPE == 1) begin : g_64x64
             fakeregfile_64x64 u_macro (
                 .wclk     (clk),
-                .wen_in   (row_we),
+                .wen_in   (macro_we),
                 .waddr_in (macro_waddr),
                 .wdata_in (macro_wdata),
                 .wmask_in (macro_wmask),
@@ -173,7 +188,7 @@ module jv_ram_1r1w #(
           end else begin : g_32x46
             fakeregfile_32x46 u_macro (
                 .wclk     (clk),
-                .wen_in   (row_we),
+                .wen_in   (macro_we),
                 .waddr_in (macro_waddr),
                 .wdata_in (macro_wdata),
                 .wmask_in (macro_wmask),

@@ -443,6 +443,28 @@ module jv_stream_src #(
       .rd_data  (rs_rd_data)
   );
 
+  // Register the ring write port, because the intake decides its write late in the cycle and every address
+  // bit drives all the ring macros. A ring entry is read no earlier than two cycles after it is written, so
+  // the write still lands first.
+  reg ring_we_reg;
+  reg [RING_ADDR_W-1:0] ring_waddr_reg;
+  reg [319:0] ring_wdata_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_we_reg <= 1'b0;
+    end else begin
+      ring_we_reg <= ring_we;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ring_we) begin
+      ring_waddr_reg <= intake_ring_we ? intake_ring_waddr : fill_ring_waddr;
+      ring_wdata_reg <= intake_ring_we ? intake_ring_wdata : fill_ring_wdata;
+    end
+  end
+
   // Ring writes: the intake first, the fill engine in the cycles it leaves. Ring reads: LOAD in read-phase
   // cycles, the fill engine's line repeat in write-phase cycles
   jv_ram_1r1w #(
@@ -450,9 +472,9 @@ module jv_stream_src #(
       .DEPTH(6 * ENTRIES)
   ) u_above (
       .clk  (clk),
-      .we   (ring_we),
-      .waddr(intake_ring_we ? intake_ring_waddr : fill_ring_waddr),
-      .wdata(intake_ring_we ? intake_ring_wdata : fill_ring_wdata),
+      .we   (ring_we_reg),
+      .waddr(ring_waddr_reg),
+      .wdata(ring_wdata_reg),
       .re   (fill_ring_re || load_ring_re),
       .raddr(phase_reg ? fill_ring_raddr : load_ring_raddr),
       .rdata(ring_rdata)
