@@ -257,8 +257,10 @@ multiplexer switches one cycle later.
    * - ``LANES``
      - 1
      - Width of ``we``. Bit ``i`` writes bits ``i * WIDTH / LANES`` upward of the word, and ``WIDTH`` must be a
-       multiple of ``LANES``. The macros take the lane enables as their bit mask (``wmask_in``), and padding
-       bits are written as zero with every write
+       multiple of ``LANES``. A macro column that lies inside one lane takes that lane's enable on its
+       write enable (``wen_in``), with its bit mask (``wmask_in``) held high, so no gate drives the mask pins
+       of many macros. A column that spans several lanes takes the lane enables as its bit mask. Padding bits
+       are written as zero
    * - ``ALWAYS_MACRO``
      - 0
      - 1 places macros under the threshold too, for banks that are small each but large together
