@@ -243,6 +243,15 @@ def main():
         mark = "" if outcome == row["expect"] else "  <-- MISMATCH"
         print(f"{row['id']:6} {row['unit']:10} {row['kind']:9} {place:40} {row['test'] + '/' + row['run']:32} "
               f"{row['expect']:10} {outcome}{mark}")
+    # Counts by outcome, then against the expectations
+    outcomes = [results[row["id"]][0] for row in rows]
+    killed = outcomes.count("killed")
+    proved = outcomes.count("equivalent")
+    survived = outcomes.count("survived")
+    waived = sum(results[row["id"]][0] == "survived" and row["expect"] == "survived" for row in rows)
+    other = len(rows) - killed - proved - survived
+    print(f"mutants: {len(rows)} rows: {killed} killed, {proved} proved equivalent, "
+          f"{survived} survived ({waived} waived), {other} other")
     passed = sum(results[row["id"]][0] == row["expect"] for row in rows)
     failed = len(rows) - passed
     print(f"{passed} passed, {failed} failed", flush=True)
