@@ -20,7 +20,7 @@ module jv_quant_est_miter (
   localparam USER_W = 8;
   localparam ACC_DIST_W = 2 * `JV_COEF_W + 10;
 
-  // Outputs of the design
+  // Outputs and block accumulators of the design
   wire                    gold_valid;
   wire [2*`JV_RATE_W-1:0] gold_rate;
   wire [2*`JV_DIST_W-1:0] gold_dist;
@@ -28,10 +28,10 @@ module jv_quant_est_miter (
   wire [      USER_W-1:0] gold_user;
   wire                    gold_first;
   wire [  `JV_RATE_W-1:0] gold_acc_rate;
-  wire [    ACC_DIST_W-1:0] gold_acc_dist;
+  wire [  ACC_DIST_W-1:0] gold_acc_dist;
   wire                    gold_acc_nonzero;
 
-  // Outputs of the mutant
+  // Outputs and block accumulators of the mutant
   wire                    gate_valid;
   wire [2*`JV_RATE_W-1:0] gate_rate;
   wire [2*`JV_DIST_W-1:0] gate_dist;
@@ -39,25 +39,25 @@ module jv_quant_est_miter (
   wire [      USER_W-1:0] gate_user;
   wire                    gate_first;
   wire [  `JV_RATE_W-1:0] gate_acc_rate;
-  wire [    ACC_DIST_W-1:0] gate_acc_dist;
+  wire [  ACC_DIST_W-1:0] gate_acc_dist;
   wire                    gate_acc_nonzero;
 
   jv_quant_est_gold u_gold (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .s_valid  (s_valid),
-      .s_last   (s_last),
-      .s_size   (s_size),
-      .s_ten_bit(s_ten_bit),
-      .s_user   (s_user),
-      .s_level  (s_level),
-      .s_dequant(s_dequant),
-      .s_coeff  (s_coeff),
-      .m_valid  (gold_valid),
-      .m_rate   (gold_rate),
-      .m_dist   (gold_dist),
-      .m_nonzero(gold_nonzero),
-      .m_user   (gold_user),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_valid        (s_valid),
+      .s_last         (s_last),
+      .s_size         (s_size),
+      .s_ten_bit      (s_ten_bit),
+      .s_user         (s_user),
+      .s_level        (s_level),
+      .s_dequant      (s_dequant),
+      .s_coeff        (s_coeff),
+      .m_valid        (gold_valid),
+      .m_rate         (gold_rate),
+      .m_dist         (gold_dist),
+      .m_nonzero      (gold_nonzero),
+      .m_user         (gold_user),
       .first_reg      (gold_first),
       .acc_rate_reg   (gold_acc_rate),
       .acc_dist_reg   (gold_acc_dist),
@@ -65,21 +65,21 @@ module jv_quant_est_miter (
   );
 
   jv_quant_est_gate u_gate (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .s_valid  (s_valid),
-      .s_last   (s_last),
-      .s_size   (s_size),
-      .s_ten_bit(s_ten_bit),
-      .s_user   (s_user),
-      .s_level  (s_level),
-      .s_dequant(s_dequant),
-      .s_coeff  (s_coeff),
-      .m_valid  (gate_valid),
-      .m_rate   (gate_rate),
-      .m_dist   (gate_dist),
-      .m_nonzero(gate_nonzero),
-      .m_user   (gate_user),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_valid        (s_valid),
+      .s_last         (s_last),
+      .s_size         (s_size),
+      .s_ten_bit      (s_ten_bit),
+      .s_user         (s_user),
+      .s_level        (s_level),
+      .s_dequant      (s_dequant),
+      .s_coeff        (s_coeff),
+      .m_valid        (gate_valid),
+      .m_rate         (gate_rate),
+      .m_dist         (gate_dist),
+      .m_nonzero      (gate_nonzero),
+      .m_user         (gate_user),
       .first_reg      (gate_first),
       .acc_rate_reg   (gate_acc_rate),
       .acc_dist_reg   (gate_acc_dist),
