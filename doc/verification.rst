@@ -660,6 +660,110 @@ read data is compared with a byte-level shadow of every write. It covers:
 
 The watchdog's failure path is not exercised, because a run that reaches it fails.
 
+Mutants
+-------
+
+``make mutants`` runs the deliberate test bugs of ``dv/mutants/mutants.tsv``, and ``python3 dv/mutants/run.py
+--only <id>`` runs one row. Each row is a one-line fault: a file and line, the line's text, the faulty text, one
+run of a unit testbench and the expected outcome. The runner copies ``rtl`` and ``dv`` to
+``build/mutants/<id>``, refuses a row whose line no longer reads as its text, and applies the fault to the copy.
+
+.. list-table:: Expected outcomes
+   :header-rows: 1
+
+   * - Expected
+     - What the runner does
+   * - ``killed``
+     - Runs the named run on the copy. A failure counts as a kill only when a check, an assertion or the
+       watchdog reported it
+   * - ``equivalent``
+     - Runs ``dv/mutants/equivalent/<id>.sby`` or ``<id>.eqy`` on the design and the copy. Anything but a pass
+       counts as not proved
+   * - ``survived``
+     - A waiver. The requirements allow two, each with its reason in the README's known issues
+
+The runner ends with a line of counts by outcome (killed, proved equivalent, survived with the waived among them,
+and other, which is a time-out, a build error, a failed proof or a changed line), then the number of rows with
+and without their expected outcome, and it fails if any row differs. ``make ci`` runs the whole table. No row is
+waived.
+
+.. list-table:: Rows proved equivalent
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Proof
+   * - M006 (``jv_quant_est``)
+     - The estimate outputs also load in cycles where ``m_valid`` stays low
+     - SymbiYosys k-induction on a miter of the two copies from reset. ``m_valid`` is compared in every cycle
+       and the estimates while it is high, which is all that the port table of ``jv_quant`` defines (Transform
+       and quantization path, section "jv_quant"). Every consumer in the design reads them only then.
+       The pipeline registers without reset or feedback are merged between the copies, so the proof assumes
+       that they power up equal in both
+   * - M022 (``jv_ctl_seq``)
+     - ``>`` turned into ``>=`` in the clip of ``rc_qp_max``
+     - eqy. At equality both branches give ``QP_MAX``
+   * - M023 (``jv_ctl_seq``)
+     - Reset value of ``last_done_reg``
+     - SymbiYosys PDR on a miter from reset, every output in every cycle
+   * - M073 (``jv_rec_mv_list``)
+     - The constant 1 of a compare written two bits wider
+     - eqy. The compare gives the same result
+   * - M076 (``jv_rec_mv``)
+     - ``<`` turned into ``<=`` in the z-order compare
+     - eqy. The compare never sees a block against itself
+
+The header of each proof file says what it compares and why.
+
+Changes to the table
+~~~~~~~~~~~~~~~~~~~~
+
+Rows move to their new line numbers when their files change. The rows below changed more than that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Change
+     - Reason
+   * - M050, M080 (``jv_stream_src_intake``)
+     - Dropped, then added back with their original faults on the lines that now do their jobs. M050 drops the
+       negation of the start-of-frame term in the run state of the beat-use decision (``run_state &&
+       !head_sof``), where it was on ``ready_next``. M080 turns ``picture_start = head_use && starting`` into
+       ``||``, where it was on ``axis_use``. Both are killed by ``stream/square_8bit_s1``
+     - The rework of the intake for the fill engine, with its input FIFO, replaced both lines, and the two rows
+       were dropped while their logic stayed in the design. M082 and M083, drawn at that time, stay
+   * - M010 (``jv_md_close``)
+     - Same fault on the same line
+     - The line was re-indented
+   * - M035 (``jv_fme_fetch``)
+     - New fault, twice: ``first_reg <= 1'b1`` to ``1'b0``, then the inverted bit of ``fine_row_b``, then the
+       row pair of ``pend_row0``
+     - Each earlier line was removed by a rework of the fetch. Every version was expected killed
+   * - M041 (``jv_fme_fetch``)
+     - The same ``&&`` to ``||`` on ``issue && inside_b``, moved from ``pend_valid`` to ``pend_valid_b``
+     - The valid pipe was split into ``pend_valid_a`` and ``pend_valid_b``
+   * - M037, M038
+     - Same faults, moved from ``jv_win_hold`` to ``jv_rec_win``
+     - The window hold moved into RECON
+   * - M079 (``jv_ctl``)
+     - Redrawn on ``cmd_accept``
+     - Its line, the geometry select of the stream count, was removed
+   * - M006
+     - Waived, then proved equivalent
+     - See above
+   * - M019, M069, M078
+     - Expected ``survived`` for a time, now killed by ``rec_syntax/ip_random_8``, ``rec/inter_abort_short_8``
+       and ``ctl/stream_s4``
+     - Tests were added that reach them (inter CUs, a four-cycle flush, stream pictures of different
+       geometry)
+   * - M022, M023
+     - Expected ``survived``, now proved equivalent
+     - The proofs were written
+
+No other row was redrawn or given a new fault, and no row that survived at the time was redrawn, rewritten or
+dropped.
+
 Test plan
 ---------
 

@@ -106,7 +106,7 @@ build share one testbench build, `dv/tests/top`, and `top_stream` has its own.
 | `make formal` | The SymbiYosys proofs in `dv/formal/` (outside CI) |
 | `make synth` | Synthesis and pre-placement timing of each unit with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc` (outside CI, `TOP=<unit>` for one) |
 | `make synth-top` | Timing of `jv_frame` or `jv_stream` (`TOP=`) assembled from the unit netlists of `make synth`, at both corners (outside CI) |
-| `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs the one named run of its test, built from the unmutated test's objects. The mutants share the CPUs, so a compile runs on several, and the longest of the last run start first. A row counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent` |
+| `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs the one named run of its test, built from the unmutated test's objects. The mutants share the CPUs, so a compile runs on several, and the longest of the last run start first. A row counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent`. The run ends with the counts by outcome |
 
 Each fault that the structural checks reject is found by the tool and build below. A unit build is the file
 list `rtl/<unit>.f` of a unit. In `jv_frame` and `jv_stream` the units `jv_axi`, `jv_fme`, `jv_ime`, `jv_ipre`,
@@ -131,7 +131,7 @@ both top-level testbenches, as `%Error-UNOPTFLAT`).
 `.ci/run` passed on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) in
 83 minutes, of which `make ci` took 4,952 s: `make lint` 172 s (270 CPU seconds), `make test` 3,401 s (5,887 CPU
 seconds, 411 runs passed and 2 known failing, 164 model tests) with `make elab` beside it (896 s, 639 CPU
-seconds), and `make mutants` 1,379 s (2,087 CPU seconds, 80 rows as expected). On six CPUs (`taskset -c 2-7`,
+seconds), and `make mutants` 1,379 s (2,087 CPU seconds, the 80 rows of the table then, all as expected). On six CPUs (`taskset -c 2-7`,
 `J=6`) the same revision took 40 minutes (`make ci` 2,373 s, 8,788 CPU seconds in all). The test builds took
 2,741 CPU seconds, 1,635 of them for the two top-level testbenches, and the runs 3,017. Both
 figures miss the aim of 60 minutes on two CPUs (see the known issues).
@@ -375,12 +375,9 @@ Known failing runs:
   against 3,137 when it was last run. The window reads one short burst per row of a column, so it needs the 48
   outstanding reads that the interface specification states.
 
-Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected outcome is `survived`):
-
-- M006 (`jv_quant_est`): the mutant also loads the estimate outputs in cycles where `m_est_valid` is low, which
-  no consumer can observe.
-- M022, M023, M073 and M076 are not waivers: `make mutants` proves M022, M073 and M076 equivalent with eqy
-  (`dv/mutants/equivalent/M022.eqy`, `M073.eqy` and `M076.eqy`) and M023 equivalent from reset with a SymbiYosys
-  miter and PDR, unbounded (`dv/mutants/equivalent/M023.sby`). M069 is killed by `rec/inter_abort_short_8`, an
-  abort that flushes RECON for four cycles while a block's last word is in the interpolation pipeline, and M078
-  by `ctl/stream_s4`, which sends the first beats of stream pictures ahead of their pops. One mutant is waived.
+Waived mutants (deliberate test bugs of `dv/mutants/mutants.tsv` whose expected outcome is `survived`): none.
+All 82 rows are expected killed or proved equivalent. M006 (`jv_quant_est`), waived before, is proved equivalent
+at the estimate outputs while `m_est_valid` is high, assuming that the pipeline registers without reset power up
+equal in both copies. M050 and M080 (`jv_stream_src_intake`), dropped when the intake was reworked, are back on
+the lines that now do their jobs and are killed. The verification document, section "Mutants", lists the proofs
+and every row that was redrawn or given a new fault.
