@@ -131,8 +131,8 @@ both top-level testbenches, as `%Error-UNOPTFLAT`).
 `.ci/run` passed on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) in
 83 minutes, of which `make ci` took 4,952 s: `make lint` 172 s (270 CPU seconds), `make test` 3,401 s (5,887 CPU
 seconds, 411 runs passed and 2 known failing, 164 model tests) with `make elab` beside it (896 s, 639 CPU
-seconds), and `make mutants` 1,379 s (2,087 CPU seconds, the 80 rows of the table then, all as expected). On six CPUs (`taskset -c 2-7`,
-`J=6`) the same revision took 40 minutes (`make ci` 2,373 s, 8,788 CPU seconds in all). The test builds took
+seconds), and `make mutants` 1,379 s (2,087 CPU seconds, the 80 rows of the table then, all as expected). On
+six CPUs (`taskset -c 2-7`, `J=6`) the same revision took 40 minutes (`make ci` 2,373 s, 8,788 CPU seconds in all). The test builds took
 2,741 CPU seconds, 1,635 of them for the two top-level testbenches, and the runs 3,017. Both
 figures miss the aim of 60 minutes on two CPUs (see the known issues).
 
