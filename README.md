@@ -128,13 +128,13 @@ unit and on both shipped builds), an open and a doubly connected output of `jv_r
 `make elab` on both shipped builds), and a loop through `jv_rec_syntax` and `jv_rc` (found only by the builds of
 both top-level testbenches, as `%Error-UNOPTFLAT`).
 
-`.ci/run` passed on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) in 83
-minutes, of which `make ci` took 4,952 s: `make lint` 172 s (270 CPU seconds), `make test` 3,401 s (5,887 CPU
-seconds, 411 runs passed and 2 known failing, 164 model tests) with `make elab` beside it (896 s, 639 CPU seconds),
-and `make mutants` 1,379 s (2,087 CPU seconds, the 80 rows of the table then, all as expected). On six CPUs
-(`taskset -c 2-7`, `J=6`) the same revision took 40 minutes (`make ci` 2,373 s, 8,788 CPU seconds in all). The test
-builds took 2,741 CPU seconds, 1,635 of them for the two top-level testbenches, and the runs 3,017. Both figures
-miss the aim of 60 minutes on two CPUs (see the known issues).
+`.ci/run` passed on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) in
+83 minutes, of which `make ci` took 4,952 s: `make lint` 172 s (270 CPU seconds), `make test` 3,401 s (5,887 CPU
+seconds, 411 runs passed and 2 known failing, 164 model tests) with `make elab` beside it (896 s, 639 CPU
+seconds), and `make mutants` 1,379 s (2,087 CPU seconds, all 80 rows of the table then as expected). On
+six CPUs (`taskset -c 2-7`, `J=6`) the same revision took 40 minutes (`make ci` 2,373 s, 8,788 CPU seconds in all). The
+test builds took 2,741 CPU seconds, 1,635 of them for the two top-level testbenches, and the runs 3,017. Both
+figures miss the aim of 60 minutes on two CPUs (see the known issues).
 
 The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
 pictures is in its test's `long_runs` file, and every requirement that a long run measures also has a short run
