@@ -257,7 +257,10 @@ Storage
 
 The unit has no RAM. The strips and the coarse work copy move as shift registers, and the difference arrays take
 16 of their rows in every cycle. The best results and the ring are written across all partitions in one cycle.
-Their access gives these stores the reason for flops. The refinement source has none. It is written one 8x8 block
+Their access gives these stores the reason for flops. Each row of the two refinement strips, the coarse strip and
+the coarse work copy is written by a process of its own, so that no multiplexer of these stores is wider than one
+row of 800 bits. Yosys checks a multiplexer in a time that grows with the square of its width, and whole-strip
+multiplexers of 51,200 bits took most of the time of the ``check`` pass. The refinement source has none. It is written one 8x8 block
 a cycle and read one quarter a cycle, which one ``jv_ram_1r1w`` of 4 x 10,240 bits with 128 write lanes of 80 bits
 would give. The wrapper would build it from 223 ``fakeregfile_32x46`` macros, each using 4 of its 32 rows, and its
 read register would take the place of ``source_lane_reg``. The store stays in flops for its shape, and it is listed

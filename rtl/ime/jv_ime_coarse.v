@@ -281,7 +281,6 @@ module jv_ime_coarse (
   wire issue = searching_reg && (!row_end || last_row || next_valid_reg);
   wire step_row = issue && row_end && !last_row;
 
-  integer row;
   always @(posedge clk) begin
     if (!rst_n || abort || accept) begin
       strip_count_reg <= 5'd0;
@@ -299,26 +298,45 @@ module jv_ime_coarse (
   end
 
   always @(posedge clk) begin
-    if (to_strip || step_row) begin
-      strip_reg <= {to_strip ? win_rd_data[ROW_BITS-1:0] : next_reg, strip_reg[SIDE*ROW_BITS-1:ROW_BITS]};
-    end
     if (to_next) begin
       next_reg <= win_rd_data[ROW_BITS-1:0];
     end
   end
 
-  // Load the working copy at the start of a row of positions, slide it by one sample per position
-  always @(posedge clk) begin
-    if (start_search) begin
-      work_reg <= strip_reg;
-    end else if (step_row) begin
-      work_reg <= {next_reg, strip_reg[SIDE*ROW_BITS-1:ROW_BITS]};
-    end else if (issue) begin
-      for (row = 0; row < SIDE; row = row + 1) begin
-        work_reg[row*ROW_BITS+:ROW_BITS] <= {{SAMPLE_W{1'b0}}, work_reg[row*ROW_BITS+SAMPLE_W+:ROW_BITS-SAMPLE_W]};
+  // Move the strip up at a landed row or a row step. The working copy loads at the start of a row of positions
+  // and slides by one sample per position. Each row is written by its own process to keep every multiplexer one
+  // row wide, because Yosys checks a wide one in a time that grows with the square of its width.
+  genvar row;
+  generate
+    for (row = 0; row < SIDE; row = row + 1) begin : g_row
+      wire [ROW_BITS-1:0] strip_up;
+      wire [ROW_BITS-1:0] step_up;
+
+      if (row < SIDE - 1) begin : g_inner
+        assign strip_up = strip_reg[(row+1)*ROW_BITS+:ROW_BITS];
+        assign step_up  = strip_reg[(row+1)*ROW_BITS+:ROW_BITS];
+      end else begin : g_last
+        assign strip_up = to_strip ? win_rd_data[ROW_BITS-1:0] : next_reg;
+        assign step_up  = next_reg;
+      end
+
+      always @(posedge clk) begin
+        if (to_strip || step_row) begin
+          strip_reg[row*ROW_BITS+:ROW_BITS] <= strip_up;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (start_search) begin
+          work_reg[row*ROW_BITS+:ROW_BITS] <= strip_reg[row*ROW_BITS+:ROW_BITS];
+        end else if (step_row) begin
+          work_reg[row*ROW_BITS+:ROW_BITS] <= step_up;
+        end else if (issue) begin
+          work_reg[row*ROW_BITS+:ROW_BITS] <= {{SAMPLE_W{1'b0}}, work_reg[row*ROW_BITS+SAMPLE_W+:ROW_BITS-SAMPLE_W]};
+        end
       end
     end
-  end
+  endgenerate
 
   // ---------------------------------------------------------------------------------------------
   // Positions, dy outer and dx inner
