@@ -176,13 +176,17 @@ is a whole power of two the result equals the copy and single-pass cases of clau
 with an odd window row is handled by a ninth vertical weight, so every block starts on an even row. A word
 completes an output row pair from the fifth word on (luma) or the third (chroma).
 
-There are two block banks of 32 rows of 32 samples, so the reads of a block can start while the previous block
-is drained. The drain writes each TU's beats, in the lane order of the source beats, into a RAM queue with 64
-beats of luma and 32 each of Cb and Cr, one beat a cycle and Cb before Cr. A TU of an inter CU is issued only
-when the queue of its component holds all its beats, and stage C then takes the prediction beat from the queue
-in place of the intra lanes. A skip CU takes the same beat as its source, so its residual, its levels and its
-cbf bits are zero and its reconstruction is the prediction, written into the neighbor buffers and the
-recon-out slot like any TU.
+There are two block banks of 32 rows of 32 samples, so the reads of a block can start while the previous block is
+drained. The banks are kept in two RAMs of row-pair words, one for the even pairs and one for the odd pairs, so a
+pair from the interpolation is one write. Every beat takes its samples from four rows that start at a multiple of
+four, which are one even and one odd pair, so the drain reads both RAMs at the same address, one beat a cycle. In
+the next cycle it shifts the four rows to the first column of the TU, picks the lanes and writes the beat, in the
+lane order of the source beats, into a RAM queue with 64 beats of luma and 32 each of Cb and Cr, Cb before Cr. The
+drain counts a beat against the room of its queue from its read on, and the TU generators count it from its write.
+A TU of an inter CU is issued only when the queue of its component holds all its beats, and stage C then takes the
+prediction beat from the queue in place of the intra lanes. A skip CU takes the same beat as its source, so its
+residual, its levels and its cbf bits are zero and its reconstruction is the prediction, written into the neighbor
+buffers and the recon-out slot like any TU.
 
 Window hold
 ~~~~~~~~~~~
@@ -405,6 +409,11 @@ Storage
      - 20,480 each
      - ``jv_ram_1r1w``, 5 ``fakeregfile_64x64`` macros each
      - One write and one read in each
+   * - Motion prediction rows (``jv_rec_mc_buf``, ``u_even`` and ``u_odd``), two banks of 32 rows
+     - 2 x 16 x 640
+     - 20,480
+     - ``jv_ram_1r1w``, 14 ``fakeregfile_32x46`` macros each
+     - One row pair written, and one read in each
    * - Level groups (``jv_rec_level``, ``u_groups``)
      - 8 x 2,063
      - 16,504
@@ -415,12 +424,6 @@ Storage
      - 32,768
      - Flops, with no reason in their access (see the design of ``jv_xfm``)
      - One read or one write in every bank, each bank at a row of its own
-   * - Motion prediction rows (``jv_rec_mc_buf``, ``row_reg``)
-     - 2 banks of 32 x 320
-     - 20,480
-     - Flops, because a beat of a 4x4 or 8x8 TU takes samples from four rows at computed positions, and two rows
-       are written a cycle
-     - Two rows written, up to four rows read
    * - Vertical filter window (``jv_rec_mc_filter``, ``window_reg``)
      - 10 x 32 x 16
      - 5,120
@@ -457,11 +460,11 @@ Storage
      - Flops, below 4,096 bits
      - One write and one read in each
 
-Engine B carries the only store of the unit that is kept in flops over 4,096 bits without a reason in its
-access, the transpose banks that the design of ``jv_xfm`` describes. They are listed among the known issues. The
-motion prediction rows and the vertical filter window need more rows a cycle than a macro port gives. The
-registers at the heads of the level and dequantized queues, the staging of a level group and the pipelines of
-engine B, the quantizer and ``jv_x4`` are not listed.
+Engine B carries the only store of the unit that is kept in flops over 4,096 bits without a reason in its access,
+the transpose banks that the design of ``jv_xfm`` describes. They are listed among the known issues. The vertical
+filter window needs more rows a cycle than a macro port gives, and it is written as one vector so that it is not
+inferred as a memory. The registers at the heads of the level and dequantized queues, the staging of a level group
+and the pipelines of engine B, the quantizer and ``jv_x4`` are not listed.
 
 Abort and reset
 ---------------
@@ -555,11 +558,11 @@ the CU events with their vectors, the syntax records and the side data.
      - 2,624
    * - Busy cycles, every CU an inter 8x8 with 8x8 TUs, noise at QP 0
      - ``inter_cu8_8``
-     - 2,602
+     - 2,603
      - 2,624
    * - Busy cycles, every CU an inter 8x8 with 4x4 luma TUs
      - ``inter_cu8_split_10``
-     - 2,599
+     - 2,600
      - 2,624
    * - Busy cycles, every CU an inter 16x16 with one 16x16 TU
      - ``inter_cu16_10``
@@ -567,7 +570,7 @@ the CU events with their vectors, the syntax records and the side data.
      - 2,624
    * - Busy cycles, every CU an inter 16x16 with 8x8 TUs
      - ``inter_cu16_8``
-     - 2,609
+     - 2,610
      - 2,624
    * - Busy cycles, every CU an inter 32x32 with one 32x32 TU
      - ``inter_cu32_10``
@@ -583,7 +586,7 @@ the CU events with their vectors, the syntax records and the side data.
      - 2,624
    * - Busy cycles, an inter 64x64 CU with 16x16 TUs
      - ``inter_cu64_8``
-     - 1,440
+     - 1,441
      - 2,624
 
 The runs ``worst4x4_8``, ``worst4x4_10``, ``worst8x8_10`` and ``chain8x8_8`` fail on a CTU above the schedule
@@ -606,5 +609,5 @@ so inter TUs could overlap, which this design does not do.
 
 The longest paths are stage A (next-state neighbor arrays, gather, substitution and smoothing) and stage C
 (two 129-input taps and four small products per lane, and for engine B the residual and the engine's input
-multiplexer), and in the interpolation the 40-sample pick from 192 samples and the 8-tap horizontal filter,
-each in one cycle. They have not been synthesized for timing yet.
+multiplexer), and in the interpolation the 40-sample pick from 192 samples (a shift in seven steps) and the 8-tap
+horizontal filter, each in one cycle. They have not been synthesized for timing yet.

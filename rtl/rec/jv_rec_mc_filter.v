@@ -98,16 +98,27 @@ module jv_rec_mc_filter (
   reg       s1_bank_reg;
   reg       s1_last_reg;
 
+  // Shift a row right by the offset, one offset bit a step
+  function [SELECT*10-1:0] footprint;
+    input [ROW_BITS-1:0] samples;
+    input [6:0] offset;
+    reg [ROW_BITS-1:0] shifted;
+    integer step;
+    begin
+      shifted = samples;
+      for (step = 0; step < 7; step = step + 1) begin
+        if (offset[step]) shifted = shifted >> (10 << step);
+      end
+      footprint = shifted[SELECT*10-1:0];
+    end
+  endfunction
+
   integer row;
-  integer j;
 
   always @(posedge clk) begin
     if (in_valid) begin
-      for (row = 0; row < 2; row = row + 1) begin
-        for (j = 0; j < SELECT; j = j + 1) begin
-          select_reg[row][10*j+:10] <= in_data[ROW_BITS*row+10*({25'd0, in_offset}+j)+:10];
-        end
-      end
+      select_reg[0] <= footprint(in_data[0+:ROW_BITS], in_offset);
+      select_reg[1] <= footprint(in_data[ROW_BITS+:ROW_BITS], in_offset);
     end
     s1_chroma_reg <= in_chroma;
     s1_frac_x_reg <= in_frac_x;
@@ -119,8 +130,9 @@ module jv_rec_mc_filter (
     s1_last_reg   <= in_last;
   end
 
-  // Filter both rows across into the shift of the last ten rows
-  reg signed [15:0] window_reg [0:9][0:31];
+  // Filter both rows across into the shift of the last ten rows, row t lane l at bits 16 * (32 * t + l)
+  localparam WINDOW_ROW = 32 * 16;
+  reg [10*WINDOW_ROW-1:0] window_reg;
   reg        s2_valid_reg;
   reg        s2_chroma_reg;
   reg [2:0]  s2_frac_y_reg;
@@ -155,12 +167,14 @@ module jv_rec_mc_filter (
   end
 
   // Drop the extra bits of 10-bit samples, so the intermediate fits 16 bits
-  reg signed [19:0] scaled [0:1][0:31];
+  reg signed [19:0]      scaled [0:1][0:31];
+  reg [2*WINDOW_ROW-1:0] scaled_rows;
 
   always @(*) begin
     for (row = 0; row < 2; row = row + 1) begin
       for (lane = 0; lane < 32; lane = lane + 1) begin
         scaled[row][lane] = ten_bit ? (horizontal[row][lane] >>> 2) : horizontal[row][lane];
+        scaled_rows[WINDOW_ROW*row+16*lane+:16] = scaled[row][lane][15:0];
       end
     end
   end
@@ -169,13 +183,7 @@ module jv_rec_mc_filter (
 
   always @(posedge clk) begin
     if (s1_valid_reg) begin
-      for (lane = 0; lane < 32; lane = lane + 1) begin
-        for (t = 0; t < 8; t = t + 1) begin
-          window_reg[t][lane] <= window_reg[t+2][lane];
-        end
-        window_reg[8][lane] <= scaled[0][lane][15:0];
-        window_reg[9][lane] <= scaled[1][lane][15:0];
-      end
+      window_reg <= {scaled_rows, window_reg[10*WINDOW_ROW-1:2*WINDOW_ROW]};
     end
     s2_chroma_reg <= s1_chroma_reg;
     s2_frac_y_reg <= s1_frac_y_reg;
@@ -202,8 +210,8 @@ module jv_rec_mc_filter (
       vertical_sum[1][lane] = 25'sd0;
       for (t = 0; t < 9; t = t + 1) begin
         weight = vertical_tap(s2_chroma_reg, s2_odd_reg, s2_frac_y_reg, t[3:0]);
-        vertical_sum[0][lane] = vertical_sum[0][lane] + weight * window_reg[t][lane];
-        vertical_sum[1][lane] = vertical_sum[1][lane] + weight * window_reg[t+1][lane];
+        vertical_sum[0][lane] = vertical_sum[0][lane] + weight * $signed(window_reg[16*(32*t+lane)+:16]);
+        vertical_sum[1][lane] = vertical_sum[1][lane] + weight * $signed(window_reg[16*(32*(t+1)+lane)+:16]);
       end
     end
   end
