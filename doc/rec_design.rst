@@ -566,7 +566,7 @@ the CU events with their vectors, the syntax records and the side data.
      - 2,624
    * - Busy cycles, every CU an inter 16x16 with one 16x16 TU
      - ``inter_cu16_10``
-     - 1,416
+     - 1,408
      - 2,624
    * - Busy cycles, every CU an inter 16x16 with 8x8 TUs
      - ``inter_cu16_8``
