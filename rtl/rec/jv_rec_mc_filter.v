@@ -202,14 +202,22 @@ module jv_rec_mc_filter (
   reg               s3_last_reg;
 
   reg signed [24:0] vertical_sum [0:1][0:31];
+  reg [9*8-1:0]     weights;
   reg signed [7:0]  weight;
+
+  // Find the nine weights once for every lane
+  always @(*) begin
+    for (t = 0; t < 9; t = t + 1) begin
+      weights[8*t+:8] = vertical_tap(s2_chroma_reg, s2_odd_reg, s2_frac_y_reg, t[3:0]);
+    end
+  end
 
   always @(*) begin
     for (lane = 0; lane < 32; lane = lane + 1) begin
       vertical_sum[0][lane] = 25'sd0;
       vertical_sum[1][lane] = 25'sd0;
       for (t = 0; t < 9; t = t + 1) begin
-        weight = vertical_tap(s2_chroma_reg, s2_odd_reg, s2_frac_y_reg, t[3:0]);
+        weight = weights[8*t+:8];
         vertical_sum[0][lane] = vertical_sum[0][lane] + weight * $signed(window_reg[16*(32*t+lane)+:16]);
         vertical_sum[1][lane] = vertical_sum[1][lane] + weight * $signed(window_reg[16*(32*(t+1)+lane)+:16]);
       end
