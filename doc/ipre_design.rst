@@ -426,5 +426,7 @@ against the schedule figure, the 3,000-cycle bound through ``jv_busy_chk``, and 
    * - ``backpressure_s13``
      - CTUs back to back, long output stalls and a slow DECIDE, so the ring fills
 
-No synthesis or timing run of this unit has been made. The pipeline is cut for about two adder levels a
-stage, except cycle 8 of the tiles, which adds two 6 x 11-bit products to the base in one stage.
+The pipeline is cut for about two adder levels a stage, except cycle 8 of the tiles, which adds two 6 x 11-bit
+products to the base in one stage. The hierarchical synthesis meets WC setup with +850.3 ps and misses BC hold by
+2.3 ps on a register that drives a data pin of the NxN parts macro directly ("Synthesis and static timing",
+section "Results").

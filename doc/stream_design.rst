@@ -441,8 +441,6 @@ Known limitations
   if the source has paused (in line blanking, for example) since the FIFO last filled. After a full store or an
   earlier cut with no pause since, ``s_axis_tready`` can fall for those cycles with room in the store. No run
   covers it.
-* No synthesis of this revision has finished yet. Its figures are listed in "Synthesis and static timing",
-  section "Results".
 
 Storage
 -------

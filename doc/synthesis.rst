@@ -494,15 +494,15 @@ synthesis removed the logic whose results reach no output.
      - Peak memory (MB)
    * - ``jv_recw``
      - This revision
-     - Flat
-     - 25,526
-     - 4,177
-     - 8,380
+     - Hierarchical
+     - 25,583
+     - 4,181
+     - 8,476
      - 18
-     - +102.6
+     - +187.3
      - +12.7
-     - 236
-     - 351
+     - 110
+     - 352
    * - ``jv_ime``
      - This revision
      - Flat
@@ -527,37 +527,26 @@ synthesis removed the logic whose results reach no output.
      - -
    * - ``jv_ipre``
      - This revision
-     - Flat
-     - killed
-     - -
-     - -
-     - -
-     - -
-     - -
-     - 689
-     - 6,267
-   * - ``jv_ipre``
-     - This revision
      - Hierarchical
-     - stopped
-     - -
-     - -
-     - -
-     - -
-     - -
-     - 2,373
-     - 3,756
+     - 786,283
+     - 77,347
+     - 114,832
+     - 96
+     - +850.3
+     - -2.3
+     - 1,751
+     - 2,023
    * - ``jv_ipre``
-     - Earlier
-     - Flat
-     - killed
-     - -
-     - -
-     - -
-     - -
-     - -
-     - 5,678
-     - 10,700
+     - Tiles as one module, before the one-lane write enables
+     - Hierarchical
+     - 786,187
+     - 77,347
+     - 114,796
+     - 96
+     - -28,931.1
+     - -2.3
+     - 1,870
+     - 2,023
    * - ``jv_ring``
      - Earlier
      - Flat
@@ -605,14 +594,14 @@ synthesis removed the logic whose results reach no output.
    * - ``jv_stream_src``
      - This revision
      - Hierarchical
-     - 191,258
-     - 10,303
-     - 569,708
+     - 193,961
+     - 10,634
+     - 569,925
      - 414
-     - -37,840.0
+     - +155.5
      - +13.2
-     - 1,112
-     - 3,373
+     - 1,257
+     - 3,368
    * - ``jv_quant``
      - Earlier
      - Flat
@@ -658,6 +647,17 @@ synthesis removed the logic whose results reach no output.
      - 203
      - -
    * - ``jv_refc``
+     - Word selects, before the one-lane write enables
+     - Flat
+     - 683,436
+     - 22,294
+     - 293,528
+     - 175
+     - -24,463.8
+     - +14.2
+     - 2,795
+     - 2,412
+   * - ``jv_refc``
      - Earlier
      - Flat
      - 568,916
@@ -691,7 +691,7 @@ synthesis removed the logic whose results reach no output.
      - 3,211
      - 17,200
    * - ``jv_md``
-     - This revision
+     - Before the one-lane write enables
      - Flat
      - stopped
      - -
@@ -713,7 +713,7 @@ synthesis removed the logic whose results reach no output.
      - 2,393
      - 14,198
    * - ``jv_pred``
-     - This revision
+     - Before the one-lane write enables
      - Flat
      - stopped
      - -
@@ -797,9 +797,14 @@ two output valids low during abort, and that run ended during the timing of its 
      - 15
      - ``u_busy.stat_valid`` to ``stat_valid``
    * - ``jv_stream_src``
-     - input ``stream_width[4]`` to the ``wen_in`` pin of a macro of the above-line ring (``u_above``)
-     - 18
+     - input ``rd_slot[4]`` to the ``raddr_in[3]`` pin of a source slot main bank macro
+       (``u_store.g_slot[2].u_slot.g_main[0].u_ram``)
+     - 14
      - ``u_load`` register ``wr_nb_data[0]`` to the ``wdata_in[0]`` pin of a neighbor bank macro
+   * - ``jv_ipre``
+     - input ``abort`` to output ``in_ready``
+     - 4
+     - ``u_rank`` register ``nxn_data[0]`` to the ``wdata_in[0]`` pin of the NxN parts macro (``u_cand.u_nxn``)
    * - ``jv_frame``
      - input ``s_apb_psel`` to ``s_apb_prdata[10]``
      - 3
@@ -839,22 +844,19 @@ Known misses
   peak of 17.2 GB, while Yosys was in the technology mapping (``techmap``) of the ``fine`` stage, before ABC.
   Testbench and elaboration builds shared the machine at the time. The first sizing pass had finished, and 18
   distinct modules remained of the 1,026 instances.
-* ``jv_ipre``: the earlier flat synthesis ran for 5,678 s and was then killed by the machine's out-of-memory
-  handler in the flow's ABC mapping, at a peak of 10.7 GB. The cause was the part-selects at computed sample
-  positions in the reference gather, the side-line projection, the rank-mode select and the tile windows, which
-  Yosys builds as barrel shifters over the whole vector: the unit as read by Yosys held 1,151 such shifters
-  with 719,596 input bits in all, 270 of them over the 1,290- to 2,560-bit outer lines. After the change it holds
-  24, with 3,840 input bits. The run of this revision (``make synth TOP=jv_ipre``) finished the flow's reading
-  step in 31 s and its coarse synthesis and technology mapping (``techmap``) in about 11 minutes, at a peak of
-  6.3 GB, against 95 minutes to the ABC mapping before. It was then killed by the machine's out-of-memory
-  handler while 18 GB of the machine's 23 GB were taken by other synthesis and elaboration runs, so it has no
-  netlist and no timing figure yet. It did not reach the run's own limit of 16 GB. The hierarchical run
-  (``HIER=1 make synth TOP=jv_ipre`` with ``SYNTH_LIMIT=3600``) merged the 273 modules read into 246, passed
-  both coarse passes and the technology mapping, and reached ABC after 21 minutes. It was stopped by hand
-  after 2,373 s, at a peak of 3,756 MB, during the ABC mapping of ``jv_ipre_satd``, the seventh kept module
-  that ABC took in turn, 18 minutes into ABC, before the run's limit. Counted over the whole unit
-  (``read_slang`` and ``proc``), the unit holds 753 part-selects at computed positions with 87,120 input bits,
-  none wider than 640 bits, 688 of them (80,960 bits) in ``jv_ipre_tile``.
+* ``jv_ipre`` meets WC setup with +850.3 ps and misses BC hold by 2.3 ps (``HIER=1 make synth TOP=jv_ipre``,
+  1,751 s at a peak of 2,023 MB). The earlier flat runs were killed at 6.3 GB and 10.7 GB, and the earlier
+  hierarchical run was stopped after 2,373 s in the ABC mapping of ``jv_ipre_satd``, one module of 337,643
+  gates, with 16 differently parameterized copies of ``jv_ipre_tile`` still to map. The tiles now take their
+  position on ports, so the 16 instances are one module, their row, side and window selects pick among the few
+  legal positions instead of shifting the whole row vector, and the SATD is four instances of an 8x8 block.
+  Each new module was proved equal to its earlier source with Yosys (the tile at each of its 16 positions with
+  ``equiv_make`` and ``equiv_induct``, the SATD by a miter and temporal induction), outside the repository. A
+  run of the same sources before the one-lane write enables of ``jv_ram_1r1w`` missed WC setup by 28,931 ps,
+  on a valid register that drove the mask pins of the edge store's macros. The hold miss is a register that
+  drives the ``wdata_in[0]`` pin of the NxN parts macro of ``jv_ipre_cand`` directly, against the flat 50 ps
+  hold time of the fake macro library, as in ``jv_rc`` before its FIFO gated the write data. It has not been
+  changed.
 * The flat run of ``jv_pred`` (``make synth TOP=jv_pred`` with ``SYNTH_LIMIT=3600``) was stopped at the limit
   of 3,600 s in ABC, at a peak of 8,110 MB. Yosys finished the coarse and fine synthesis and the technology
   mapping in about 36 minutes and gave ABC a netlist of about 2.26 million gates, which ABC had not mapped 24
@@ -960,19 +962,15 @@ Known misses
   clamp of a block outside the picture and the bank address of the read port in ``jv_src_store`` to the address
   pin of a slot RAM macro (15 levels, 7 before), and it includes the 780 ps input budget. The slack is
   positive, so no change was made.
-* ``jv_stream_src`` misses WC setup by 37,840 ps (``HIER=1 make synth TOP=jv_stream_src``), with 9,852
-  endpoints below zero. The worst path runs from the input ``stream_width[4]`` through the intake and the fill
-  engine to the write enable ``ring_we`` of the above-line ring (``u_above``) and ends at the ``wen_in`` pin
-  of one of its macros (18 levels). ``jv_ram_1r1w`` spreads its lane enables over the bit mask of every macro
-  it places, so with one lane the OR gate that drives ``ring_we`` also drives the ``wmask_in`` pins of all 30
-  macros of the ring directly, 1,924 pins and 9.6 pF in all. No buffer tree is built before placement, so that
-  one gate takes 30.8 ns at WC. Of the negative endpoints, 1,950 lie behind ``ring_we``. The other 7,902 range
-  from -950.3 ps to -64.7 ps, and each of the five examined across that range ends in a gate that drives macro
-  pins directly: the worst, from the ``u_load`` register ``wr_slot[1]`` to the ``wen_in`` pin of a main bank
-  macro of slot 0, passes an AND gate in ``jv_src_store`` that drives 162 pins, mostly the mask pins of slot
-  RAM macros (0.8 pF, 2.6 ns), and the least negative ends in a gate that drives one write address bit of the
-  30 ring macros (0.15 pF, 1.0 ns). The RTL was not changed. The earlier figure of the unit (+172.0 ps, before
-  the fill engine) no longer applies, and its flops and peak memory are recorded for the first time.
+* ``jv_stream_src`` met WC setup with +155.5 ps once its macro pins were driven from flops or through short
+  gates (``HIER=1 make synth TOP=jv_stream_src``). Before that it missed by 37,840 ps, with 9,852 endpoints
+  below zero, every one at a macro pin. ``jv_ram_1r1w`` spread its lane enables over the bit mask of every
+  macro it placed, so with one lane the gate that drove the write enable of the above-line ring also drove the
+  ``wmask_in`` pins of all 30 ring macros, 1,924 pins and 9.6 pF, which took 30.8 ns at WC before placement.
+  The write lane gates of the source slots drove 162 mask pins each in the same way (-950.3 ps). A macro column
+  that lies inside one lane now takes the lane's enable on ``wen_in`` with its mask held high, and the ring's
+  write port is registered in front of the ring (see the stream source design note). The worst path now runs
+  from the ``rd_slot`` input to a read address pin of a source slot RAM (14 levels).
 
 Inputs of ``jv_x4``
 ~~~~~~~~~~~~~~~~~~~
