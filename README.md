@@ -226,7 +226,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 
 | Unit | Cells | Area (um2) | Macros | WC setup slack (ps) | BC hold slack (ps) | Run time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- |
-| `jv_recw`, recon-out banks in masked register-file macros | 25,526 (4,177 flops) | 8,380 | 18 | +102.6 | +12.7 | 236 s, 351 MB |
+| `jv_recw`, recon-out banks in masked register-file macros (hierarchical mapping) | 25,583 (4,181 flops) | 8,476 | 18 | +187.3 | +12.7 | 110 s, 352 MB |
 | `jv_rec_syntax` | 71,703 | 17,146 | 29 | +797.2 | -1.9 (flop into a macro data pin) | 887 s, 0.57 GB |
 | `jv_ring` | 29 | 4 | 0 | +1645.7 | +20.1 | |
 | `jv_axi` | 47,494 | 6,696 | 0 | +675.1 | +19.2 | |
@@ -235,11 +235,12 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_x4` | 187,273 | 22,440 | 0 | +107.9 | +19.2 | |
 | `jv_xfm` (hierarchical mapping) | 437,330 | 58,635 | 0 | +923.3 | +19.6 | |
 | `jv_src` (hierarchical mapping), earlier, before its neighbor banks moved to macros | 331,805 | 95,228 | 192 | +171.7 | +19.2 | |
+| `jv_refc`, word selects, before the one-lane write enables of `jv_ram_1r1w` | 683,436 (22,294 flops) | 293,528 | 175 | -24,463.8 (unbuffered net of 1,317 loads) | +14.2 | 2,795 s, 2.4 GB |
 | `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
 | `jv_rec_core` (hierarchical mapping) | refused by the flow's memory check | | | | | 575 s, 1.4 GB |
-| `jv_ipre` (hierarchical mapping) | stopped by hand in ABC | | | | | 2,373 s, 3.7 GB |
+| `jv_ipre` (hierarchical mapping) | 786,283 (77,347 flops) | 114,832 | 96 | +850.3 | -2.3 (flop into a macro data pin) | 1,751 s, 2.0 GB |
 | `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
-| `jv_stream_src` (hierarchical mapping) | 191,258 (10,303 flops) | 569,708 | 414 | -37,840.0 (unbuffered macro mask net) | +13.2 | 1,112 s, 3.3 GB |
+| `jv_stream_src` (hierarchical mapping) | 193,961 (10,634 flops) | 569,925 | 414 | +155.5 | +13.2 | 1,257 s, 3.4 GB |
 | `jv_pred` | stopped in ABC | | | | | 3,600 s, 8.1 GB |
 | `jv_md` | stopped in ABC | | | | | 2,545 s, 5.5 GB |
 
@@ -269,6 +270,13 @@ Features not built yet and checks not run:
   4,096 bits. `jv_rec` contains both arrays and was not run. The earlier run of `jv_ime` took 4,451 s, over the 60
   minutes that a unit may take, because of its register strips and 1,024-lane difference array, which only an
   architecture change would shrink.
+- Some select rewrites made for synthesis rest partly on tests. `jv_refc_read` and `jv_refc_store` were proved
+  equal to their earlier sources with Yosys only at reduced widths (2-bit samples, 4-bit bank pairs), and the
+  full-width proofs ran out of time or memory. `jv_ime_strip` was proved at 64 rows of 4 bits and at 4 rows of
+  800 bits, and `jv_ime_coarse`, which has no size parameter, was not proved. `jv_rec_mc_buf` now keeps its rows
+  in two RAMs and forms a beat one cycle later, and the proof of `jv_rec_mc_filter` did not finish, so both rest
+  on the `rec`, `rec_syntax` and `top_p` runs. The tiles and SATD blocks of `jv_ipre` and `jv_refc_port` were
+  proved at full size. Every proof ran outside the repository.
 - `jv_frame` and `jv_stream` do not fit a flat synthesis in 24 GB. `make synth-top` times either top assembled
   from the unit netlists at both corners, and has not been run, because most units have no netlist of this
   revision. The `jv_xfm` figures are those of engine A, so engine B's direct 8x8 path has not been timed.
