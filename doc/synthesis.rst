@@ -581,16 +581,16 @@ synthesis removed the logic whose results reach no output.
      - 70
      - -
    * - ``jv_src``
-     - Earlier
+     - This revision
      - Hierarchical
-     - 331,805
-     - -
-     - 95,228
-     - 192
-     - +171.7
-     - +19.2
-     - 1,280
-     - -
+     - 162,719
+     - 9,841
+     - 75,510
+     - 240
+     - +132.9
+     - +13.2
+     - 943
+     - 702
    * - ``jv_stream_src``
      - This revision
      - Hierarchical
@@ -793,9 +793,9 @@ two output valids low during abort, and that run ended during the timing of its 
      - 7
      - input ``ro_wr_data[0]`` to the ``wdata_in[0]`` pin of a bank A macro
    * - ``jv_src``
-     - input ``rd_plane[7]`` to ``u_store.g_slot[0].u_slot.g_main[0].u_ram`` macro pin ``raddr_in[3]``
-     - 15
-     - ``u_busy.stat_valid`` to ``stat_valid``
+     - input ``rd_plane[3]`` to ``u_store.g_slot[4].u_slot.g_main[0].u_ram`` macro pin ``raddr_in[3]``
+     - 16
+     - ``u_assemble`` register ``nb_data[0]`` to the ``wdata_in[0]`` pin of a neighbor bank macro
    * - ``jv_stream_src``
      - input ``rd_slot[4]`` to the ``raddr_in[3]`` pin of a source slot main bank macro
        (``u_store.g_slot[2].u_slot.g_main[0].u_ram``)
@@ -957,11 +957,11 @@ Known misses
 * ``jv_rec`` and the connected ``jv_frame`` have not been run. ``jv_rec`` contains ``jv_rec_core`` with the
   same two arrays, so the same check would refuse it. ``jv_xfm`` alone takes about 25 minutes of hierarchical
   synthesis on this machine, and ``jv_rec_core`` contains a copy of it.
-* The WC setup slack of ``jv_src`` is +171.7 ps, against +432.1 ps in the flat run taken before its LOAD
-  learned to read only the inside of a cut CTU. The worst path runs from the ``rd_plane`` input through the
-  clamp of a block outside the picture and the bank address of the read port in ``jv_src_store`` to the address
-  pin of a slot RAM macro (15 levels, 7 before), and it includes the 780 ps input budget. The slack is
-  positive, so no change was made.
+* The WC setup slack of ``jv_src`` is +132.9 ps (``HIER=1 make synth TOP=jv_src``), against +171.7 ps before
+  its neighbor banks moved to macros and +432.1 ps in the flat run taken before its LOAD learned to read only
+  the inside of a cut CTU. The worst path runs from the ``rd_plane`` input through the clamp of a block outside
+  the picture and the bank address of the read port in ``jv_src_store`` to the address pin of a slot RAM macro
+  (16 levels), and it includes the 780 ps input budget. The slack is positive, so no change was made.
 * ``jv_stream_src`` met WC setup with +155.5 ps once its macro pins were driven from flops or through short
   gates (``HIER=1 make synth TOP=jv_stream_src``). Before that it missed by 37,840 ps, with 9,852 endpoints
   below zero, every one at a macro pin. ``jv_ram_1r1w`` spread its lane enables over the bit mask of every

@@ -234,7 +234,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_quant` | 138,553 | 16,954 | 0 | +734.6 | +19.2 | |
 | `jv_x4` | 187,273 | 22,440 | 0 | +107.9 | +19.2 | |
 | `jv_xfm` (hierarchical mapping) | 437,330 | 58,635 | 0 | +923.3 | +19.6 | |
-| `jv_src` (hierarchical mapping), earlier, before its neighbor banks moved to macros | 331,805 | 95,228 | 192 | +171.7 | +19.2 | |
+| `jv_src` (hierarchical mapping) | 162,719 (9,841 flops) | 75,510 | 240 | +132.9 | +13.2 | 943 s, 0.7 GB |
 | `jv_refc`, word selects, before the one-lane write enables of `jv_ram_1r1w` | 683,436 (22,294 flops) | 293,528 | 175 | -24,463.8 (unbuffered net of 1,317 loads) | +14.2 | 2,795 s, 2.4 GB |
 | `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
 | `jv_rec_core` (hierarchical mapping) | refused by the flow's memory check | | | | | 575 s, 1.4 GB |
