@@ -463,10 +463,10 @@ used for both.
 Results
 -------
 
-The figures below were measured with ``make synth TOP=<unit>``, one unit at a time under a 16 GB address-space
-limit (14 GB for the runs of ``jv_md``, ``jv_pred``, ``jv_rec_core``, ``jv_stream_src`` and the hierarchical
-run of ``jv_ipre``), on a machine shared with other work (load average about 14 to 28 on 8 cores), so the times are long and
-vary. The time is that of the whole run, synthesis and timing, and the peak memory is the largest resident set
+The figures below were measured with ``make synth TOP=<unit>`` under a 16 GB address-space limit (14 GB for the
+runs of ``jv_md`` and ``jv_pred``, 6 to 10 GB for the runs of this revision of ``jv_ipre``, ``jv_src``,
+``jv_stream_src``, ``jv_recw``, ``jv_refc``, ``jv_ime`` and ``jv_rec_core``, which ran up to five at a time), on a
+machine shared with other work (load average about 6 to 30 on 8 cores), so the times are long and vary. The time is that of the whole run, synthesis and timing, and the peak memory is the largest resident set
 of the synthesis step. Cells and area include the macros, and flops exclude them. Rows marked "This revision"
 were run on the sources of this revision. Rows marked "Earlier" were run on earlier sources and are kept until
 their unit is run again. Flops and peak memory were not recorded then. Since those runs, ``jv_ram_1r1w`` gained
@@ -474,7 +474,8 @@ its lane and macro parameters, whose defaults build the same logic as before, th
 ``jv_recw`` and ``jv_src`` changed as their design notes describe, the reader selects of ``jv_refc`` became
 selects of whole words, and ``jv_refc``, ``jv_ime`` and ``jv_rec_syntax`` changed in function. A flat figure of an earlier run is the latest one taken before hierarchical mapping was added.
 A run marked stopped was ended after the time given, with no netlist, a run marked killed was ended by the
-machine's out-of-memory handler, and a run marked refused was ended by the flow's check of inferred memories.
+machine's out-of-memory handler, a run marked refused was ended by the flow's check of inferred memories, and
+a run marked ended failed when the machine's disk filled.
 The earlier ``jv_frame`` figures are those of the unit before the stages after LOAD were connected, when
 synthesis removed the logic whose results reach no output.
 
@@ -505,15 +506,15 @@ synthesis removed the logic whose results reach no output.
      - 352
    * - ``jv_ime``
      - This revision
-     - Flat
+     - Hierarchical
      - stopped
      - -
      - -
      - -
      - -
      - -
-     - 899
-     - 668
+     - 3,600
+     - 2,724
    * - ``jv_ime``
      - Earlier
      - Flat
@@ -647,6 +648,17 @@ synthesis removed the logic whose results reach no output.
      - 203
      - -
    * - ``jv_refc``
+     - This revision
+     - Flat
+     - ended
+     - -
+     - -
+     - -
+     - -
+     - -
+     - 2,208
+     - 1,368
+   * - ``jv_refc``
      - Word selects, before the one-lane write enables
      - Flat
      - 683,436
@@ -726,14 +738,14 @@ synthesis removed the logic whose results reach no output.
    * - ``jv_rec_core``
      - This revision
      - Hierarchical
-     - refused
+     - stopped
      - -
      - -
      - -
      - -
      - -
-     - 575
-     - 1,449
+     - 3,600
+     - 5,262
    * - ``jv_rec``
      - -
      - -
@@ -762,12 +774,13 @@ the earlier run built 32 lane RAMs of 384 x 10 bits from flops. Its cells fell f
 synthesis from 2,484 s to 172 s. Its worst setup path now runs from the input ``ro_wr_plane`` through the bank
 and lane decode to the write enable of a bank macro (7 levels, with the 780 ps input budget).
 
-The ``jv_ime`` run of this revision was stopped by hand after 899 s, in the flow's ``check`` pass after
-``proc``, at a peak of 668 MB, to give the machine to the units above, because the earlier run of the unit took
-4,451 s, beyond the 60 minutes that a unit may take. The unit keeps 179,000 bits of reference and source rows
-in registers, each read in full or by the quarter every cycle (see its design note), and its 1,024-lane
-difference array is what makes it large. Its earlier netlist predates the last change of the unit, which holds
-two output valids low during abort, and that run ended during the timing of its reset paths.
+The ``jv_ime`` run of this revision (``HIER=1 make synth TOP=jv_ime``) was stopped at the limit of 3,600 s
+during the ABC mapping of ``jv_ime_sad``, its 1,024-lane difference array, at a peak of 2,724 MB. It passed the
+flow's ``check`` passes in seconds, where the earlier run spent most of its first 15 minutes: the strips of
+``jv_ime_strip`` and ``jv_ime_coarse`` are now written a row per process, so no multiplexer is wider than one
+row. The unit keeps 179,000 bits of reference and source rows in registers, each read in full or by the
+quarter every cycle (see its design note). Its earlier netlist predates the last change of the unit, which
+holds two output valids low during abort, and that run ended during the timing of its reset paths.
 
 .. list-table:: Worst paths
    :header-rows: 1
@@ -944,19 +957,20 @@ Known misses
   among the 97 samples of the extended reference at a position of the lane's own. The others are single read
   ports of register tables: the walk's read of the vectors in ``jv_md``, the heads of the register FIFOs and
   the best option that the evaluation compares.
-* ``jv_rec_core`` has no figure. Its hierarchical run (``HIER=1 make synth TOP=jv_rec_core``) was refused by
-  the flow's memory check after 575 s, at a peak of 1,449 MB, once the second coarse pass had finished and
-  before technology mapping. The flow infers two register arrays of the motion compensation path as memories
-  over 4,096 bits, the prediction rows ``row_reg`` of ``jv_rec_mc_buf`` (2 x 10,240 bits) and the filter
-  window ``window_reg`` of ``jv_rec_mc_filter`` (1 x 5,120 bits). The storage table of the RECON design note
-  builds both from flops, so they must be written as packed vectors or as registers declared inside generate
-  blocks (section "Register arrays"). The flow runs the check after the coarse synthesis in both mappings, so
-  no flat run was tried. Read by Yosys (``read_slang`` and ``proc``), the unit also holds 911 part-selects at
-  computed positions (``$shiftx``) with 494,848 input bits, 334,848 of them in ``jv_rec_mc_filter``, whose 80
-  sample selects each read a 3,840-bit row pair, and 82,560 in the 64 reference selects of ``jv_rec_lane``.
-* ``jv_rec`` and the connected ``jv_frame`` have not been run. ``jv_rec`` contains ``jv_rec_core`` with the
-  same two arrays, so the same check would refuse it. ``jv_xfm`` alone takes about 25 minutes of hierarchical
-  synthesis on this machine, and ``jv_rec_core`` contains a copy of it.
+* ``jv_rec_core`` has no figure. It now passes the flow's memory check: the prediction rows of ``jv_rec_mc_buf``
+  sit in two RAMs of 16 x 640 bits, and the filter window of ``jv_rec_mc_filter`` is one packed vector of 5,120
+  bits. Its part-selects at computed positions fell from 911 with 494,848 input bits to 797 with 177,360 (read
+  by Yosys with ``read_slang`` and ``proc``), most of the rest in ``jv_rec_lane`` and ``jv_rec_level``. Its
+  hierarchical run (``HIER=1 make synth TOP=jv_rec_core``) was stopped at the limit of 3,600 s twice, in ABC
+  both times: on a loaded machine during the 18th kept module, and at a peak of 5,262 MB during the 53rd,
+  ``jv_rec_mc_filter``.
+* ``jv_rec`` and the connected ``jv_frame`` have not been run. ``jv_rec`` contains ``jv_rec_core``, and
+  ``jv_xfm`` alone takes about 25 minutes of hierarchical synthesis on this machine.
+* ``jv_refc`` with its selects of whole words (``make synth TOP=jv_refc``, flat) missed WC setup by 24,463.8 ps in
+  a run made before the one-lane write enables of ``jv_ram_1r1w``. The worst path runs from the ``u_recv``
+  register ``wr_k[0]`` to ``u_fill.meta_reg[10]`` (10 levels), and one buffer on it drives 1,317 loads (6.5 pF,
+  21 ns at WC). Its run on the sources of this revision was in ABC after 2,208 s when the machine's disk
+  filled, and it ended without figures.
 * The WC setup slack of ``jv_src`` is +132.9 ps (``HIER=1 make synth TOP=jv_src``), against +171.7 ps before
   its neighbor banks moved to macros and +432.1 ps in the flat run taken before its LOAD learned to read only
   the inside of a cut CTU. The worst path runs from the ``rd_plane`` input through the clamp of a block outside

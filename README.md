@@ -237,8 +237,9 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_src` (hierarchical mapping) | 162,719 (9,841 flops) | 75,510 | 240 | +132.9 | +13.2 | 943 s, 0.7 GB |
 | `jv_refc`, word selects, before the one-lane write enables of `jv_ram_1r1w` | 683,436 (22,294 flops) | 293,528 | 175 | -24,463.8 (unbuffered net of 1,317 loads) | +14.2 | 2,795 s, 2.4 GB |
 | `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
-| `jv_rec_core` (hierarchical mapping) | refused by the flow's memory check | | | | | 575 s, 1.4 GB |
+| `jv_rec_core` (hierarchical mapping) | stopped at the limit in ABC | | | | | 3,600 s, 5.3 GB |
 | `jv_ipre` (hierarchical mapping) | 786,283 (77,347 flops) | 114,832 | 96 | +850.3 | -2.3 (flop into a macro data pin) | 1,751 s, 2.0 GB |
+| `jv_ime` (hierarchical mapping) | stopped at the limit in ABC | | | | | 3,600 s, 2.7 GB |
 | `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
 | `jv_stream_src` (hierarchical mapping) | 193,961 (10,634 flops) | 569,925 | 414 | +155.5 | +13.2 | 1,257 s, 3.4 GB |
 | `jv_pred` | stopped in ABC | | | | | 3,600 s, 8.1 GB |
@@ -252,24 +253,22 @@ Each line is a feature not built yet, a missed target, a known failing test run 
 Features not built yet and checks not run:
 
 - `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
-- `make synth` has no figure of this revision for `jv_ipre`, `jv_refc`, `jv_src`, `jv_ime`, `jv_md`, `jv_fme`,
-  `jv_pred`, `jv_rec_core`, `jv_rec`, `jv_stream` and `jv_frame`. `jv_ipre` and `jv_fme` no longer select wide
-  vectors by part-selects at computed positions, which Yosys built as barrel shifters over up to 30,720 bits. The
-  restructured `jv_ipre` passed technology mapping in about 11 minutes at 6.3 GB (before: killed at 10.7 GB after
-  95 minutes) and was then killed by the machine's out-of-memory handler while other runs held most of the memory.
-  Its hierarchical run reached ABC after 21 minutes at 3.7 GB and was stopped by hand after 2,373 s, during the
-  ABC mapping of `jv_ipre_satd`. The flat run of `jv_fme` passed technology mapping at a peak of 11.3 GB (before:
-  killed at 17.2 GB) and was stopped by hand before ABC after 50 minutes on a loaded machine. `jv_pred` no longer
-  holds such part-selects either. Its flat run reached ABC after 36 minutes (before: just before the limit) and
-  was stopped in ABC at the limit of 60 minutes, at 8.1 GB, with the filter arithmetic of its four interpolators
-  left as the bulk of the netlist. `jv_md` no longer builds a shifter for each lane of its reference gather and
-  each block of its closing decision. Its flat run passed technology mapping in about 27 minutes at 5.5 GB
-  (before: killed at 14.2 GB after 40 minutes) and was stopped by hand in ABC after 2,545 s. The hierarchical run
-  of `jv_rec_core` was refused by the flow's memory check after 575 s, because the flow infers the flop arrays
-  `row_reg` of `jv_rec_mc_buf` (20,480 bits) and `window_reg` of `jv_rec_mc_filter` (5,120 bits) as memories over
-  4,096 bits. `jv_rec` contains both arrays and was not run. The earlier run of `jv_ime` took 4,451 s, over the 60
-  minutes that a unit may take, because of its register strips and 1,024-lane difference array, which only an
-  architecture change would shrink.
+- `make synth` has no figure of this revision for `jv_refc`, `jv_ime`, `jv_md`, `jv_fme`, `jv_pred`,
+  `jv_rec_core`, `jv_rec`, `jv_stream` and `jv_frame`. The flat run of `jv_refc` with its selects of whole
+  words finished in 2,795 s at 2.4 GB, before the one-lane write enables of `jv_ram_1r1w`, and missed WC setup
+  by 24,463.8 ps on one unbuffered net of 1,317 loads. Its run on the sources of this revision was ended after
+  2,208 s in ABC when the machine's disk filled. The hierarchical run of `jv_rec_core` now passes the flow's
+  memory check, and was stopped at the limit of 3,600 s in ABC, twice: on a loaded machine during the 18th
+  kept module, and at 5.3 GB during the 53rd, `jv_rec_mc_filter`. `jv_rec` contains it and was not run. The
+  hierarchical run of `jv_ime` was stopped at the limit in the ABC mapping of `jv_ime_sad`, its 1,024-lane
+  difference array, at 2.7 GB. The flat run of `jv_fme` passed technology mapping at a peak of 11.3 GB
+  (before: killed at 17.2 GB) and was stopped by hand before ABC after 50 minutes on a loaded machine.
+  `jv_pred`'s flat run was stopped in ABC at the limit of 60 minutes, at 8.1 GB, with the filter arithmetic
+  of its four interpolators left as the bulk of the netlist. `jv_md`'s flat run passed technology mapping in
+  about 27 minutes at 5.5 GB (before: killed at 14.2 GB) and was stopped by hand in ABC after 2,545 s.
+- `jv_ipre` misses BC hold by 2.3 ps before placement, on a register that drives a data pin of a macro
+  directly, against the flat 50 ps hold time of the fake macro library. `jv_rec_syntax` misses it by 1.9 ps
+  the same way. Neither has been changed.
 - Some select rewrites made for synthesis rest partly on tests. `jv_refc_read` and `jv_refc_store` were proved
   equal to their earlier sources with Yosys only at reduced widths (2-bit samples, 4-bit bank pairs), and the
   full-width proofs ran out of time or memory. `jv_ime_strip` was proved at 64 rows of 4 bits and at 4 rows of
