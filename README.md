@@ -128,13 +128,13 @@ unit and on both shipped builds), an open and a doubly connected output of `jv_r
 `make elab` on both shipped builds), and a loop through `jv_rec_syntax` and `jv_rc` (found only by the builds of
 both top-level testbenches, as `%Error-UNOPTFLAT`).
 
-`.ci/run` passed on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) in
-83 minutes, of which `make ci` took 4,952 s: `make lint` 172 s (270 CPU seconds), `make test` 3,401 s (5,887 CPU
-seconds, 411 runs passed and 2 known failing, 164 model tests) with `make elab` beside it (896 s, 639 CPU
-seconds), and `make mutants` 1,379 s (2,087 CPU seconds, all 80 rows of the table then as expected). On
-six CPUs (`taskset -c 2-7`, `J=6`) the same revision took 40 minutes (`make ci` 2,373 s, 8,788 CPU seconds in all). The
-test builds took 2,741 CPU seconds, 1,635 of them for the two top-level testbenches, and the runs 3,017. Both
-figures miss the aim of 60 minutes on two CPUs (see the known issues).
+`.ci/run` on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) passed `make
+lint` in 168 s (265 CPU seconds) and `make test` in 3,470 s (6,345 CPU seconds, 411 runs passed and 2 known
+failing) with `make elab` beside it (1,068 s, 373 CPU seconds), and then failed in `make mutants` when the
+machine's disk filled. `make mutants` run again in the same clone on the same two CPUs passed in 1,720 s (about
+2,600 CPU seconds, all 82 rows as expected), while a six-CPU run shared the machine, so the two-CPU run takes
+about 90 minutes. On six CPUs (`taskset -c 2-7`, `J=6`) `make test` took 1,651 s (6,810 CPU seconds) with `make
+elab` beside it. Both figures miss the aim of 60 minutes on two CPUs (see the known issues).
 
 The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
 pictures is in its test's `long_runs` file, and every requirement that a long run measures also has a short run
@@ -291,10 +291,10 @@ Features not built yet and checks not run:
 
 Missed targets:
 
-- `.ci/run` takes 83 minutes on two CPUs (8,883 CPU seconds), against the aim of 60 minutes, after two rounds
-  of cuts: the top-level testbenches compile once each at -O1, 15 top-level runs moved to `long_runs` with their
-  short counterparts named, and every mutant runs on a unit testbench. The two top-level builds (1,635 CPU
-  seconds) and the rebuild of a unit testbench for each mutant (about 30 CPU seconds each) are the largest
+- `.ci/run` takes about 90 minutes on two CPUs (about 9,600 CPU seconds), against the aim of 60 minutes, after
+  two rounds of cuts: the top-level testbenches compile once each at -O1, 15 top-level runs moved to `long_runs`
+  with their short counterparts named, and every mutant runs on a unit testbench. The two top-level builds (1,951
+  CPU seconds) and the rebuild of a unit testbench for each mutant (about 30 CPU seconds each) are the largest
   items left. Verilator inlines the whole design into the environment module of each top-level testbench, so
   the two builds share none of their code.
 - Three stores keep more than 4,096 bits in flops although their access would allow RAM macros, against the rule
