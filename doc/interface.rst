@@ -103,8 +103,9 @@ One 256-bit AXI4 master with 40-bit addresses and 4-bit IDs carries all memory t
 
 Every burst is INCR (``burst = 2'b01``), full width (``size = 3'b101``), of 1 to 16 beats, starts at a 32-byte
 aligned address and never crosses a 4 KB boundary. ``lock``, ``cache``, ``prot`` and ``qos`` are zero. Write
-strobes are set for the bytes of samples inside the picture and clear for the others. The master keeps ``rready`` and ``bready`` high out of reset: a client issues a read only
-when it has room for all of its data. The memory may return read data of different IDs in any order and may
+strobes are set for the bytes of samples inside the picture and clear for the others. Side-data writes set every
+strobe. The master keeps ``rready`` and ``bready`` high out of reset: a client issues a read only when it has
+room for all of its data. The memory may return read data of different IDs in any order and may
 interleave them; data of one ID returns in order. Reads and writes share no queue, so a read is never held
 behind a write.
 
@@ -149,8 +150,8 @@ Registers
 ---------
 
 Offsets are bytes from the block's base. Access types: RO read only (writes ignored, no error), RW read and write,
-W1C write one to clear, WO write only (reads return zero). An access to an offset not in the table returns zero
-and PSLVERR, and a write to it has no effect.
+W1C write one to clear, WO write only (reads return zero). Bits outside a register's fields read 0 and ignore
+writes. An access to an offset not in the table returns zero and PSLVERR, and a write to it has no effect.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -369,7 +370,8 @@ Status registers
      - RO
      - 0
      - CTUs of the running picture whose done record was sent. After the picture completes it holds that
-       picture's count until the next picture starts
+       picture's count until the next picture starts. After an abort it holds the count of the aborted picture
+       until the next picture starts
 
 Frame commands
 --------------
@@ -427,11 +429,11 @@ Concurrent events
 Interrupts
 ~~~~~~~~~~
 
-IRQ_STATUS.FRAME_DONE is set when a picture completes: its picture-end record has been sent on ``m_se_*`` and
-the done record of its last CTU has been sent on ``m_done_*``. IRQ_STATUS.ERROR is set whenever an ERR_CAUSE bit
-is set. IRQ_STATUS.ABORT_DONE is set when an abort completes. ERR_ADDR is loaded by the error that sets
-ERR_CAUSE while ERR_CAUSE is zero, and it holds until ERR_CAUSE is cleared to zero. An error without an address
-(a stream or bit-count error) loads zero.
+IRQ_STATUS.FRAME_DONE is set when a picture completes: its picture-end record has been sent on ``m_se_*`` and the
+done record of its last CTU has been sent on ``m_done_*``. IRQ_STATUS.ERROR is set in the cycle in which an error
+sets its ERR_CAUSE bit, also when that bit is already set. IRQ_STATUS.ABORT_DONE is set when an abort completes.
+ERR_ADDR is loaded by the error that sets ERR_CAUSE while ERR_CAUSE is zero, and it holds until ERR_CAUSE is
+cleared to zero. An error without an address (a stream or bit-count error) loads zero.
 
 Memory formats
 --------------
@@ -522,7 +524,8 @@ field is two's complement.
      - A coefficient group whose levels are all zero
    * - 9
      - PIC_END
-     - Alone in its packet, after the picture's last CTU or after an abort
+     - Alone in its packet after the picture's last CTU. After an abort it follows the last record sent, so it
+       ends a CTU packet that the abort cut short
 
 The order of records inside a CTU packet follows the standard's syntax (H.265 clauses 7.3.8.2 to 7.3.8.11):
 CTU_START, then for each node of the coding quadtree in depth-first order its CQT record, and for each leaf its
@@ -749,7 +752,7 @@ PIC_END (type 9)
    * - 8
      - Abort: the picture was aborted and is incomplete
    * - 24:9
-     - Number of CTU packets sent for the picture
+     - Number of complete CTU packets sent for the picture
 
 Bit counts
 ----------
@@ -839,12 +842,13 @@ the stream while the previous one is still in the pipeline, so it may belong to 
 one after it.
 
 A CTU row starts loading when the CbCr line that follows its last luma line has been completely received. A line
-shorter than the width is padded by repeating its last sample, and the samples beyond the width of a longer line
+shorter than the width is padded by repeating its last sample (on a CbCr line, its last Cb and its last Cr
+sample, each into its own positions), and the samples beyond the width of a longer line
 are dropped; both set ERR_CAUSE[2]. A ``tuser[0]`` before the picture's last line sets ERR_CAUSE[3] and starts the
 new picture, and the rest of the cut picture is padded. Each missing luma line repeats the last luma line received
 and each missing CbCr line the last CbCr line received. When the cut comes before the picture's first CbCr line,
-every Cb and Cr sample of the picture is 128 at 8 bits and 512 at 10 bits. After an abort the input is discarded
-until the next ``tuser[0]``.
+every Cb and Cr sample of the picture is 128 at 8 bits and 512 at 10 bits. Beats outside a picture, after reset,
+after an abort or after a picture's last line, are dropped without error until the next ``tuser[0]``.
 
 ``s_axis_tready`` is low only while the store is full or the logic is in reset. The store is full while the first
 beat of a CTU row, a ``tuser[0]`` beat included, finds both row-store halves still held by rows that are not yet

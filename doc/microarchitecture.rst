@@ -74,6 +74,38 @@ shared include: CTU address, column and row, QP, the width and height of the CTU
 picture index, and flags for the first and last CTU of the picture, the first and last CTU of a row, intra-only
 CTUs and the refresh column.
 
+.. list-table:: Descriptor fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - CTU address
+   * - 21:16
+     - CTU column
+   * - 27:22
+     - CTU row
+   * - 34:28
+     - QP
+   * - 41:35
+     - Width of the CTU inside the picture
+   * - 48:42
+     - Height of the CTU inside the picture
+   * - 56:49
+     - Picture index
+   * - 57
+     - First CTU of the picture
+   * - 58
+     - Last CTU of the picture
+   * - 59
+     - Intra-only CTU
+   * - 60
+     - Refresh column
+   * - 61
+     - First CTU of a row
+   * - 62
+     - Last CTU of a row
+
 Each stage boundary is a valid/ready handshake of a descriptor plus the ring slot numbers that the CTU occupies.
 ``jv_ctl`` offers the next descriptor on ``ctu_valid``, ``ctu_ready`` and ``ctu_desc``.
 
@@ -217,10 +249,10 @@ sample ``(y, x)`` in bits ``10*(8*y+x)+9`` to ``10*(8*y+x)``, two cycles after t
    * - ``nb_group``
      - in
      - Group of 8 samples along the line, 5 bits per port. Above lines start at x = -1, so group 0 holds
-       x = -1 to 6
+       x = -1 to 6. Left lines start at y = 0
    * - ``nb_data``
      - out
-     - 80 bits per port, two cycles after the request
+     - 80 bits per port, two cycles after the request, sample ``i`` of the group in bits ``10*i+9`` to ``10*i``
 
 A slot is written only by LOAD, while the source ring gives it to LOAD, and it is freed by RECON. The stages
 work on different CTUs, so two read ports never address the same slot in one cycle. If they do, only the
@@ -785,6 +817,22 @@ for the 32x32 PUs, 5 to 20 for the 16x16 PUs and 21 to 84 for the 8x8 PUs, each 
 the three best modes with their costs and, for 8x8 PUs, the four modes of the NxN candidate and its
 ``SATD_NxN`` (fields ``JV_CAND_*``). The word of a PU outside the picture is zero, valid bit included, and the
 NxN fields of PUs larger than 8x8 are zero.
+
+.. list-table:: Candidate word fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``34*k+5`` to ``34*k``
+     - Mode of rank ``k`` (``k`` = 0 to 2, lowest cost first)
+   * - ``34*k+33`` to ``34*k+6``
+     - Cost of rank ``k``
+   * - 107:102, 113:108, 119:114, 125:120
+     - NxN modes of the four 4x4 PUs, in z-order
+   * - 153:126
+     - ``SATD_NxN``
+   * - 154
+     - Valid
 
 .. list-table:: Candidate read port
    :header-rows: 1

@@ -349,11 +349,6 @@ Missed targets:
   `top_p/rc_p_512x320_8b_q30` the I picture ends 24 % over PIC_BITS and the P pictures 19 to 52 % under it.
 - `make synth TOP=jv_rec_syntax` misses hold by 1.9 ps before placement, on a flop that drives a data pin of the
   above-motion register-file macro directly. Hold is repaired only in layout, which is not run yet.
-- `HIER=1 make synth TOP=jv_stream_src` misses WC setup by 37,840 ps before placement, with 9,852 endpoints
-  below zero. Every path examined ends in one gate that drives many macro pins directly. The worst is the write
-  enable of the above-line ring, which `jv_ram_1r1w` also spreads over the bit mask of all 30 ring macros
-  (1,924 pins, 9.6 pF, 30.8 ns through one OR gate at the slow corner), and the next are the slot bank lane
-  enables of `jv_src_store`, each driving 162 pins (-950.3 ps).
 - `top_stream` runs that send their pictures back to back, without the vertical blanking of a frame
   (`back_to_back_10b_q22`, `geometry_8b_q30`, `sink_stall_10b_q30`, and `p_flow_8b_q30` in `long_runs`), print row latencies above
   (CTUs per row + 4) x 3,000 cycles for the first row of a later picture, up to 29,374 against 18,000 cycles,
