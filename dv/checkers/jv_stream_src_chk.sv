@@ -18,10 +18,8 @@ module jv_stream_src_chk (
     input wire [                  2:0] out_slot,
     input wire                         stat_valid,
     input wire [`JV_CYCLE_COUNT_W-1:0] stat_cycles,
-    input wire                         rs_we,
-    input wire                         rs_half,
-    input wire [                  2:0] rs_bank,
-    input wire                         rs_two,
+    input wire [                  7:0] rs_we,
+    input wire [                  7:0] rs_half,
     input wire [                  7:0] rs_rd_en,
     input wire                         read_half,
     input wire [                  1:0] half_state0,
@@ -55,8 +53,8 @@ module jv_stream_src_chk (
     input wire                         fill_ring_re,
     input wire [                  7:0] fill_we,
     input wire                         fill_half,
-    input wire                         job_valid,
-    input wire                         job_ready,
+    input wire                         three_writes,
+    input wire                         hand_early,
     input wire [                  1:0] jobs0,
     input wire [                  1:0] jobs1,
     input wire                         job_add0,
@@ -75,7 +73,8 @@ module jv_stream_src_chk (
   localparam [1:0] HALF_FULL = 2'd2;
   localparam [1:0] HALF_FREE = 2'd0;
 
-  wire [1:0] write_state = rs_half ? half_state1 : half_state0;
+  wire [7:0] filling_banks = (half_state0 == HALF_FILLING ? ~rs_half : 8'd0)
+      | (half_state1 == HALF_FILLING ? rs_half : 8'd0);
   wire [1:0] read_state = read_half ? half_state1 : half_state0;
 
   // A pair is held from the opening of its row until LOAD releases it
@@ -86,8 +85,8 @@ module jv_stream_src_chk (
 
   // Row halves: written only while the intake fills them, read only once complete, freed only by LOAD
   a_half_write :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_we |-> write_state == HALF_FILLING)
-  else $error("jv_stream_src: row store write into half %0d in state %0d", rs_half, write_state);
+  assert property (@(posedge clk) disable iff (!rst_n) (rs_we & ~filling_banks) == 8'd0)
+  else $error("jv_stream_src: row store write into a half not being filled, banks %02x", rs_we & ~filling_banks);
   a_half_read :
   assert property (@(posedge clk) disable iff (!rst_n) rs_rd_en != 8'd0 |-> read_state == HALF_FULL)
   else $error("jv_stream_src: LOAD reads half %0d in state %0d", read_half, read_state);
@@ -116,27 +115,32 @@ module jv_stream_src_chk (
         "jv_stream_src: LOAD reads pair %0d, the oldest held pair is %0d", read_pair, pair_cons_slot
     );
 
-  // The write FIFO holds three words only under lines of fewer than four beats, and then the intake waits
+  // The word FIFO never holds more than four entries, the bound of any sequence of line lengths
   a_fifo_level :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 3'd3)
-  else $error("jv_stream_src: write FIFO level %0d", fifo_count);
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= 3'd4)
+  else $error("jv_stream_src: word FIFO level %0d", fifo_count);
 
   // Stream ready: low in reset, otherwise only while the input FIFO is full and its head waits
   a_ready_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
   else $error("jv_stream_src: s_axis_tready high in reset");
-  // The head waits only for a full store, the job queue, the word FIFO or an early start of frame
+
+  // The head waits only for a row half and pair, or while the rows of a cut picture take theirs
   wire head_opens = head_sof || (intake_row_start && !intake_row_open_reg);
   wire store_full = head_opens && (!intake_half_free || !pair_ready || fill_blocks);
-  wire head_cut = head_sof && intake_state != 2'd0;
   a_ready_cause :
   assert property (@(posedge clk) disable iff (!rst_n) !s_axis_tready && !aborting
-      |-> input_count == 2'd3 && !intake_take
-          && (store_full || !job_ready || fifo_count == 3'd3 || head_cut || fill_walking))
+      |-> input_count == 2'd3 && !intake_take && (store_full || (hand_early && fill_walking)))
   else $error("jv_stream_src: s_axis_tready low with room in the store");
 
+  // A cut waits for the previous one only while both halves are held
+  a_cut_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) hand_early && fill_walking && !aborting
+      |-> half_state0 != HALF_FREE && half_state1 != HALF_FREE)
+  else $error("jv_stream_src: start of frame waits for the fill engine with a free half");
+
   // Fill engine: writes in write-phase cycles, beside the intake, into a half being filled
-  wire [7:0] intake_banks = rs_we ? (8'd1 << rs_bank) | (rs_two ? 8'd1 << (rs_bank + 3'd4) : 8'd0) : 8'd0;
+  wire [7:0] intake_banks = rs_we;
   a_fill_phase :
   assert property (@(posedge clk) disable iff (!rst_n) fill_we != 8'd0 |-> write_phase)
   else $error("jv_stream_src: fill write in a LOAD cycle");
@@ -150,24 +154,22 @@ module jv_stream_src_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(fill_ring_we && intake_ring_we)
       && !(fill_ring_re && !write_phase))
   else $error("jv_stream_src: fill engine on a ring port that the intake or LOAD holds");
-  a_job_room :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_ready)
-  else $error("jv_stream_src: padding job pushed into a full queue");
-
-  // Padding jobs per half: no wrap, and a row completes only after its padding is written
+  // Replayed lines per half: no wrap, and a row completes only after its replayed lines are written
   a_jobs_bound :
   assert property (@(posedge clk) disable iff (!rst_n || aborting) !(jobs0 == 2'd3 && job_add0 && !job_finish0)
       && !(jobs1 == 2'd3 && job_add1 && !job_finish1) && !(jobs0 == 2'd0 && job_finish0)
       && !(jobs1 == 2'd0 && job_finish1))
-  else $error("jv_stream_src: padding job count of a half wraps");
+  else $error("jv_stream_src: replayed line count of a half wraps");
+
   a_full_after_jobs0 :
   assert property (@(posedge clk) disable iff (!rst_n) half_state0 == HALF_FILLING && jobs0 != 2'd0 && !aborting
       |=> half_state0 != HALF_FULL)
-  else $error("jv_stream_src: half 0 completed with padding outstanding");
+  else $error("jv_stream_src: half 0 completed with a replayed line outstanding");
+
   a_full_after_jobs1 :
   assert property (@(posedge clk) disable iff (!rst_n) half_state1 == HALF_FILLING && jobs1 != 2'd0 && !aborting
       |=> half_state1 != HALF_FULL)
-  else $error("jv_stream_src: half 1 completed with padding outstanding");
+  else $error("jv_stream_src: half 1 completed with a replayed line outstanding");
 
   // Rows open in stream order: the next picture waits for every row of a cut picture, and cuts do not overlap
   a_cut_order :
@@ -243,8 +245,8 @@ module jv_stream_src_chk (
   cover property (@(posedge clk) disable iff (!rst_n) write_phase && fill_we != 8'd0 && rs_we);
   c_direct_claim :
   cover property (@(posedge clk) disable iff (!rst_n) fill_grant && row_release);
-  c_queue_full :
-  cover property (@(posedge clk) disable iff (!rst_n) !job_ready);
+  c_three_writes :
+  cover property (@(posedge clk) disable iff (!rst_n) three_writes);
 
 endmodule
 
@@ -266,8 +268,6 @@ bind jv_stream_src jv_stream_src_chk u_jv_stream_src_chk (
     .stat_cycles     (stat_cycles),
     .rs_we           (rs_we),
     .rs_half         (rs_half),
-    .rs_bank         (rs_bank),
-    .rs_two          (rs_two),
     .rs_rd_en        (rs_rd_en),
     .read_half       (read_half),
     .half_state0     (half_state0),
@@ -301,8 +301,8 @@ bind jv_stream_src jv_stream_src_chk u_jv_stream_src_chk (
     .fill_ring_re    (fill_ring_re),
     .fill_we         (fill_we),
     .fill_half       (u_fill.exec_half_reg),
-    .job_valid       (job_valid),
-    .job_ready       (job_ready),
+    .three_writes    (u_intake.pop2),
+    .hand_early      (u_intake.hand_early),
     .jobs0           (u_intake.half_jobs_reg[0]),
     .jobs1           (u_intake.half_jobs_reg[1]),
     .job_add0        (u_intake.jobs_add0 != 2'd0),

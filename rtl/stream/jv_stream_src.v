@@ -168,13 +168,21 @@ module jv_stream_src #(
   );
 
   // Row store, above-line ring and their owners
-  wire rs_we;
-  wire [2:0] rs_bank;
-  wire [ROW_ADDR_W-1:0] rs_addr;
-  wire [79:0] rs_data_a;
-  wire [79:0] rs_data_b;
-  wire rs_two;
-  wire rs_half;
+  wire [7:0] rs_we;
+  wire [8*ROW_ADDR_W-1:0] rs_addr;
+  wire [639:0] rs_data;
+  wire [7:0] rs_half;
+  wire [3:0] line_we;
+  wire [5:0] line_waddr;
+  wire [115:0] line_wdata;
+  wire line_re;
+  wire [5:0] line_raddr;
+  wire [115:0] line_rdata;
+  wire [13:0] half_replay;
+  wire [161:0] pair_lines;
+  wire fill_line_done;
+  wire [1:0] fill_line_pair;
+  wire fill_line_chroma;
   wire read_half;
   wire [1:0] read_pair;
   wire [7:0] rs_rd_en;
@@ -206,18 +214,6 @@ module jv_stream_src #(
   wire pair_release = load_pair_release || own_pair_release;
   wire [1:0] pair_count;
 
-  wire job_valid;
-  wire job_ready;
-  wire job_chroma;
-  wire job_half;
-  wire [5:0] job_line;
-  wire [1:0] job_pair;
-  wire [6:0] job_first;
-  wire [3:0] job_lanes;
-  wire job_ring_skip;
-  wire [6:0] job_last;
-  wire [`JV_SAMPLE_W-1:0] job_value_a;
-  wire [`JV_SAMPLE_W-1:0] job_value_b;
   wire cut;
   wire [1:0] cut_member;
   wire [4:0] cut_pair;
@@ -233,7 +229,7 @@ module jv_stream_src #(
   wire [1:0] cut_luma_source;
   wire [1:0] cut_chroma_source;
   wire [2:0] cut_words;
-  wire word_pop;
+  wire [1:0] word_pops;
   wire fill_claim;
   wire fill_grant;
   wire claim_half;
@@ -247,7 +243,6 @@ module jv_stream_src #(
   wire fill_finish;
   wire fill_finish_half;
   wire fill_busy;
-  wire [1:0] queue_count;
   wire [1:0] input_count;
   wire [7:0] fill_we;
   wire [ROW_ADDR_W-1:0] fill_addr;
@@ -277,12 +272,17 @@ module jv_stream_src #(
       .s_axis_tuser     (s_axis_tuser),
       .s_axis_tlast     (s_axis_tlast),
       .rs_we            (rs_we),
-      .rs_bank          (rs_bank),
       .rs_addr          (rs_addr),
-      .rs_data_a        (rs_data_a),
-      .rs_data_b        (rs_data_b),
-      .rs_two           (rs_two),
+      .rs_data          (rs_data),
       .rs_half          (rs_half),
+      .line_we          (line_we),
+      .line_addr        (line_waddr),
+      .line_data        (line_wdata),
+      .half_replay      (half_replay),
+      .pair_lines       (pair_lines),
+      .fill_line_done   (fill_line_done),
+      .fill_line_pair   (fill_line_pair),
+      .fill_line_chroma (fill_line_chroma),
       .ring_we          (intake_ring_we),
       .ring_waddr       (intake_ring_waddr),
       .ring_wdata       (intake_ring_wdata),
@@ -290,18 +290,6 @@ module jv_stream_src #(
       .pair_slot        (pair_slot),
       .pair_commit      (intake_pair_commit),
       .pair_release     (own_pair_release),
-      .job_valid        (job_valid),
-      .job_ready        (job_ready),
-      .job_chroma       (job_chroma),
-      .job_half         (job_half),
-      .job_line         (job_line),
-      .job_pair         (job_pair),
-      .job_first        (job_first),
-      .job_lanes        (job_lanes),
-      .job_ring_skip    (job_ring_skip),
-      .job_last         (job_last),
-      .job_value_a      (job_value_a),
-      .job_value_b      (job_value_b),
       .cut              (cut),
       .cut_member       (cut_member),
       .cut_pair         (cut_pair),
@@ -317,7 +305,7 @@ module jv_stream_src #(
       .cut_luma_source  (cut_luma_source),
       .cut_chroma_source(cut_chroma_source),
       .cut_words        (cut_words),
-      .word_pop         (word_pop),
+      .word_pops        (word_pops),
       .fill_claim       (fill_claim),
       .fill_grant       (fill_grant),
       .claim_half       (claim_half),
@@ -350,18 +338,6 @@ module jv_stream_src #(
       .rst_n            (rst_n),
       .aborting         (aborting),
       .write_phase      (phase_reg),
-      .job_valid        (job_valid),
-      .job_ready        (job_ready),
-      .job_chroma       (job_chroma),
-      .job_half         (job_half),
-      .job_line         (job_line),
-      .job_pair         (job_pair),
-      .job_first        (job_first),
-      .job_lanes        (job_lanes),
-      .job_ring_skip    (job_ring_skip),
-      .job_last         (job_last),
-      .job_value_a      (job_value_a),
-      .job_value_b      (job_value_b),
       .cut              (cut),
       .cut_member       (cut_member),
       .cut_pair         (cut_pair),
@@ -377,7 +353,7 @@ module jv_stream_src #(
       .cut_luma_source  (cut_luma_source),
       .cut_chroma_source(cut_chroma_source),
       .cut_words        (cut_words),
-      .word_pop         (word_pop),
+      .word_pops        (word_pops),
       .claim            (fill_claim),
       .claim_grant      (fill_grant),
       .claim_half       (claim_half),
@@ -393,8 +369,6 @@ module jv_stream_src #(
       .finish           (fill_finish),
       .finish_half      (fill_finish_half),
       .rs_we            (rs_we),
-      .rs_bank          (rs_bank),
-      .rs_two           (rs_two),
       .fill_we          (fill_we),
       .fill_addr        (fill_addr),
       .fill_data        (fill_data),
@@ -405,9 +379,12 @@ module jv_stream_src #(
       .ring_re          (fill_ring_re),
       .ring_raddr       (fill_ring_raddr),
       .ring_rdata       (ring_rdata),
+      .pair_lines       (pair_lines),
+      .line_done        (fill_line_done),
+      .line_pair        (fill_line_pair),
+      .line_chroma      (fill_line_chroma),
       .walking          (fill_walking),
-      .busy             (fill_busy),
-      .queue_count      (queue_count)
+      .busy             (fill_busy)
   );
 
   jv_ring #(
@@ -430,11 +407,8 @@ module jv_stream_src #(
   ) u_rows (
       .clk      (clk),
       .wr_en    (rs_we),
-      .wr_bank  (rs_bank),
       .wr_addr  (rs_addr),
-      .wr_data_a(rs_data_a),
-      .wr_data_b(rs_data_b),
-      .wr_two   (rs_two),
+      .wr_data  (rs_data),
       .fill_we  (fill_we),
       .fill_addr(fill_addr),
       .fill_data(fill_data),
@@ -480,6 +454,21 @@ module jv_stream_src #(
       .rdata(ring_rdata)
   );
 
+  // Line table: the last word and samples of every row store line, four lines of a band at one address
+  jv_ram_1r1w #(
+      .WIDTH(116),
+      .DEPTH(48),
+      .LANES(4)
+  ) u_lines (
+      .clk  (clk),
+      .we   (line_we),
+      .waddr(line_waddr),
+      .wdata(line_wdata),
+      .re   (line_re),
+      .raddr(line_raddr),
+      .rdata(line_rdata)
+  );
+
   wire [  2:0] wr_slot;
   wire [  7:0] wr_main_we;
   wire [ 63:0] wr_main_addr;
@@ -515,6 +504,11 @@ module jv_stream_src #(
       .ring_re       (load_ring_re),
       .ring_raddr    (load_ring_raddr),
       .ring_rdata    (ring_rdata),
+      .line_re       (line_re),
+      .line_raddr    (line_raddr),
+      .line_rdata    (line_rdata),
+      .half_replay   (half_replay),
+      .pair_lines    (pair_lines),
       .wr_slot       (wr_slot),
       .wr_main_we    (wr_main_we),
       .wr_main_addr  (wr_main_addr),
@@ -578,7 +572,7 @@ module jv_stream_src #(
 
   // Leave the observation nets to the bound checker
   wire unused = &{1'b0, ring_count, pair_count, half_state0, half_state1, fifo_count, load_waiting, rs_half,
-                  queue_count, input_count, fill_busy,
+                  input_count, fill_busy,
                   read_half, read_pair, accept_width[6], accept_height[6]};
 
   assign ctu_ready = state_reg == STATE_IDLE && prod_ready && !aborting;

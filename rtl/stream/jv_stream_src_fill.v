@@ -14,20 +14,6 @@ module jv_stream_src_fill #(
     input wire aborting,
     input wire write_phase,
 
-    // Tail of a short line
-    input  wire                    job_valid,
-    output wire                    job_ready,
-    input  wire                    job_chroma,
-    input  wire                    job_half,
-    input  wire [             5:0] job_line,
-    input  wire [             1:0] job_pair,
-    input  wire [             6:0] job_first,
-    input  wire [             3:0] job_lanes,
-    input  wire                    job_ring_skip,
-    input  wire [             6:0] job_last,
-    input  wire [`JV_SAMPLE_W-1:0] job_value_a,
-    input  wire [`JV_SAMPLE_W-1:0] job_value_b,
-
     // Rest of a cut picture
     input wire       cut,
     input wire [1:0] cut_member,
@@ -44,7 +30,7 @@ module jv_stream_src_fill #(
     input wire [1:0] cut_luma_source,
     input wire [1:0] cut_chroma_source,
     input wire [2:0] cut_words,
-    input wire       word_pop,
+    input wire [1:0] word_pops,
 
     // Row halves and pairs of the cut picture
     output wire       claim,
@@ -63,9 +49,7 @@ module jv_stream_src_fill #(
     output wire       finish_half,
 
     // Row store writes beside the intake's
-    input  wire                  rs_we,
-    input  wire [           2:0] rs_bank,
-    input  wire                  rs_two,
+    input  wire [           7:0] rs_we,
     output wire [           7:0] fill_we,
     output wire [ROW_ADDR_W-1:0] fill_addr,
     output wire [         639:0] fill_data,
@@ -79,9 +63,14 @@ module jv_stream_src_fill #(
     output wire [RING_ADDR_W-1:0] ring_raddr,
     input  wire [          319:0] ring_rdata,
 
-    output wire       walking,
-    output wire       busy,
-    output wire [1:0] queue_count
+    // Last entry and samples of the line in each pair, and a replayed line written whole
+    input  wire [161:0] pair_lines,
+    output wire         line_done,
+    output wire [  1:0] line_pair,
+    output wire         line_chroma,
+
+    output wire walking,
+    output wire busy
 );
 
   localparam integer SW = `JV_SAMPLE_W;
@@ -89,7 +78,6 @@ module jv_stream_src_fill #(
   localparam integer ENTRY_COUNT = ENTRIES;
   localparam [19:0] COLUMNS_WIDE = COLUMN_COUNT[19:0];
   localparam [19:0] ENTRIES_WIDE = ENTRY_COUNT[19:0];
-  localparam integer JOB_W = 1 + 1 + 6 + 2 + 7 + 4 + 1 + 7 + 2 * SW;
 
   function [ROW_ADDR_W-1:0] row_address(input [7:0] line, input [5:0] column);
     reg [19:0] wide;
@@ -107,62 +95,7 @@ module jv_stream_src_fill #(
     end
   endfunction
 
-  // Queue of tail jobs
-  reg [JOB_W-1:0] queue_reg[0:1];
-  reg queue_head_reg;
-  reg queue_tail_reg;
-  reg [1:0] queue_count_reg;
-
-  wire queue_valid = queue_count_reg != 2'd0;
-  wire [JOB_W-1:0] queue_head = queue_reg[queue_head_reg];
   wire exec_free;
-  wire queue_pop = queue_valid && exec_free;
-
-  assign job_ready = queue_count_reg != 2'd2;
-
-  always @(posedge clk) begin
-    if (!rst_n || aborting) begin
-      queue_head_reg  <= 1'b0;
-      queue_tail_reg  <= 1'b0;
-      queue_count_reg <= 2'd0;
-    end else begin
-      if (job_valid && job_ready) begin
-        queue_tail_reg <= !queue_tail_reg;
-      end
-      if (queue_pop) begin
-        queue_head_reg <= !queue_head_reg;
-      end
-      queue_count_reg <= queue_count_reg + {1'b0, job_valid && job_ready} - {1'b0, queue_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (job_valid && job_ready) begin
-      queue_reg[queue_tail_reg] <= {
-        job_chroma,
-        job_half,
-        job_line,
-        job_pair,
-        job_first,
-        job_lanes,
-        job_ring_skip,
-        job_last,
-        job_value_b,
-        job_value_a
-      };
-    end
-  end
-
-  wire [SW-1:0] queue_value_a = queue_head[0+:SW];
-  wire [SW-1:0] queue_value_b = queue_head[SW+:SW];
-  wire [6:0] queue_last = queue_head[2*SW+:7];
-  wire queue_ring_skip = queue_head[2*SW+7];
-  wire [3:0] queue_lanes = queue_head[2*SW+8+:4];
-  wire [6:0] queue_first = queue_head[2*SW+12+:7];
-  wire [1:0] queue_pair = queue_head[2*SW+19+:2];
-  wire [5:0] queue_line = queue_head[2*SW+21+:6];
-  wire queue_half = queue_head[2*SW+27];
-  wire queue_chroma = queue_head[2*SW+28];
 
   // Walker over the rest of a cut picture
   reg walk_reg;
@@ -192,26 +125,38 @@ module jv_stream_src_fill #(
   wire walk_row_end = walk_chroma && pair_reg == walk_pair_last;
   wire [SW-1:0] chroma_middle = ten_bit_reg ? 10'd512 : 10'd128;
 
-  // Reserve the halves of the cut picture's rows as soon as they come free, and their pairs in row order
-  wire want_current = !current_open_reg;
-  wire want_next = current_open_reg && !next_open_reg && !walk_last_row;
-  assign claim = walk_reg && (want_current || want_next);
-  assign claim_last = want_current ? walk_last_row : row_reg + 6'd1 == row_last_reg;
+  // Reserve the halves of the cut picture's rows as soon as they come free, from the cycle of the cut on, and
+  // their pairs in row order
+  wire active = walk_reg || cut;
+  wire active_open = cut ? cut_row_open : current_open_reg;
+  wire active_taken = cut ? cut_row_open : current_taken_reg;
+  wire active_next_open = !cut && next_open_reg;
+  wire active_next_taken = !cut && next_taken_reg;
+  wire [5:0] active_row = cut ? cut_row : row_reg;
+  wire [5:0] active_row_last = cut ? cut_row_last : row_last_reg;
+  wire active_last_row = active_row == active_row_last;
+  wire want_current = !active_open;
+  wire want_next = active_open && !active_next_open && !active_last_row;
+  assign claim = active && (want_current || want_next);
+  assign claim_last = want_current ? active_last_row : active_row + 6'd1 == active_row_last;
 
-  wire take_current = current_open_reg && !current_taken_reg && pair_ready;
-  wire take_next = next_open_reg && !next_taken_reg && current_taken_reg && pair_ready;
-  assign pair_commit = walk_reg && (take_current || take_next);
+  wire grant_current = claim_grant && want_current;
+  wire grant_next = claim_grant && !want_current;
+  wire current_open_next = active_open || grant_current;
+  wire next_open_next = active_next_open || grant_next;
+  wire take_current = current_open_next && !active_taken && pair_ready;
+  wire take_next = next_open_next && !active_next_taken && active_taken && pair_ready;
+  assign pair_commit = active && (take_current || take_next);
 
   wire reserved_all = current_open_reg && (walk_last_row || (next_open_reg && row_reg + 6'd1 == row_last_reg));
   wire pairs_taken = current_taken_reg && (!next_open_reg || next_taken_reg);
   assign blocks = walk_reg && !(reserved_all && pairs_taken);
 
-  wire walk_issue = walk_reg && drain_reg == 3'd0 && current_open_reg && current_taken_reg && exec_free && !queue_valid;
+  wire walk_issue = walk_reg && drain_reg == 3'd0 && current_open_reg && current_taken_reg && exec_free;
   wire walk_source_ring = !walk_chroma || chroma_seen_reg;
 
   // Executor: one entry of 32 samples at a time, four row store words and one ring entry
   reg exec_valid_reg;
-  reg exec_walker_reg;
   reg exec_chroma_reg;
   reg exec_half_reg;
   reg [5:0] exec_line_reg;
@@ -230,22 +175,18 @@ module jv_stream_src_fill #(
 
   // Map the entry's words to their slots and banks: luma words 4e to 4e + 3, or Cb words 2e, 2e + 1 and Cr
   reg [2:0] lane_bank[0:3];
-  reg [7:0] bank_busy;
   reg [3:0] lane_write;
   reg [7:0] write_enable;
   reg [639:0] write_data;
   integer l;
   integer b;
   always @(*) begin
-    for (b = 0; b < 8; b = b + 1) begin
-      bank_busy[b] = rs_we && (rs_bank == b[2:0] || (rs_two && rs_bank + 3'd4 == b[2:0]));
-    end
     write_enable = 8'd0;
     write_data   = 640'd0;
     for (l = 0; l < 4; l = l + 1) begin
       lane_bank[l] = (exec_chroma_reg ? {l[1], exec_entry_reg[0], l[0]} : {exec_entry_reg[0], l[1:0]})
           + exec_line_reg[2:0];
-      lane_write[l] = write_phase && exec_valid_reg && exec_have_reg && exec_lanes_reg[l] && !bank_busy[lane_bank[l]];
+      lane_write[l] = write_phase && exec_valid_reg && exec_have_reg && exec_lanes_reg[l] && !rs_we[lane_bank[l]];
       if (lane_write[l]) begin
         write_enable[lane_bank[l]] = 1'b1;
       end
@@ -278,31 +219,21 @@ module jv_stream_src_fill #(
                    && !aborting;
   assign ring_raddr = ring_address({1'b0, exec_source_reg, exec_chroma_reg}, exec_entry_reg);
 
-  wire [32*SW-1:0] queue_entry = queue_chroma ? {{16{queue_value_b}}, {16{queue_value_a}}} : {32{queue_value_a}};
+  // Repeat the last samples of a short source line in the entries it did not send
+  wire [26:0] source_line = pair_lines[27*{exec_source_reg, exec_chroma_reg}+:27];
+  wire [SW-1:0] source_value_a = source_line[0+:SW];
+  wire [SW-1:0] source_value_b = source_line[SW+:SW];
+  wire source_beyond = exec_entry_reg > source_line[2*SW+:7];
+  wire [32*SW-1:0] source_padding = exec_chroma_reg ? {{16{source_value_b}}, {16{source_value_a}}} :
+      {32{source_value_a}};
 
   always @(posedge clk) begin
     if (!rst_n || aborting) begin
       exec_valid_reg   <= 1'b0;
       exec_have_reg    <= 1'b0;
       exec_reading_reg <= 1'b0;
-    end else if (queue_pop) begin
-      exec_valid_reg       <= 1'b1;
-      exec_walker_reg      <= 1'b0;
-      exec_chroma_reg      <= queue_chroma;
-      exec_half_reg        <= queue_half;
-      exec_line_reg        <= queue_line;
-      exec_pair_reg        <= queue_pair;
-      exec_entry_reg       <= queue_first;
-      exec_last_reg        <= queue_last;
-      exec_lanes_reg       <= queue_lanes;
-      exec_ring_reg        <= !queue_ring_skip;
-      exec_source_ring_reg <= 1'b0;
-      exec_have_reg        <= 1'b1;
-      exec_reading_reg     <= 1'b0;
-      exec_data_reg        <= queue_entry;
     end else if (walk_issue) begin
       exec_valid_reg       <= 1'b1;
-      exec_walker_reg      <= 1'b1;
       exec_chroma_reg      <= walk_chroma;
       exec_half_reg        <= current_half_reg;
       exec_line_reg        <= walk_chroma ? {1'b0, pair_reg} : {pair_reg, member_reg[0]};
@@ -320,7 +251,7 @@ module jv_stream_src_fill #(
       exec_reading_reg <= ring_re;
       if (exec_reading_reg) begin
         exec_have_reg <= 1'b1;
-        exec_data_reg <= ring_rdata;
+        exec_data_reg <= source_beyond ? source_padding : ring_rdata;
       end
       if (job_done) begin
         exec_valid_reg <= 1'b0;
@@ -337,19 +268,9 @@ module jv_stream_src_fill #(
     end
   end
 
-  // Apply this cycle's reservations before the walker moves to its next row
-  wire grant_current = claim_grant && want_current;
-  wire grant_next = claim_grant && !want_current;
-  wire current_open_next = current_open_reg || grant_current;
-  wire current_half_next = grant_current ? claim_half : current_half_reg;
-  wire current_taken_next = current_taken_reg || (pair_commit && take_current);
-  wire [1:0] current_pair_next = pair_commit && take_current ? pair_slot : current_pair_reg;
-  wire next_open_next = next_open_reg || grant_next;
-  wire next_half_next = grant_next ? claim_half : next_half_reg;
-  wire next_taken_next = next_taken_reg || (pair_commit && take_next);
-  wire [1:0] next_pair_next = pair_commit && take_next ? pair_slot : next_pair_reg;
-
   // Walk the lines of the cut picture in stream order
+  wire [2:0] drain_next = drain_reg > {1'b0, word_pops} ? drain_reg - {1'b0, word_pops} : 3'd0;
+
   always @(posedge clk) begin
     if (!rst_n || aborting) begin
       walk_reg          <= 1'b0;
@@ -358,32 +279,25 @@ module jv_stream_src_fill #(
       current_taken_reg <= 1'b0;
       next_open_reg     <= 1'b0;
       next_taken_reg    <= 1'b0;
-    end else if (cut) begin
-      walk_reg          <= 1'b1;
-      drain_reg         <= cut_words;
-      member_reg        <= cut_member;
-      pair_reg          <= cut_pair;
-      row_reg           <= cut_row;
-      row_last_reg      <= cut_row_last;
-      pair_final_reg    <= cut_pair_last;
-      entry_last_reg    <= cut_entry_last;
-      ten_bit_reg       <= cut_ten_bit;
-      chroma_seen_reg   <= cut_chroma_seen;
-      luma_source_reg   <= cut_luma_source;
-      chroma_source_reg <= cut_chroma_source;
-      current_open_reg  <= cut_row_open;
-      current_half_reg  <= cut_half;
-      current_pair_reg  <= cut_ring_pair;
-      current_taken_reg <= cut_row_open;
-      next_open_reg     <= 1'b0;
-      next_taken_reg    <= 1'b0;
     end else begin
-      if (word_pop && drain_reg != 3'd0) begin
-        drain_reg <= drain_reg - 3'd1;
+      drain_reg <= drain_next;
+      if (cut) begin
+        walk_reg          <= 1'b1;
+        drain_reg         <= cut_words;
+        member_reg        <= cut_member;
+        pair_reg          <= cut_pair;
+        row_reg           <= cut_row;
+        row_last_reg      <= cut_row_last;
+        pair_final_reg    <= cut_pair_last;
+        entry_last_reg    <= cut_entry_last;
+        ten_bit_reg       <= cut_ten_bit;
+        chroma_seen_reg   <= cut_chroma_seen;
+        luma_source_reg   <= cut_luma_source;
+        chroma_source_reg <= cut_chroma_source;
       end
 
       // Repeat each line from the pair that holds the last line of its kind
-      if (job_done && exec_walker_reg) begin
+      if (job_done) begin
         if (exec_chroma_reg) begin
           chroma_source_reg <= exec_pair_reg;
           chroma_seen_reg   <= 1'b1;
@@ -392,15 +306,19 @@ module jv_stream_src_fill #(
         end
       end
 
-      current_open_reg  <= current_open_next;
-      current_half_reg  <= current_half_next;
-      current_pair_reg  <= current_pair_next;
-      current_taken_reg <= current_taken_next;
-      next_open_reg     <= next_open_next;
-      next_half_reg     <= next_half_next;
-      next_pair_reg     <= next_pair_next;
-      next_taken_reg    <= next_taken_next;
+      // Apply this cycle's reservations, the cut's own row coming from the intake
+      if (active) begin
+        current_open_reg  <= current_open_next;
+        current_half_reg  <= grant_current ? claim_half : cut ? cut_half : current_half_reg;
+        current_pair_reg  <= pair_commit && take_current ? pair_slot : cut ? cut_ring_pair : current_pair_reg;
+        current_taken_reg <= active_taken || (pair_commit && take_current);
+        next_open_reg     <= next_open_next;
+        next_half_reg     <= grant_next ? claim_half : next_half_reg;
+        next_pair_reg     <= pair_commit && take_next ? pair_slot : next_pair_reg;
+        next_taken_reg    <= active_next_taken || (pair_commit && take_next);
+      end
 
+      // Move on a line, and to the row after it once the row's last line is issued
       if (walk_issue) begin
         if (walk_chroma) begin
           member_reg <= 2'd0;
@@ -412,9 +330,9 @@ module jv_stream_src_fill #(
           row_reg           <= row_reg + 6'd1;
           walk_reg          <= !walk_last_row;
           current_open_reg  <= next_open_next;
-          current_half_reg  <= next_half_next;
-          current_pair_reg  <= next_pair_next;
-          current_taken_reg <= next_taken_next;
+          current_half_reg  <= grant_next ? claim_half : next_half_reg;
+          current_pair_reg  <= pair_commit && take_next ? pair_slot : next_pair_reg;
+          current_taken_reg <= active_next_taken || (pair_commit && take_next);
           next_open_reg     <= 1'b0;
           next_taken_reg    <= 1'b0;
         end
@@ -428,8 +346,10 @@ module jv_stream_src_fill #(
   assign issue_half    = current_half_reg;
   assign finish        = job_done;
   assign finish_half   = exec_half_reg;
+  assign line_done     = job_done;
+  assign line_pair     = exec_pair_reg;
+  assign line_chroma   = exec_chroma_reg;
   assign walking       = walk_reg;
-  assign busy          = walk_reg || exec_valid_reg || queue_valid;
-  assign queue_count   = queue_count_reg;
+  assign busy          = walk_reg || exec_valid_reg;
 
 endmodule

@@ -25,14 +25,21 @@ module jv_stream_src_intake #(
     input  wire [                0:0] s_axis_tuser,
     input  wire                       s_axis_tlast,
 
-    // Row store writes, issued in write-phase cycles
-    output wire                  rs_we,
-    output wire [           2:0] rs_bank,
-    output wire [ROW_ADDR_W-1:0] rs_addr,
-    output wire [          79:0] rs_data_a,
-    output wire [          79:0] rs_data_b,
-    output wire                  rs_two,
-    output wire                  rs_half,
+    // Row store writes, up to three words or pairs in one write-phase cycle
+    output wire [             7:0] rs_we,
+    output wire [8*ROW_ADDR_W-1:0] rs_addr,
+    output wire [           639:0] rs_data,
+    output wire [             7:0] rs_half,
+
+    // Length and last samples of every line, for the padding that readers substitute
+    output wire [  3:0] line_we,
+    output wire [  5:0] line_addr,
+    output wire [115:0] line_data,
+    output wire [ 13:0] half_replay,
+    output wire [161:0] pair_lines,
+    input  wire         fill_line_done,
+    input  wire [  1:0] fill_line_pair,
+    input  wire         fill_line_chroma,
 
     // Above-line ring writes as lines land
     output wire                   ring_we,
@@ -42,20 +49,6 @@ module jv_stream_src_intake #(
     input  wire [            1:0] pair_slot,
     output wire                   pair_commit,
     output wire                   pair_release,
-
-    // Padding of a short line's tail, handed to the fill engine
-    output wire                    job_valid,
-    input  wire                    job_ready,
-    output wire                    job_chroma,
-    output wire                    job_half,
-    output wire [             5:0] job_line,
-    output wire [             1:0] job_pair,
-    output wire [             6:0] job_first,
-    output wire [             3:0] job_lanes,
-    output wire                    job_ring_skip,
-    output wire [             6:0] job_last,
-    output wire [`JV_SAMPLE_W-1:0] job_value_a,
-    output wire [`JV_SAMPLE_W-1:0] job_value_b,
 
     // Rest of a cut picture, handed to the fill engine
     output wire       cut,
@@ -73,7 +66,7 @@ module jv_stream_src_intake #(
     output wire [1:0] cut_luma_source,
     output wire [1:0] cut_chroma_source,
     output wire [2:0] cut_words,
-    output wire       word_pop,
+    output wire [1:0] word_pops,
 
     // Row halves claimed and written by the fill engine
     input  wire fill_claim,
@@ -120,6 +113,8 @@ module jv_stream_src_intake #(
   localparam integer ENTRY_COUNT = ENTRIES;
   localparam [19:0] COLUMNS_WIDE = COLUMN_COUNT[19:0];
   localparam [19:0] ENTRIES_WIDE = ENTRY_COUNT[19:0];
+  localparam [6:0] REPLAY_NONE = 7'h7f;
+  localparam [6:0] ENTRY_ALL = 7'h7f;
 
   // Word address of a row store line, and of a ring entry
   function [ROW_ADDR_W-1:0] row_address(input [7:0] line, input [5:0] column);
@@ -137,7 +132,15 @@ module jv_stream_src_intake #(
       ring_address = wide[RING_ADDR_W-1:0];
     end
   endfunction
-  localparam integer ENTRY_W = 1 + 1 + 1 + 3 + ROW_ADDR_W + 160;
+
+  // Word FIFO entry: row end, half, the banks of the first and second word, address and two words
+  localparam integer ENTRY_W = 1 + 1 + 8 + 8 + ROW_ADDR_W + 160;
+  localparam integer ENTRY_DATA = 0;
+  localparam integer ENTRY_ADDR = 160;
+  localparam integer ENTRY_BANK_B = 160 + ROW_ADDR_W;
+  localparam integer ENTRY_BANK_A = ENTRY_BANK_B + 8;
+  localparam integer ENTRY_HALF = ENTRY_BANK_A + 8;
+  localparam integer ENTRY_END = ENTRY_HALF + 1;
 
   reg [1:0] state_reg;
   reg [`JV_DIM_W-1:0] width_reg;
@@ -157,6 +160,7 @@ module jv_stream_src_intake #(
   reg half_done_reg[0:1];
   reg half_last_reg[0:1];
   reg [1:0] half_jobs_reg[0:1];
+  reg [6:0] half_replay_reg[0:1];
   reg own_release_reg;
   reg [SW-1:0] last_luma_reg;
   reg [SW-1:0] last_cb_reg;
@@ -168,8 +172,11 @@ module jv_stream_src_intake #(
   reg [1:0] luma_source_reg;
   reg [1:0] chroma_source_reg;
   reg chroma_seen_reg;
+  reg [6:0] pair_last_reg[0:5];
+  reg [SW-1:0] pair_value_a_reg[0:5];
+  reg [SW-1:0] pair_value_b_reg[0:5];
 
-  // Input FIFO: it takes the cycles of an early start of frame without lowering s_axis_tready
+  // Input FIFO: it decouples s_axis_tready from the intake and shows the beat after the head
   reg [INPUT_W-1:0] input_reg[0:2];
   reg [1:0] input_head_reg;
   reg [1:0] input_tail_reg;
@@ -180,6 +187,15 @@ module jv_stream_src_intake #(
   wire [`JV_AXIS_DATA_W-1:0] head_data = head[`JV_AXIS_DATA_W-1:0];
   wire head_sof = head_valid && head[`JV_AXIS_DATA_W];
   wire head_last = head[`JV_AXIS_DATA_W+1];
+
+  // Look at the beat behind the head, or at the port when the FIFO holds only the head
+  wire [1:0] second_slot = input_head_reg == 2'd2 ? 2'd0 : input_head_reg + 2'd1;
+  wire [INPUT_W-1:0] second = input_reg[second_slot];
+  wire second_sof = second[`JV_AXIS_DATA_W];
+  wire unused_second = ^{second[`JV_AXIS_DATA_W+1], second[`JV_AXIS_DATA_W-1:0]};
+  wire port_sof = s_axis_tvalid && s_axis_tuser[0];
+  wire next_sof = input_count_reg[1] ? second_sof : input_count_reg == 2'd1 && port_sof;
+  wire hand_sof = head_valid ? head_sof : port_sof;
 
   // Geometry of the beat in hand, the first beat of a picture taking it from the ports
   wire starting = state_reg == STATE_WAIT;
@@ -205,55 +221,45 @@ module jv_stream_src_intake #(
     end
   end
 
-  // Write FIFO towards the row store
-  reg [ENTRY_W-1:0] fifo_reg[0:FIFO_DEPTH-1];
-  reg [1:0] fifo_head_reg;
-  reg [1:0] fifo_tail_reg;
-  reg [2:0] fifo_count_reg;
-  wire fifo_room = fifo_count_reg < 3'd3;
-  wire fifo_pop = write_phase && fifo_count_reg != 3'd0;
-
   // Decide what happens to the beat in hand
   wire half_free = half_state_reg[open_half_reg] == HALF_FREE;
   wire open_ok = row_open_reg || !row_start || (half_free && pair_ready && !fill_blocks);
   wire run_state = state_reg == STATE_RUN;
   wire drop_state = state_reg == STATE_DROP;
 
-  // A start of frame in mid-line ends the line with a beat of its last samples, padded as a short line
-  wire early_sof = head_sof && (run_state || drop_state);
-  wire cut_mid_line = early_sof && beat_reg != 10'd0;
-
-  // A short tail needs a padding job, so the beat waits for room in the job queue
-  wire beat_tlast = cut_mid_line || head_last;
-  wire short_tail = beat_tlast && !line_end;
-  wire [8:0] luma_next_word = beat_reg[9:1] + 9'd1;
-  wire [7:0] chroma_next_word = beat_reg[9:2] + 8'd1;
-  wire [6:0] tail_first = chroma ? chroma_next_word[7:1] : luma_next_word[8:2];
-  wire tail_partial = chroma ? chroma_next_word[0] : luma_next_word[1:0] != 2'd0;
-  wire [6:0] entry_last = beat_last[9:3];
-  wire tail_job = short_tail && tail_first <= entry_last;
-  wire job_ok = !tail_job || job_ready;
-
-  wire head_use = !aborting && head_valid && fifo_room && job_ok && open_ok
+  wire head_use = !aborting && head_valid && open_ok
                   && ((starting && head_sof && !fill_blocks) || (run_state && !head_sof));
-  // A new cut waits until the fill engine has taken every line of the previous one
-  wire synthetic_use = !aborting && cut_mid_line && fifo_room && job_ok && !fill_walking;
-  wire beat_use = head_use || synthetic_use;
-  wire cut_go = !aborting && early_sof && !fill_walking && (!cut_mid_line || synthetic_use);
   wire head_drop = !aborting && head_valid && !head_sof && (starting || drop_state);
   wire take = head_use || head_drop;
+
+  // A start of frame before the picture's last line ends the line in progress. The beat before it ends the
+  // line when the start of frame is already behind it, otherwise a beat of the last samples does, in a cycle
+  // with no beat in hand, so the cut takes no cycle from the stream.
+  wire hand_early = (run_state || drop_state) && hand_sof;
+  wire synthetic_use = !aborting && run_state && hand_early && beat_reg != 10'd0;
+  wire beat_use = head_use || synthetic_use;
+  wire forced_end = head_use && next_sof;
 
   wire [4*SW-1:0] synthetic_samples = chroma ? {last_cr_reg, last_cb_reg, last_cr_reg, last_cb_reg} :
       {4{last_luma_reg}};
   wire [4*SW-1:0] samples = synthetic_use ? synthetic_samples : axis_samples;
 
   // Classify the beat
+  wire beat_tlast = synthetic_use || forced_end || head_last;
+  wire short_tail = beat_tlast && !line_end;
   wire line_close = beat_use && (line_end || beat_tlast);
   wire row_end = line_close && chroma && pair_reg == pair_last;
   wire picture_end = row_end && last_row;
   wire short_line = head_use && head_last && !line_end;
   wire long_line = head_use && line_end && !head_last;
   wire row_open = beat_use && row_start && !row_open_reg;
+
+  // Hand the rest of a cut picture to the fill engine once it has issued every line of the previous cut
+  wire close_cut = (synthetic_use || forced_end) && !picture_end;
+  wire drop_cut = head_drop && drop_state && next_sof;
+  wire edge_cut = hand_early && beat_reg == 10'd0;
+  wire cut_go = !aborting && !fill_walking && (close_cut || drop_cut || edge_cut);
+  wire early_end = picture_end && (synthetic_use || (forced_end && !head_last && !line_end));
 
   // Form row store words: two beats a luma word, four beats a Cb and a Cr word
   wire [5:0] luma_line = {pair_reg, member_reg[0]};
@@ -297,8 +303,10 @@ module jv_stream_src_intake #(
   wire [7:0] half_line = {1'b0, store_line} + (write_half ? 8'd96 : 8'd0);
   wire [ROW_ADDR_W-1:0] push_addr = row_address(half_line, chroma ? chroma_word[7:2] : word_index[8:3]);
   wire [2:0] push_bank = chroma ? {1'b0, chroma_word[1:0]} + pair_reg[2:0] : word_index[2:0] + luma_line[2:0];
+  wire [7:0] push_bank_a = 8'd1 << push_bank;
+  wire [7:0] push_bank_b = chroma ? 8'd1 << (push_bank + 3'd4) : 8'd0;
   wire [159:0] push_data = chroma ? {cr_merged, cb_merged} : {80'd0, luma_word};
-  wire [ENTRY_W-1:0] push_entry = {row_end, write_half, chroma, push_bank, push_addr, push_data};
+  wire [ENTRY_W-1:0] push_entry = {row_end, write_half, push_bank_a, push_bank_b, push_addr, push_data};
   wire fifo_push = luma_push || chroma_push;
 
   always @(posedge clk) begin
@@ -311,7 +319,24 @@ module jv_stream_src_intake #(
     end
   end
 
-  wire [2:0] fifo_count_next = fifo_count_reg + {2'b00, fifo_push} - {2'b00, fifo_pop};
+  // Word FIFO towards the row store. A write-phase cycle writes the oldest entries while their banks differ,
+  // up to three, because a run of short lines can queue one entry in every cycle.
+  reg [ENTRY_W-1:0] fifo_reg[0:FIFO_DEPTH-1];
+  reg [1:0] fifo_head_reg;
+  reg [1:0] fifo_tail_reg;
+  reg [2:0] fifo_count_reg;
+
+  wire [ENTRY_W-1:0] entry0 = fifo_reg[fifo_head_reg];
+  wire [ENTRY_W-1:0] entry1 = fifo_reg[fifo_head_reg+2'd1];
+  wire [ENTRY_W-1:0] entry2 = fifo_reg[fifo_head_reg+2'd2];
+  wire [7:0] banks0 = entry0[ENTRY_BANK_A+:8] | entry0[ENTRY_BANK_B+:8];
+  wire [7:0] banks1 = entry1[ENTRY_BANK_A+:8] | entry1[ENTRY_BANK_B+:8];
+  wire [7:0] banks2 = entry2[ENTRY_BANK_A+:8] | entry2[ENTRY_BANK_B+:8];
+  wire pop0 = write_phase && fifo_count_reg != 3'd0;
+  wire pop1 = pop0 && fifo_count_reg >= 3'd2 && (banks1 & banks0) == 8'd0;
+  wire pop2 = pop1 && fifo_count_reg >= 3'd3 && (banks2 & (banks0 | banks1)) == 8'd0;
+  wire [1:0] fifo_pops = {1'b0, pop0} + {1'b0, pop1} + {1'b0, pop2};
+  wire [2:0] fifo_count_next = fifo_count_reg + {2'b00, fifo_push} - {1'b0, fifo_pops};
 
   always @(posedge clk) begin
     if (!rst_n || aborting) begin
@@ -322,9 +347,7 @@ module jv_stream_src_intake #(
       if (fifo_push) begin
         fifo_tail_reg <= fifo_tail_reg + 2'd1;
       end
-      if (fifo_pop) begin
-        fifo_head_reg <= fifo_head_reg + 2'd1;
-      end
+      fifo_head_reg  <= fifo_head_reg + fifo_pops;
       fifo_count_reg <= fifo_count_next;
     end
   end
@@ -335,18 +358,60 @@ module jv_stream_src_intake #(
     end
   end
 
-  wire [ENTRY_W-1:0] fifo_head = fifo_reg[fifo_head_reg];
-  wire head_row_end = fifo_head[ENTRY_W-1];
-  wire head_half = fifo_head[ENTRY_W-2];
+  // Route each written entry to its banks, the Cr word of a pair to the second bank
+  reg [7:0] bank_we;
+  reg [7:0] bank_half;
+  reg [8*ROW_ADDR_W-1:0] bank_addr;
+  reg [639:0] bank_data;
+  reg [ENTRY_W-1:0] bank_entry;
+  reg bank_row_end[0:1];
+  integer b;
+  always @(*) begin
+    bank_row_end[0] = 1'b0;
+    bank_row_end[1] = 1'b0;
+    for (b = 0; b < 8; b = b + 1) begin
+      if (pop0 && banks0[b]) begin
+        bank_entry = entry0;
+      end else if (pop1 && banks1[b]) begin
+        bank_entry = entry1;
+      end else begin
+        bank_entry = entry2;
+      end
+      bank_we[b]                          = (pop0 && banks0[b]) || (pop1 && banks1[b]) || (pop2 && banks2[b]);
+      bank_half[b]                        = bank_entry[ENTRY_HALF];
+      bank_addr[ROW_ADDR_W*b+:ROW_ADDR_W] = bank_entry[ENTRY_ADDR+:ROW_ADDR_W];
+      bank_data[80*b+:80]                 = bank_entry[ENTRY_BANK_B+b] ? bank_entry[ENTRY_DATA+80+:80] :
+          bank_entry[ENTRY_DATA+:80];
+    end
 
-  assign rs_we     = fifo_pop;
-  assign rs_two    = fifo_head[ENTRY_W-3];
-  assign rs_bank   = fifo_head[ENTRY_W-4-:3];
-  assign rs_addr   = fifo_head[160+:ROW_ADDR_W];
-  assign rs_data_a = fifo_head[0+:80];
-  assign rs_data_b = fifo_head[80+:80];
-  assign rs_half   = head_half;
-  assign word_pop  = fifo_pop;
+    // Note the last word of a row
+    if (pop0 && entry0[ENTRY_END]) begin
+      bank_row_end[entry0[ENTRY_HALF]] = 1'b1;
+    end
+    if (pop1 && entry1[ENTRY_END]) begin
+      bank_row_end[entry1[ENTRY_HALF]] = 1'b1;
+    end
+    if (pop2 && entry2[ENTRY_END]) begin
+      bank_row_end[entry2[ENTRY_HALF]] = 1'b1;
+    end
+  end
+
+  assign rs_we     = bank_we;
+  assign rs_addr   = bank_addr;
+  assign rs_data   = bank_data;
+  assign rs_half   = bank_half;
+  assign word_pops = fifo_pops;
+
+  // Record the last word and samples of every line, which stand for the words that the line did not send
+  wire [1:0] table_lane = chroma ? pair_reg[1:0] : luma_line[1:0];
+  wire [5:0] table_band = chroma ? {3'b010, pair_reg[4:2]} : {2'b00, luma_line[5:2]};
+  wire [8:0] table_last = chroma ? {1'b0, chroma_word} : word_index;
+  wire [SW-1:0] value_a = chroma ? s2 : s3;
+  wire [SW-1:0] value_b = s3;
+
+  assign line_we   = line_close ? 4'b0001 << table_lane : 4'b0000;
+  assign line_addr = table_band + (write_half ? 6'd24 : 6'd0);
+  assign line_data = {4{table_last, value_b, value_a}};
 
   // Copy every line into the row's ring pair, so the pair ends with the row's last luma and CbCr lines
   wire [2:0] entry_step = beat_reg[2:0];
@@ -382,23 +447,34 @@ module jv_stream_src_intake #(
   end
 
   wire [1:0] ring_pair = row_open ? pair_slot : row_pair_reg;
-  assign ring_we       = beat_use && (entry_step == 3'd7 || line_close);
-  assign ring_waddr    = ring_address({1'b0, ring_pair, chroma}, entry_index);
-  assign ring_wdata    = entry_merged;
-  assign pair_commit   = row_open;
+  assign ring_we     = beat_use && (entry_step == 3'd7 || line_close);
+  assign ring_waddr  = ring_address({1'b0, ring_pair, chroma}, entry_index);
+  assign ring_wdata  = entry_merged;
+  assign pair_commit = row_open;
 
-  // Hand the padding of a short tail to the fill engine
-  assign job_valid     = beat_use && tail_job;
-  assign job_chroma    = chroma;
-  assign job_half      = write_half;
-  assign job_line      = chroma ? {1'b0, pair_reg} : luma_line;
-  assign job_pair      = ring_pair;
-  assign job_first     = tail_first;
-  assign job_lanes     = chroma ? (tail_partial ? 4'b1010 : 4'b1111) : (4'b1111 << luma_next_word[1:0]);
-  assign job_ring_skip = tail_partial;
-  assign job_last      = entry_last;
-  assign job_value_a   = chroma ? s2 : s3;
-  assign job_value_b   = s3;
+  // Keep the last ring entry and samples of the line each pair holds, a replayed line being whole
+  wire [2:0] pair_line = {ring_pair, chroma};
+  wire [2:0] fill_line = {fill_line_pair, fill_line_chroma};
+  integer p;
+  always @(posedge clk) begin
+    for (p = 0; p < 6; p = p + 1) begin
+      if (line_close && pair_line == p[2:0]) begin
+        pair_last_reg[p]    <= entry_index;
+        pair_value_a_reg[p] <= value_a;
+        pair_value_b_reg[p] <= value_b;
+      end else if (fill_line_done && fill_line == p[2:0]) begin
+        pair_last_reg[p] <= ENTRY_ALL;
+      end
+    end
+  end
+
+  reg [161:0] pair_lines_flat;
+  always @(*) begin
+    for (p = 0; p < 6; p = p + 1) begin
+      pair_lines_flat[27*p+:27] = {pair_last_reg[p], pair_value_b_reg[p], pair_value_a_reg[p]};
+    end
+  end
+  assign pair_lines = pair_lines_flat;
 
   // Track the line position
   reg [9:0] beat_next;
@@ -470,7 +546,7 @@ module jv_stream_src_intake #(
 
   wire [1:0] luma_source_next = line_close && !chroma ? ring_pair : luma_source_reg;
   wire [1:0] chroma_source_next = line_close && chroma ? ring_pair : chroma_source_reg;
-  wire chroma_seen_next = chroma_seen_reg || (line_close && chroma);
+  wire chroma_seen_next = (chroma_seen_reg && !starting) || (line_close && chroma);
 
   always @(posedge clk) begin
     if (!rst_n || aborting) begin
@@ -491,17 +567,17 @@ module jv_stream_src_intake #(
     end
   end
 
-  // Hand the rest of a cut picture to the fill engine, unless the padded line was the picture's last
-  assign cut               = cut_go && !picture_end;
+  // Hand the rest of a cut picture to the fill engine
+  assign cut               = cut_go;
   assign cut_member        = member_next;
   assign cut_pair          = pair_next;
   assign cut_row           = row_next;
   assign cut_row_open      = row_open_next;
-  assign cut_half          = row_half_reg;
-  assign cut_ring_pair     = row_pair_reg;
+  assign cut_half          = write_half;
+  assign cut_ring_pair     = ring_pair;
   assign cut_row_last      = row_last;
   assign cut_pair_last     = height_last[5:1];
-  assign cut_entry_last    = entry_last;
+  assign cut_entry_last    = beat_last[9:3];
   assign cut_ten_bit       = ten_bit;
   assign cut_chroma_seen   = chroma_seen_next;
   assign cut_luma_source   = luma_source_next;
@@ -512,19 +588,17 @@ module jv_stream_src_intake #(
   always @(posedge clk) begin
     if (!rst_n || aborting) begin
       state_reg <= STATE_WAIT;
-    end else if (cut_go) begin
+    end else if (cut_go || (beat_use && picture_end)) begin
       state_reg <= STATE_WAIT;
     end else begin
       case (state_reg)
         STATE_WAIT: begin
           if (head_use) begin
-            state_reg <= picture_end ? STATE_WAIT : STATE_RUN;
+            state_reg <= STATE_RUN;
           end
         end
         STATE_RUN: begin
-          if (head_use && picture_end) begin
-            state_reg <= STATE_WAIT;
-          end else if (long_line) begin
+          if (long_line) begin
             state_reg <= STATE_DROP;
           end
         end
@@ -550,7 +624,7 @@ module jv_stream_src_intake #(
         input_tail_reg <= input_tail_reg == 2'd2 ? 2'd0 : input_tail_reg + 2'd1;
       end
       if (take) begin
-        input_head_reg <= input_head_reg == 2'd2 ? 2'd0 : input_head_reg + 2'd1;
+        input_head_reg <= second_slot;
       end
       input_count_reg <= input_count_reg + {1'b0, input_push} - {1'b0, take};
     end
@@ -567,8 +641,8 @@ module jv_stream_src_intake #(
   // Own the row halves: rows take them in stream order, from the intake or the fill engine
   assign fill_grant = fill_claim && !row_open && (half_free || (row_release && load_half_reg == open_half_reg));
   wire half_open = row_open || fill_grant;
-  wire [1:0] jobs_add0 = {1'b0, fill_issue && !fill_issue_half} + {1'b0, job_valid && !write_half};
-  wire [1:0] jobs_add1 = {1'b0, fill_issue && fill_issue_half} + {1'b0, job_valid && write_half};
+  wire [1:0] jobs_add0 = {1'b0, fill_issue && !fill_issue_half};
+  wire [1:0] jobs_add1 = {1'b0, fill_issue && fill_issue_half};
   wire [1:0] jobs_next0 = half_jobs_reg[0] + jobs_add0 - {1'b0, fill_finish && !fill_finish_half};
   wire [1:0] jobs_next1 = half_jobs_reg[1] + jobs_add1 - {1'b0, fill_finish && fill_finish_half};
 
@@ -589,9 +663,11 @@ module jv_stream_src_intake #(
       half_jobs_reg[1] <= jobs_next1;
       own_release_reg  <= 1'b0;
 
-      // Complete a row once its last word is written and its padding jobs are done
-      if (fifo_pop && head_row_end) begin
-        half_done_reg[head_half] <= 1'b1;
+      // Complete a row once its last word is written and its replayed lines are done
+      for (h = 0; h < 2; h = h + 1) begin
+        if (bank_row_end[h]) begin
+          half_done_reg[h] <= 1'b1;
+        end
       end
       if (fill_row_done) begin
         half_done_reg[fill_row_half] <= 1'b1;
@@ -621,6 +697,17 @@ module jv_stream_src_intake #(
     end
   end
 
+  // Note from which line each half is replayed by the fill engine, none for a row the stream fills
+  always @(posedge clk) begin
+    if (half_open) begin
+      half_replay_reg[open_half_reg] <= row_open ? REPLAY_NONE : 7'd0;
+    end
+    if (cut_go && row_open_next) begin
+      half_replay_reg[write_half] <= {pair_next, member_next};
+    end
+  end
+
+  assign half_replay   = {half_replay_reg[1], half_replay_reg[0]};
   assign pair_release  = own_release_reg;
   assign claim_half    = open_half_reg;
   assign row_ready     = half_state_reg[load_half_reg] == HALF_FULL;
@@ -632,6 +719,6 @@ module jv_stream_src_intake #(
   assign input_count   = input_count_reg;
   assign picture_start = head_use && starting;
   assign err_line      = short_line || long_line;
-  assign err_sof       = cut_go;
+  assign err_sof       = cut_go || early_end;
 
 endmodule

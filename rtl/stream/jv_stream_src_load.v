@@ -40,6 +40,13 @@ module jv_stream_src_load #(
     output wire [ RING_ADDR_W-1:0] ring_raddr,
     input  wire [           319:0] ring_rdata,
 
+    // Line lengths and last samples, and the first replayed line of each half
+    output wire                    line_re,
+    output wire [             5:0] line_raddr,
+    input  wire [           115:0] line_rdata,
+    input  wire [            13:0] half_replay,
+    input  wire [           161:0] pair_lines,
+
     // Slot write port
     output wire [  2:0] wr_slot,
     output wire [  7:0] wr_main_we,
@@ -262,6 +269,41 @@ module jv_stream_src_load #(
   assign ring_re    = above_issue && from_ring && above_on;
   assign ring_raddr = ring_address({1'b0, pair_reg, above_chroma}, above_entry);
 
+  // Read the lengths of the band's lines beside the row store, or of line 0 for the above entries
+  wire main_state = state_reg == STATE_MAIN;
+  wire [4:0] line_band = main_state ? (chroma_step ? {2'b10, band[2:0]} : {1'b0, band}) :
+      (above_chroma ? 5'd16 : 5'd0);
+  wire [6:0] replay_first = half_reg ? half_replay[13:7] : half_replay[6:0];
+  assign line_re    = issue;
+  assign line_raddr = {1'b0, line_band} + (half_reg ? 6'd24 : 6'd0);
+
+  // Find, for each lane, its word in the line and whether the line was replayed whole
+  reg [8:0] lane_word[0:7];
+  reg [1:0] lane_slot[0:7];
+  reg lane_second[0:7];
+  reg lane_whole[0:7];
+  reg [6:0] lane_position;
+  always @(*) begin
+    for (l = 0; l < 8; l = l + 1) begin
+      if (main_state) begin
+        lane_slot[l]   = l[1:0];
+        lane_second[l] = chroma_step && l >= 4;
+        lane_word[l]   = chroma_step ? {1'b0, col_reg, pair_word} : {col_reg, l[2], pair_word};
+        lane_position  = chroma_step ? {lane_line[l%4][4:0], 2'd2} : {lane_line[l%4][5:1], 1'b0, lane_line[l%4][0]};
+      end else begin
+        lane_slot[l]   = 2'd0;
+        lane_second[l] = above_chroma && l[1];
+        lane_word[l]   = above_chroma ? {1'b0, above_entry, l[0]} : {above_entry, l[1:0]};
+        lane_position  = above_chroma ? 7'd2 : 7'd0;
+      end
+      lane_whole[l] = lane_position >= replay_first;
+    end
+  end
+
+  // Pick the pair's last entry and samples for an above entry from the ring
+  wire [26:0] above_pair_line = pair_lines[27*{pair_reg, above_chroma}+:27];
+  wire above_beyond_sent = above_entry > above_pair_line[2*SW+:7];
+
   // Carry the read through the bank cycle and the lane register
   reg valid1_reg;
   reg main1_reg;
@@ -276,6 +318,13 @@ module jv_stream_src_load #(
   reg above_last1_reg;
   reg above_beyond1_reg;
   reg [2:0] bank1_reg[0:7];
+  reg [8:0] index1_reg[0:7];
+  reg [1:0] slot1_reg[0:7];
+  reg second1_reg[0:7];
+  reg whole1_reg[0:7];
+  reg ring_pad1_reg;
+  reg [SW-1:0] ring_value_a1_reg;
+  reg [SW-1:0] ring_value_b1_reg;
 
   reg valid2_reg;
   reg main2_reg;
@@ -300,6 +349,22 @@ module jv_stream_src_load #(
     end
   end
 
+  // Stand in the last sample for every word past the last one the line sent
+  reg [28:0] lane_line_data;
+  reg [SW-1:0] lane_value[0:7];
+  reg lane_pad[0:7];
+  reg [SW-1:0] ring_lane_value[0:3];
+  always @(*) begin
+    for (l = 0; l < 8; l = l + 1) begin
+      lane_line_data = line_rdata[29*slot1_reg[l]+:29];
+      lane_value[l]  = second1_reg[l] ? lane_line_data[SW+:SW] : lane_line_data[0+:SW];
+      lane_pad[l]    = !whole1_reg[l] && index1_reg[l] > lane_line_data[2*SW+:9];
+    end
+    for (l = 0; l < 4; l = l + 1) begin
+      ring_lane_value[l] = chroma1_reg && l >= 2 ? ring_value_b1_reg : ring_value_a1_reg;
+    end
+  end
+
   always @(posedge clk) begin
     main1_reg         <= state_reg == STATE_MAIN;
     chroma1_reg       <= state_reg == STATE_MAIN ? chroma_step : above_chroma;
@@ -313,8 +378,15 @@ module jv_stream_src_load #(
     above_last1_reg   <= above_entry == above_last;
     above_beyond1_reg <= above_entry > above_last;
     for (l = 0; l < 8; l = l + 1) begin
-      bank1_reg[l] <= lane_bank[l];
+      bank1_reg[l]   <= lane_bank[l];
+      index1_reg[l]  <= lane_word[l];
+      slot1_reg[l]   <= lane_slot[l];
+      second1_reg[l] <= lane_second[l];
+      whole1_reg[l]  <= lane_whole[l];
     end
+    ring_pad1_reg     <= above_beyond_sent;
+    ring_value_a1_reg <= above_pair_line[0+:SW];
+    ring_value_b1_reg <= above_pair_line[SW+:SW];
 
     main2_reg         <= main1_reg;
     chroma2_reg       <= chroma1_reg;
@@ -328,9 +400,9 @@ module jv_stream_src_load #(
     above_beyond2_reg <= above_beyond1_reg;
     for (l = 0; l < 8; l = l + 1) begin
       if (!main1_reg && ring1_reg && l < 4) begin
-        lane_reg[l] <= ring_rdata[GW*l+:GW];
+        lane_reg[l] <= ring_pad1_reg ? {8{ring_lane_value[l]}} : ring_rdata[GW*l+:GW];
       end else begin
-        lane_reg[l] <= rs_rd_data[GW*bank1_reg[l]+:GW];
+        lane_reg[l] <= lane_pad[l] ? {8{lane_value[l]}} : rs_rd_data[GW*bank1_reg[l]+:GW];
       end
     end
   end

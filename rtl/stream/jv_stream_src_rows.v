@@ -10,13 +10,10 @@ module jv_stream_src_rows #(
 ) (
     input wire clk,
 
-    // Intake writes: one word, or a Cb word and the Cr word four banks on
-    input wire                  wr_en,
-    input wire [           2:0] wr_bank,
-    input wire [ROW_ADDR_W-1:0] wr_addr,
-    input wire [          79:0] wr_data_a,
-    input wire [          79:0] wr_data_b,
-    input wire                  wr_two,
+    // Intake writes, each bank at its own address
+    input wire [             7:0] wr_en,
+    input wire [8*ROW_ADDR_W-1:0] wr_addr,
+    input wire [           639:0] wr_data,
 
     // Fill engine writes, to banks the intake leaves free in the same cycle
     input wire [           7:0] fill_we,
@@ -31,17 +28,13 @@ module jv_stream_src_rows #(
 
   localparam integer GW = 8 * `JV_SAMPLE_W;
 
-  wire [2:0] pair_bank = wr_bank + 3'd4;
-
   genvar bank;
   generate
     for (bank = 0; bank < 8; bank = bank + 1) begin : g_bank
-      wire write_a = wr_en && wr_bank == bank;
-      wire write_b = wr_en && wr_two && pair_bank == bank;
       wire write_fill = fill_we[bank];
-      wire write = write_a || write_b || write_fill;
-      wire [ROW_ADDR_W-1:0] write_addr = write_fill ? fill_addr : wr_addr;
-      wire [GW-1:0] write_data = write_fill ? fill_data[GW*bank+:GW] : write_b ? wr_data_b : wr_data_a;
+      wire write = wr_en[bank] || write_fill;
+      wire [ROW_ADDR_W-1:0] write_addr = write_fill ? fill_addr : wr_addr[ROW_ADDR_W*bank+:ROW_ADDR_W];
+      wire [GW-1:0] write_data = write_fill ? fill_data[GW*bank+:GW] : wr_data[GW*bank+:GW];
 
       jv_ram_sp #(
           .WIDTH(GW),
