@@ -41,6 +41,7 @@ module jv_axis_source
   int long_beats;
   int early_sof_line;
   int fault_picture;
+  int line_beats[int];
 
   // Results
   line_entry_t line_log [$];
@@ -125,6 +126,12 @@ module jv_axis_source
     fault_picture = int'(pictures_sent);
   endfunction
 
+  // Send line with beats beats, for any number of lines of the next picture
+  function automatic void inject_line_beats(int line, int beats);
+    line_beats[line] = beats;
+    fault_picture = int'(pictures_sent);
+  endfunction
+
   function automatic void inject_long_line(int line, int beats);
     long_line = line;
     long_beats = beats;
@@ -142,6 +149,7 @@ module jv_axis_source
     long_line = -1;
     early_sof_line = -1;
     fault_picture = -1;
+    line_beats.delete();
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -245,6 +253,7 @@ module jv_axis_source
       if (faulty && line == early_sof_line) break;
       if (faulty && line == short_line) count = beats > short_beats ? beats - short_beats : 1;
       if (faulty && line == long_line) count = beats + long_beats;
+      if (faulty && line_beats.exists(line)) count = line_beats[line];
 
       // Wait the blanking, then the line cadence
       if (line == 0) idle(rng.range(vblank_min, vblank_max));

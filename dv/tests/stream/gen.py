@@ -46,19 +46,25 @@ def short_lines(options):
     return [first + k * step for k in range(count)]
 
 
+def pad_line(planes, line, count):
+    """The picture after stream line line arrives with count beats: its last sample, or last Cb and Cr, repeat."""
+    y, cb, cr = (plane.copy() for plane in planes)
+    plane, row = stream_lines(y.shape[0])[line]
+    if plane == "y":
+        y[row, 4 * count:] = y[row, 4 * count - 1]
+    else:
+        cb[row, 2 * count:] = cb[row, 2 * count - 1]
+        cr[row, 2 * count:] = cr[row, 2 * count - 1]
+    return y, cb, cr
+
+
 def apply_fault(planes, kind, line, beats, bits):
     """The picture as the unit must hold it after a short line or an early start of frame."""
     y, cb, cr = (plane.copy() for plane in planes)
     height, width = y.shape
     order = stream_lines(height)
     if kind == "short":
-        count = max(-(-width // 4) - beats, 1)
-        plane, row = order[line]
-        if plane == "y":
-            y[row, 4 * count:] = y[row, 4 * count - 1]
-        else:
-            cb[row, 2 * count:] = cb[row, 2 * count - 1]
-            cr[row, 2 * count:] = cr[row, 2 * count - 1]
+        y, cb, cr = pad_line((y, cb, cr), line, max(-(-width // 4) - beats, 1))
     elif kind == "sof":
         # Lines from the cut on repeat the last luma and CbCr line that arrived. Without a CbCr line, the
         # chroma of the picture is mid-level
@@ -119,6 +125,9 @@ def main():
     fault_line = int(options.get("fault_line", "-1"))
     fault_beats = int(options.get("fault_beats", "1"))
     rng = np.random.default_rng(seed)
+    lengths = np.random.default_rng(seed + 1000)
+    cuts = [int(line) for line in options["sof_lines"].split(",")] if fault == "sof_chain" else []
+    line_beats = []
 
     with open(os.path.join(rundir, "pictures.txt"), "w") as listing:
         for index, (width, height, bits) in enumerate(sizes):
@@ -142,6 +151,18 @@ def main():
             if index == fault_picture and fault in ("sof", "short_sof"):
                 sof_line = int(options.get("sof_line", fault_line)) if fault == "short_sof" else fault_line
                 planes = apply_fault(planes, "sof", sof_line, fault_beats, bits)
+
+            # Cut every line of the picture short, to 1 up to one beat less than the width
+            if index == fault_picture and fault == "short_random":
+                beats = -(-width // 4)
+                for line in range(len(stream_lines(height))):
+                    count = int(lengths.integers(1, beats))
+                    line_beats.append((index, line, count))
+                    planes = pad_line(planes, line, count)
+
+            # Cut each listed picture with the start of frame of the next one
+            if index < len(cuts) and cuts[index] > 0 and index + 1 < len(sizes):
+                planes = apply_fault(planes, "sof", cuts[index], fault_beats, bits)
             columns = -(-width // CTU)
             rows = -(-height // CTU)
             expected = []
@@ -151,6 +172,18 @@ def main():
             write_hex(os.path.join(rundir, f"expected_{index}.hex"), expected)
             listing.write(f"{width} {height} {bits}\n")
             print(f"gen: picture {index}, {width}x{height} at {bits} bits, {rows * columns} CTUs", flush=True)
+
+    # Lines of given length and early starts of frame for the testbench to inject, one per line of each file
+    with open(os.path.join(rundir, "line_beats.txt"), "w") as handle:
+        handle.write("".join(f"{index} {line} {count}\n" for index, line, count in line_beats))
+    with open(os.path.join(rundir, "cuts.txt"), "w") as handle:
+        for index, line in enumerate(cuts[:len(sizes) - 1]):
+            if line > 0:
+                handle.write(f"{index} {line}\n")
+                print(f"gen: picture {index} cut by the next start of frame at stream line {line}", flush=True)
+    if line_beats:
+        print(f"gen: {len(line_beats)} short lines, {min(c for _, _, c in line_beats)} to "
+              f"{max(c for _, _, c in line_beats)} beats", flush=True)
     if fault != "none":
         print(f"gen: fault {fault} on picture {fault_picture}, stream line {fault_line}", flush=True)
 

@@ -211,6 +211,43 @@ module tb_stream;
     if (picture_count == 0) fail("no picture in pictures.txt");
   endtask
 
+  // Lines of given length and early starts of frame, as gen.py lists them for each picture
+  int listed_beats[MAX_PICTURES][int];
+  int listed_cut[MAX_PICTURES];
+  int listed_lines;
+  int listed_cuts;
+
+  task automatic load_fault_lists();
+    int handle;
+    int picture;
+    int line;
+    int beats;
+    foreach (listed_cut[i]) listed_cut[i] = -1;
+    handle = $fopen("line_beats.txt", "r");
+    if (handle == 0) begin
+      fail("line_beats.txt missing");
+      return;
+    end
+    while ($fscanf(handle, "%d %d %d\n", picture, line, beats) == 3) begin
+      listed_beats[picture][line] = beats;
+      listed_lines++;
+    end
+    $fclose(handle);
+    handle = $fopen("cuts.txt", "r");
+    if (handle == 0) begin
+      fail("cuts.txt missing");
+      return;
+    end
+    while ($fscanf(handle, "%d %d\n", picture, line) == 2) begin
+      listed_cut[picture] = line;
+      listed_cuts++;
+    end
+    $fclose(handle);
+    if (listed_lines + listed_cuts > 0) begin
+      $display("fault lists: %0d lines of given length, %0d early starts of frame", listed_lines, listed_cuts);
+    end
+  endtask
+
   function automatic jv_picture source_picture(int index);
     jv_picture picture = new(picture_width[index], picture_height[index], picture_bits[index] == 10);
     int luma = picture.width * picture.height;
@@ -639,12 +676,37 @@ module tb_stream;
       if (picture_start) picture_starts++;
       if (!s_axis_tready) ready_low_cycles++;
       if (ready_check && !aborting && !s_axis_tready && !store_full) begin
-        if (ready_room_cycles == 0) $display("s_axis_tready low with room in the store at cycle %0d", cycle);
+        if (ready_room_cycles == 0 && s_axis_tvalid) begin
+          $display("s_axis_tready low with room in the store at cycle %0d, port offers beat %0d of stream line %0d",
+                   cycle, port_beat, port_line);
+        end else if (ready_room_cycles == 0) begin
+          $display("s_axis_tready low with room in the store at cycle %0d, port idle before beat %0d of stream line %0d",
+                   cycle, port_beat, port_line);
+        end
         ready_room_cycles++;
       end
       if (!reset_before && !s_axis_tready) fail("s_axis_tready low in the first cycle after reset");
     end
     reset_before = rst_n;
+  end
+
+  // Follow the stream position of the beat on the port
+  int port_line;
+  int port_beat;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_line <= 0;
+      port_beat <= 0;
+    end else if (s_axis_tvalid && s_axis_tready) begin
+      if (source_tlast) begin
+        port_line <= source_tuser[0] ? 1 : port_line + 1;
+        port_beat <= 0;
+      end else begin
+        port_line <= source_tuser[0] ? 0 : port_line;
+        port_beat <= port_beat + 1;
+      end
+    end
   end
 
   // Print the position of the intake and of LOAD every +debug=N cycles
@@ -750,6 +812,7 @@ module tb_stream;
     cut_picture = jv_plusarg_int("cut_picture", -1);
     cut_after = jv_plusarg_int("cut_after", 1);
     load_pictures();
+    load_fault_lists();
     for (int i = 0; i < picture_count; i++) sources[i] = source_picture(i);
     $display("tb_stream: %0d pictures, scenario %s, fault %s", picture_count, scenario, fault);
 
@@ -757,6 +820,11 @@ module tb_stream;
     rst_n = 1'b1;
 
     for (int picture = 0; picture < picture_count; picture++) begin
+      begin
+        automatic int beats_of[int] = listed_beats[picture];
+        foreach (beats_of[line]) source.inject_line_beats(line, beats_of[line]);
+      end
+      if (listed_cut[picture] > 0) source.inject_early_sof(listed_cut[picture]);
       if (picture == fault_picture) begin
         case (fault)
           "short": begin
@@ -799,6 +867,8 @@ module tb_stream;
     if (fault == "short" || fault == "short_sof") expected_line_errors = mid_cut ? fault_count - 1 : fault_count;
     if (mid_cut && !mid_cut_done) fail("the line before the early start of frame was not cut in its middle");
     expected_sof_errors = (fault == "sof" || fault == "short_sof") ? 1 : 0;
+    expected_line_errors += listed_lines;
+    expected_sof_errors += listed_cuts;
     if (line_errors != expected_line_errors) fail($sformatf("%0d line length errors, expected %0d", line_errors,
                                                             expected_line_errors));
     if (sof_errors != expected_sof_errors) fail($sformatf("%0d early start errors, expected %0d", sof_errors,
