@@ -169,6 +169,7 @@ module jv_stream_src_fill #(
   reg [1:0] exec_source_reg;
   reg exec_have_reg;
   reg exec_reading_reg;
+  reg exec_current_reg;
   reg [32*SW-1:0] exec_data_reg;
 
   assign exec_free = !exec_valid_reg;
@@ -228,6 +229,14 @@ module jv_stream_src_fill #(
       {32{source_value_a}};
 
   always @(posedge clk) begin
+    if (!rst_n || aborting || cut) begin
+      exec_current_reg <= 1'b0;
+    end else if (walk_issue) begin
+      exec_current_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
     if (!rst_n || aborting) begin
       exec_valid_reg   <= 1'b0;
       exec_have_reg    <= 1'b0;
@@ -281,6 +290,18 @@ module jv_stream_src_fill #(
       next_taken_reg    <= 1'b0;
     end else begin
       drain_reg <= drain_next;
+
+      // Repeat each line from the pair that holds the last line of its kind. A line still in flight from the
+      // previous cut is not a source of this one.
+      if (job_done && exec_current_reg) begin
+        if (exec_chroma_reg) begin
+          chroma_source_reg <= exec_pair_reg;
+          chroma_seen_reg   <= 1'b1;
+        end else begin
+          luma_source_reg <= exec_pair_reg;
+        end
+      end
+
       if (cut) begin
         walk_reg          <= 1'b1;
         drain_reg         <= cut_words;
@@ -294,16 +315,6 @@ module jv_stream_src_fill #(
         chroma_seen_reg   <= cut_chroma_seen;
         luma_source_reg   <= cut_luma_source;
         chroma_source_reg <= cut_chroma_source;
-      end
-
-      // Repeat each line from the pair that holds the last line of its kind
-      if (job_done) begin
-        if (exec_chroma_reg) begin
-          chroma_source_reg <= exec_pair_reg;
-          chroma_seen_reg   <= 1'b1;
-        end else begin
-          luma_source_reg <= exec_pair_reg;
-        end
       end
 
       // Apply this cycle's reservations, the cut's own row coming from the intake
