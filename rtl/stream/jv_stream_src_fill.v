@@ -143,7 +143,9 @@ module jv_stream_src_fill #(
   wire grant_current = claim_grant && want_current;
   wire grant_next = claim_grant && !want_current;
   wire current_open_next = active_open || grant_current;
+  wire current_half_next = grant_current ? claim_half : cut ? cut_half : current_half_reg;
   wire next_open_next = active_next_open || grant_next;
+  wire next_half_next = grant_next ? claim_half : next_half_reg;
   wire take_current = current_open_next && !active_taken && pair_ready;
   wire take_next = next_open_next && !active_next_taken && active_taken && pair_ready;
   assign pair_commit = active && (take_current || take_next);
@@ -320,11 +322,11 @@ module jv_stream_src_fill #(
       // Apply this cycle's reservations, the cut's own row coming from the intake
       if (active) begin
         current_open_reg  <= current_open_next;
-        current_half_reg  <= grant_current ? claim_half : cut ? cut_half : current_half_reg;
+        current_half_reg  <= current_half_next;
         current_pair_reg  <= pair_commit && take_current ? pair_slot : cut ? cut_ring_pair : current_pair_reg;
         current_taken_reg <= active_taken || (pair_commit && take_current);
         next_open_reg     <= next_open_next;
-        next_half_reg     <= grant_next ? claim_half : next_half_reg;
+        next_half_reg     <= next_half_next;
         next_pair_reg     <= pair_commit && take_next ? pair_slot : next_pair_reg;
         next_taken_reg    <= active_next_taken || (pair_commit && take_next);
       end
@@ -341,7 +343,7 @@ module jv_stream_src_fill #(
           row_reg           <= row_reg + 6'd1;
           walk_reg          <= !walk_last_row;
           current_open_reg  <= next_open_next;
-          current_half_reg  <= grant_next ? claim_half : next_half_reg;
+          current_half_reg  <= next_half_next;
           current_pair_reg  <= pair_commit && take_next ? pair_slot : next_pair_reg;
           current_taken_reg <= active_next_taken || (pair_commit && take_next);
           next_open_reg     <= 1'b0;

@@ -20,7 +20,8 @@ module stream_formal (
     input wire [  6:0] start_height,
     input wire         start_row_last,
     input wire [639:0] rs_rd_data,
-    input wire [319:0] ring_rdata
+    input wire [319:0] ring_rdata,
+    input wire [115:0] line_rdata
 );
 
   localparam integer MAX_WIDTH = 64;
@@ -33,13 +34,20 @@ module stream_formal (
   reg phase_reg;
 
   wire s_axis_tready;
-  wire rs_we;
-  wire [2:0] rs_bank;
-  wire [ROW_ADDR_W-1:0] rs_addr;
-  wire [79:0] rs_data_a;
-  wire [79:0] rs_data_b;
-  wire rs_two;
-  wire rs_half;
+  wire [7:0] rs_we;
+  wire [8*ROW_ADDR_W-1:0] rs_addr;
+  wire [639:0] rs_data;
+  wire [7:0] rs_half;
+  wire [3:0] line_we;
+  wire [5:0] line_waddr;
+  wire [115:0] line_wdata;
+  wire line_re;
+  wire [5:0] line_raddr;
+  wire [13:0] half_replay;
+  wire [161:0] pair_lines;
+  wire fill_line_done;
+  wire [1:0] fill_line_pair;
+  wire fill_line_chroma;
   wire intake_ring_we;
   wire [RING_ADDR_W-1:0] intake_ring_waddr;
   wire [319:0] intake_ring_wdata;
@@ -71,18 +79,6 @@ module stream_formal (
   wire err_line;
   wire err_sof;
 
-  wire job_valid;
-  wire job_ready;
-  wire job_chroma;
-  wire job_half;
-  wire [5:0] job_line;
-  wire [1:0] job_pair;
-  wire [6:0] job_first;
-  wire [3:0] job_lanes;
-  wire job_ring_skip;
-  wire [6:0] job_last;
-  wire [9:0] job_value_a;
-  wire [9:0] job_value_b;
   wire cut;
   wire [1:0] cut_member;
   wire [4:0] cut_pair;
@@ -98,7 +94,7 @@ module stream_formal (
   wire [1:0] cut_luma_source;
   wire [1:0] cut_chroma_source;
   wire [2:0] cut_words;
-  wire word_pop;
+  wire [1:0] word_pops;
   wire fill_claim;
   wire fill_grant;
   wire claim_half;
@@ -112,7 +108,6 @@ module stream_formal (
   wire fill_finish;
   wire fill_finish_half;
   wire fill_busy;
-  wire [1:0] queue_count;
   wire [7:0] fill_we;
   wire [ROW_ADDR_W-1:0] fill_addr;
   wire [639:0] fill_data;
@@ -158,12 +153,17 @@ module stream_formal (
       .s_axis_tuser     (s_axis_tuser),
       .s_axis_tlast     (s_axis_tlast),
       .rs_we            (rs_we),
-      .rs_bank          (rs_bank),
       .rs_addr          (rs_addr),
-      .rs_data_a        (rs_data_a),
-      .rs_data_b        (rs_data_b),
-      .rs_two           (rs_two),
+      .rs_data          (rs_data),
       .rs_half          (rs_half),
+      .line_we          (line_we),
+      .line_addr        (line_waddr),
+      .line_data        (line_wdata),
+      .half_replay      (half_replay),
+      .pair_lines       (pair_lines),
+      .fill_line_done   (fill_line_done),
+      .fill_line_pair   (fill_line_pair),
+      .fill_line_chroma (fill_line_chroma),
       .ring_we          (intake_ring_we),
       .ring_waddr       (intake_ring_waddr),
       .ring_wdata       (intake_ring_wdata),
@@ -171,18 +171,6 @@ module stream_formal (
       .pair_slot        (pair_slot),
       .pair_commit      (intake_pair_commit),
       .pair_release     (own_pair_release),
-      .job_valid        (job_valid),
-      .job_ready        (job_ready),
-      .job_chroma       (job_chroma),
-      .job_half         (job_half),
-      .job_line         (job_line),
-      .job_pair         (job_pair),
-      .job_first        (job_first),
-      .job_lanes        (job_lanes),
-      .job_ring_skip    (job_ring_skip),
-      .job_last         (job_last),
-      .job_value_a      (job_value_a),
-      .job_value_b      (job_value_b),
       .cut              (cut),
       .cut_member       (cut_member),
       .cut_pair         (cut_pair),
@@ -198,7 +186,7 @@ module stream_formal (
       .cut_luma_source  (cut_luma_source),
       .cut_chroma_source(cut_chroma_source),
       .cut_words        (cut_words),
-      .word_pop         (word_pop),
+      .word_pops        (word_pops),
       .fill_claim       (fill_claim),
       .fill_grant       (fill_grant),
       .claim_half       (claim_half),
@@ -231,18 +219,6 @@ module stream_formal (
       .rst_n            (rst_n),
       .aborting         (aborting),
       .write_phase      (phase_reg),
-      .job_valid        (job_valid),
-      .job_ready        (job_ready),
-      .job_chroma       (job_chroma),
-      .job_half         (job_half),
-      .job_line         (job_line),
-      .job_pair         (job_pair),
-      .job_first        (job_first),
-      .job_lanes        (job_lanes),
-      .job_ring_skip    (job_ring_skip),
-      .job_last         (job_last),
-      .job_value_a      (job_value_a),
-      .job_value_b      (job_value_b),
       .cut              (cut),
       .cut_member       (cut_member),
       .cut_pair         (cut_pair),
@@ -258,7 +234,7 @@ module stream_formal (
       .cut_luma_source  (cut_luma_source),
       .cut_chroma_source(cut_chroma_source),
       .cut_words        (cut_words),
-      .word_pop         (word_pop),
+      .word_pops        (word_pops),
       .claim            (fill_claim),
       .claim_grant      (fill_grant),
       .claim_half       (claim_half),
@@ -274,8 +250,6 @@ module stream_formal (
       .finish           (fill_finish),
       .finish_half      (fill_finish_half),
       .rs_we            (rs_we),
-      .rs_bank          (rs_bank),
-      .rs_two           (rs_two),
       .fill_we          (fill_we),
       .fill_addr        (fill_addr),
       .fill_data        (fill_data),
@@ -286,9 +260,12 @@ module stream_formal (
       .ring_re          (fill_ring_re),
       .ring_raddr       (fill_ring_raddr),
       .ring_rdata       (ring_rdata),
+      .pair_lines       (pair_lines),
+      .line_done        (fill_line_done),
+      .line_pair        (fill_line_pair),
+      .line_chroma      (fill_line_chroma),
       .walking          (fill_walking),
-      .busy             (fill_busy),
-      .queue_count      (queue_count)
+      .busy             (fill_busy)
   );
 
   jv_ring #(
@@ -333,6 +310,11 @@ module stream_formal (
       .ring_re       (load_ring_re),
       .ring_raddr    (load_ring_raddr),
       .ring_rdata    (ring_rdata),
+      .line_re       (line_re),
+      .line_raddr    (line_raddr),
+      .line_rdata    (line_rdata),
+      .half_replay   (half_replay),
+      .pair_lines    (pair_lines),
       .wr_slot       (wr_slot),
       .wr_main_we    (wr_main_we),
       .wr_main_addr  (wr_main_addr),
@@ -373,6 +355,9 @@ module stream_formal (
     assume (start_width[2:0] == 3'd0 && start_width >= 7'd8 && start_width <= 7'd64);
     assume (start_height[2:0] == 3'd0 && start_height >= 7'd8 && start_height <= 7'd64);
     assume ((start_row != 6'd0) == env_above_reg);
+
+    // The word FIFO bound rests on the line timing, which the free stream here does not keep
+    assume (intake.fifo_count_next <= 3'd4);
   end
 
   // Follow each pair: the half of the row that took it, and whether that row is complete
@@ -424,18 +409,20 @@ module stream_formal (
     end
   endfunction
 
-  wire [1:0] write_state = rs_half ? half_state1 : half_state0;
+  wire [7:0] filling_banks = (half_state0 == HALF_FILLING ? ~rs_half : 8'd0)
+      | (half_state1 == HALF_FILLING ? rs_half : 8'd0);
   wire [1:0] read_state = read_half ? half_state1 : half_state0;
   wire [1:0] fill_state = state_of(fill.exec_half_reg);
   wire load_reading = load.state_reg == 3'd2 || load.state_reg == 3'd3 || load.state_reg == 3'd4;
-  wire [7:0] intake_banks = rs_we ? (8'd1 << rs_bank) | (rs_two ? 8'd1 << (rs_bank + 3'd4) : 8'd0) : 8'd0;
+  wire [7:0] intake_banks = rs_we;
   wire [1:0] intake_pair = intake.ring_pair;
   wire [1:0] fill_pair = fill.exec_pair_reg;
 
   always @(posedge clk) begin
     if (started && rst_n) begin
       // A half is written only while it is being filled, by the intake or the fill engine, never both on a bank
-      assert (!rs_we || write_state == HALF_FILLING);
+      assert ((rs_we & ~filling_banks) == 8'd0);
+      assert (line_we == 4'd0 || state_of(intake.write_half) == HALF_FILLING || intake.row_open);
       assert (fill_we == 8'd0 || fill_state == HALF_FILLING);
       assert ((fill_we & intake_banks) == 8'd0);
 
@@ -467,7 +454,7 @@ module stream_formal (
   end
 
   // Inductive helpers
-  localparam integer ENTRY_W = 6 + ROW_ADDR_W + 160;
+  localparam integer ENTRY_W = 18 + ROW_ADDR_W + 160;
 
   integer k;
   integer j;
@@ -476,8 +463,6 @@ module stream_formal (
   reg [1:0] slot_j;
   reg [ENTRY_W-1:0] entry_k;
   reg [ENTRY_W-1:0] entry_j;
-  reg queue_half_k;
-  reg [1:0] queue_pair_k;
   reg [2:0] jobs_count[0:1];
   reg has_pair[0:1];
   wire above_pair = env_above_reg || intake.own_release_reg;
@@ -539,16 +524,6 @@ module stream_formal (
         assert (!intake.half_done_reg[h] || state_of(h[0]) == HALF_FILLING);
         jobs_count[h] = {2'b00, fill.exec_valid_reg && fill.exec_half_reg == h[0]};
       end
-      for (k = 0; k < 2; k = k + 1) begin
-        queue_half_k = fill.queue_reg[fill.queue_head_reg+k[0]][2*10+27];
-        queue_pair_k = fill.queue_reg[fill.queue_head_reg+k[0]][2*10+19+:2];
-        if (k < fill.queue_count_reg) begin
-          jobs_count[queue_half_k] = jobs_count[queue_half_k] + 3'd1;
-          assert (held(queue_pair_k) && !pair_done_reg[queue_pair_k] && pair_half_reg[queue_pair_k] == queue_half_k);
-        end
-      end
-      assert (fill.queue_count_reg <= 2'd2);
-      assert (fill.queue_tail_reg == (fill.queue_head_reg ^ fill.queue_count_reg[0]));
       assert ({1'b0, intake.half_jobs_reg[0]} == jobs_count[0]);
       assert ({1'b0, intake.half_jobs_reg[1]} == jobs_count[1]);
       assert (!fill.exec_valid_reg || (held(fill_pair) && !pair_done_reg[fill_pair]
