@@ -454,16 +454,37 @@ module jv_stream_src #(
       .rdata(ring_rdata)
   );
 
-  // Line table: the last word and samples of every row store line, four lines of a band at one address
+  // Register the line table's write port for the same reason as the ring's. LOAD reads a line no earlier than
+  // two cycles after its write, once the row's last word has left the word FIFO.
+  reg [3:0] line_we_reg;
+  reg [5:0] line_waddr_reg;
+  reg [115:0] line_wdata_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_we_reg <= 4'd0;
+    end else begin
+      line_we_reg <= line_we;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (line_we != 4'd0) begin
+      line_waddr_reg <= line_waddr;
+      line_wdata_reg <= line_wdata;
+    end
+  end
+
+  // Line table: the last word and samples of every row store line, the four lines of a band at one address
   jv_ram_1r1w #(
       .WIDTH(116),
       .DEPTH(48),
       .LANES(4)
   ) u_lines (
       .clk  (clk),
-      .we   (line_we),
-      .waddr(line_waddr),
-      .wdata(line_wdata),
+      .we   (line_we_reg),
+      .waddr(line_waddr_reg),
+      .wdata(line_wdata_reg),
       .re   (line_re),
       .raddr(line_raddr),
       .rdata(line_rdata)
