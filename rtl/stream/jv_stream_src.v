@@ -456,8 +456,8 @@ module jv_stream_src #(
 
   // Register the line table's write port for the same reason as the ring's. LOAD reads a line no earlier than
   // two cycles after its write, once the row's last word has left the word FIFO.
-  reg [3:0] line_we_reg;
-  reg [5:0] line_waddr_reg;
+  reg [  3:0] line_we_reg;
+  reg [  5:0] line_waddr_reg;
   reg [115:0] line_wdata_reg;
 
   always @(posedge clk) begin

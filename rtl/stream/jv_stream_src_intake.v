@@ -377,11 +377,10 @@ module jv_stream_src_intake #(
       end else begin
         bank_entry = entry2;
       end
-      bank_we[b]                          = (pop0 && banks0[b]) || (pop1 && banks1[b]) || (pop2 && banks2[b]);
-      bank_half[b]                        = bank_entry[ENTRY_HALF];
+      bank_we[b] = (pop0 && banks0[b]) || (pop1 && banks1[b]) || (pop2 && banks2[b]);
+      bank_half[b] = bank_entry[ENTRY_HALF];
       bank_addr[ROW_ADDR_W*b+:ROW_ADDR_W] = bank_entry[ENTRY_ADDR+:ROW_ADDR_W];
-      bank_data[80*b+:80]                 = bank_entry[ENTRY_BANK_B+b] ? bank_entry[ENTRY_DATA+80+:80] :
-          bank_entry[ENTRY_DATA+:80];
+      bank_data[80*b+:80] = bank_entry[ENTRY_BANK_B+b] ? bank_entry[ENTRY_DATA+80+:80] : bank_entry[ENTRY_DATA+:80];
     end
 
     // Note the last word of a row

@@ -41,11 +41,11 @@ module jv_stream_src_load #(
     input  wire [           319:0] ring_rdata,
 
     // Line lengths and last samples, and the first replayed line of each half
-    output wire                    line_re,
-    output wire [             5:0] line_raddr,
-    input  wire [           115:0] line_rdata,
-    input  wire [            13:0] half_replay,
-    input  wire [           161:0] pair_lines,
+    output wire         line_re,
+    output wire [  5:0] line_raddr,
+    input  wire [115:0] line_rdata,
+    input  wire [ 13:0] half_replay,
+    input  wire [161:0] pair_lines,
 
     // Slot write port
     output wire [  2:0] wr_slot,
@@ -271,8 +271,7 @@ module jv_stream_src_load #(
 
   // Read the lengths of the band's lines beside the row store, or of line 0 for the above entries
   wire main_state = state_reg == STATE_MAIN;
-  wire [4:0] line_band = main_state ? (chroma_step ? {2'b10, band[2:0]} : {1'b0, band}) :
-      (above_chroma ? 5'd16 : 5'd0);
+  wire [4:0] line_band = main_state ? (chroma_step ? {2'b10, band[2:0]} : {1'b0, band}) : (above_chroma ? 5'd16 : 5'd0);
   wire [6:0] replay_first = half_reg ? half_replay[13:7] : half_replay[6:0];
   assign line_re    = issue;
   assign line_raddr = {1'b0, line_band} + (half_reg ? 6'd24 : 6'd0);
