@@ -15,16 +15,17 @@ The unit has five parts:
    * - Module
      - Work
    * - ``jv_stream_src_intake``
-     - Splits beats into row store words and ring entries, owns the two row halves, hands padding to the fill
-       engine, and reports stream faults
+     - Splits beats into row store words and ring entries, records the length of every line, owns the two row
+       halves, hands the rest of a cut picture to the fill engine, and reports stream faults
    * - ``jv_stream_src_fill``
-     - The fill engine: writes the padding of short lines and the rest of cut pictures beside the intake
+     - The fill engine: writes the rest of cut pictures beside the intake
    * - ``jv_stream_src_rows``
      - The row store, eight ``jv_ram_sp`` banks, each written by the intake or the fill engine
    * - ``jv_stream_src_load``
      - Copies a CTU from the row store and the ring into its slot, with the decimated luma and the neighbor lines
    * - ``jv_stream_src``
-     - Descriptor handshakes, the source slot ring, the pair ring, the above-line RAM and the busy counter
+     - Descriptor handshakes, the source slot ring, the pair ring, the above-line RAM, the line table and the busy
+       counter
 
 Ports
 -----
@@ -77,24 +78,40 @@ words that LOAD reads go to the same bank numbers in the slot. The eight words o
 (words ``8c`` to ``8c + 7``) lie in eight different banks. The banks are single-port. The intake and the fill
 engine write in odd cycles and LOAD reads in even cycles, counted by a phase bit that toggles from reset, so a
 write never meets a read. LOAD reads eight words in an even cycle, which keeps its rate at 32 samples a cycle.
-The intake writes one word, or a Cb word and its Cr word, in an odd cycle. That is the peak rate of the stream,
-because a luma word takes two beats and a Cb and Cr pair four. The fill engine writes up to four words in the
-same odd cycle, to the banks that the intake leaves free.
+The intake writes up to three entries of its word FIFO in an odd cycle, each a word or a Cb word and its Cr word,
+as described under Intake. The fill engine writes up to four words in the same odd cycle, to the banks that the
+intake leaves free.
+
+A line that ends early leaves the rest of its words unwritten. The words past the last one a line sent are
+never read as stored. LOAD puts the line's last sample in their place, as described under Padding.
 
 Intake
 ------
 
 Beats enter a three-entry input FIFO, and the intake takes at most one beat a cycle from its head.
-``s_axis_tready`` is high while the FIFO has room or its head is taken in the same cycle. The FIFO absorbs the
-cycles in which the head waits for a reason other than a full store, which are the one or two cycles of an early
-start of frame. With a source that never pauses, the FIFO stays as full as the last wait left it.
+``s_axis_tready`` is high while the FIFO has room or its head is taken in the same cycle. The head waits only
+when it opens a CTU row and the store is full, so with room in the store every beat is taken in the cycle after it
+arrives. The FIFO also shows the beat behind the head, or the beat on the port when the FIFO holds only the
+head, which an early start of frame uses (see Faults and abort).
 
 Each beat is unpacked into four samples, the upper bits ignored and 8-bit samples zero-extended. Two luma beats
 form a word, and four CbCr beats form a Cb word and a Cr word. A CbCr line whose Cb width is an odd multiple of 4
-ends with half a word, and the intake fills its upper half with the last Cb and Cr samples. Words go through a
-four-entry FIFO to the row store. The FIFO holds at most two words while lines have four beats or more, because
-then at most one word is formed every two beats and one is written every two cycles. Lines of one to three beats
-form words faster, and the intake waits while the FIFO holds three. The checker asserts the level of three.
+ends with half a word, and the intake fills its upper half with the last Cb and Cr samples. The beat that ends a
+line completes its word with its last sample (the last Cb and Cr samples on a CbCr line).
+
+Words go through a four-entry word FIFO to the row store. Each odd cycle writes the oldest entries, up to three,
+as long as their banks differ. The first entry that shares a bank with an older one waits for the next odd
+cycle. A line of ``n`` beats queues ``ceil(n / 2)`` luma entries or ``ceil(n / 4)`` CbCr entries, so lines of
+one beat queue an entry in every cycle, twice the rate of one write an odd cycle. The FIFO never holds more than
+four entries, for any sequence of line lengths. This bound was found by a search over every state of the FIFO
+and the line position (odd or even cycle, luma or CbCr line, line pair and beat modulo the bank pattern), with
+a beat, a beat that ends its line, or no beat in every cycle. In the search a new picture starts at line 0
+after any CbCr line that ends a multiple of four line pairs, as picture heights are multiples of 8, and after
+any other line when the previous such start is at least three cycles back. A start of frame that cuts a
+picture comes at least 37 cycles after the previous cut, because the picture after it needs the half of the
+earlier cut picture, which LOAD frees no sooner than one CTU load after that cut. With two writes an odd cycle
+the search finds no bound, because a write lost to a shared bank can never be made up under lines of one beat.
+The checker asserts the level of four.
 
 Every line is also copied into the row's pair of the above-line ring, so the pair ends the row holding its
 last luma line and its last CbCr line. A ring entry holds 32 luma samples, or 16 Cb and 16 Cr samples. The
@@ -102,14 +119,14 @@ ring is a ``jv_ram_1r1w`` of three pairs, each with a luma and a CbCr line of ``
 intake has priority on its write port, and the fill engine writes in the cycles that the intake leaves.
 The write port is registered in front of the RAM, so an entry reaches the RAM one cycle after the intake or
 the fill engine writes it. This is safe because no entry is read within two cycles of its write. The fill
-engine reads a source line at the earliest two cycles after the cut or the job that wrote its last entry, and
-LOAD reads only the pair of a row that it has already loaded.
+engine reads a source line at the earliest two cycles after the line was ended, and LOAD reads only the pair of
+a row that it has already loaded.
 
-A short line (``tlast`` before the width) ends at once in the intake. The beat with ``tlast`` completes its word
-and its ring entry with its last sample (the last Cb and Cr samples on a CbCr line), which also pulses
-``err_line``. The rest of the line is handed to the fill engine as a tail job, and the next line's beats are taken
-in the following cycle. A tail job names the half, the line, the ring pair, the first and last ring entry, the
-words of the first entry still to write, and the sample or the Cb and Cr samples to repeat.
+A short line (``tlast`` before the width) ends at once. Its last beat completes the word and the ring entry it
+falls in with its last sample and pulses ``err_line``, and the next line's beats are taken in the following
+cycle. Nothing else is written for the line. When any line ends, the intake records in the line table the index
+of the line's last word (the last Cb word on a CbCr line) and its last sample (its last Cb and Cr samples), and
+in a register of the line's ring pair the index of its last ring entry and the same samples.
 
 The halves and pairs are owned as follows:
 
@@ -125,7 +142,7 @@ The halves and pairs are owned as follows:
    * - Last word of the row written by the FIFO, or last line of the row issued by the fill engine
      - The half is marked done
      -
-   * - Done, and no padding job of the half outstanding
+   * - Done, and no replayed line of the half being written
      - The half is complete (FILLING to FULL) and LOAD may start the row
      -
    * - Last CTU of the row loaded
@@ -134,92 +151,97 @@ The halves and pairs are owned as follows:
        frees the row's own pair in the next cycle
 
 A row therefore starts loading only after its last CbCr line, which for the picture's last row is the
-picture's last line, and every padding of the row have been written. The intake counts the padding jobs of each
-half, from the cycle a job is handed over to the cycle its last entry is written. Row 0 takes its above line from
-line 0 of its own half. The last row of a picture holds a pair too, although no row reads it, so that the rest of
-a cut picture can be replayed from it while the next picture fills another pair.
+picture's last line, and every replayed line of the row have been written. The intake counts the replayed
+lines of each half, from the cycle the fill engine issues one to the cycle its last entry is written. Row 0
+takes its above line from line 0 of its own half. The last row of a picture holds a pair too, although no row
+reads it, so that the rest of a cut picture can be replayed from it while the next picture fills another pair.
 
 When a half is free, the row two rows back has been loaded, which freed the pair above it. At most the pairs
 of the two rows since then are held, so a row that finds a free half also finds a free pair.
 
 ``s_axis_tready`` is low while reset is asserted and while the beat in hand opens a row and both halves are held,
-which lasts until LOAD frees a half. It is high during an abort. Two further cases lower it:
+which lasts until LOAD frees a half. It is high during an abort.
 
-.. list-table::
-   :header-rows: 1
+Padding
+-------
 
-   * - Case
-     - Duration
-   * - Lines of one to three beats follow each other
-     - While the word FIFO holds three words
-   * - Short lines follow each other faster than their tails are padded
-     - While the tail job queue holds two jobs, and the engine a third
+The line table is a ``jv_ram_1r1w`` of 48 words, one for each band of four lines of a half (16 luma bands and
+8 CbCr bands), with a write lane for each line. A lane holds the index of the line's last word (9 bits) and two
+samples: the luma sample, or the Cb and Cr samples. Its write port is registered in front of the RAM like the
+ring's, and LOAD reads a line no earlier than two cycles after its write, once the row's last word has left the
+word FIFO.
+
+LOAD reads the band's word of the table beside every row store read, in the same even cycle. In the next cycle,
+before the lane register, each of the eight words takes the line's sample in all eight places when its index
+in the line (``8 * col + word`` for luma, ``4 * col + word`` for Cb and Cr) is past the line's last word. The
+above entries from line 0 of row 0 are treated the same way. The above entries of the other rows come from the
+ring, and an entry past the last one that the pair's line sent takes the pair's samples. The fill engine's
+replay reads the ring through the same substitution. Each half records the first line that the fill engine
+replays (none for a row that the stream fills), because a replayed line is written whole and its table lane
+holds an older line. The substituted words feed the right-edge handling, the decimation and the neighbor lines
+unchanged, so the slots hold the padding rule of the interface specification. No line length or number of
+short lines in a row changes any write or the schedule of LOAD.
 
 Faults and abort
 ----------------
 
-A short line is padded by a tail job, as described under Intake. The beats of a long line past the width are
-dropped up to its ``tlast``, and ``err_line`` pulses with the beat at the width. A ``tuser[0]`` beat before the
-picture's last line pulses ``err_sof`` and stays at the head of the input FIFO. If a line is in progress, the
-intake ends it in the same cycle with a beat of its last samples, which makes it a short line with a tail job.
-The rest of the picture is handed to the fill engine, which replays every later line from the ring: a luma line
-repeats the last luma line received and a CbCr line the last CbCr line. If the cut comes before the picture's
-first CbCr line, there is no CbCr line to repeat, so the replayed CbCr lines take the mid-level value (128 at 8
-bits, 512 at 10 bits). Every row of the cut picture is then complete, the descriptors of ``jv_ctl`` find their
-rows, and the held beat starts the next picture.
+A short line is padded on the read paths, as described under Padding. The beats of a long line past the width
+are dropped up to its ``tlast``, and ``err_line`` pulses with the beat at the width.
 
-The rows of the cut picture take their halves and pairs ahead of the next picture, so the held beat waits until
-the fill engine has claimed the cut picture's last row. The fill engine claims a half as soon as it is free, in
-the cycle LOAD frees it, so the held beat waits only while both halves are held. A further ``tuser[0]`` that
-would cut the next picture waits until the fill engine has issued every line of the earlier cut.
+A ``tuser[0]`` beat before the picture's last line pulses ``err_sof``. The line in progress is ended in a way
+that costs the stream no cycle. When the beat is already behind the head (or on the port behind a lone head),
+the head beat ends the line as if it carried ``tlast``, without ``err_line``. When it arrives while the FIFO is
+empty, the intake ends the line in that cycle with a beat of its last samples. Either way the line becomes a
+short line. In the same cycle, the rest of the picture is handed to the fill engine, which replays every later
+line from the ring: a luma line repeats the last luma line received and a CbCr line the last CbCr line. If the
+cut comes before the picture's first CbCr line, there is no CbCr line to repeat, so the replayed CbCr lines take
+the mid-level value (128 at 8 bits, 512 at 10 bits). If the ended line was the picture's last line, nothing is
+handed over. Every row of the cut picture is then complete, the descriptors of ``jv_ctl`` find their rows, and
+the ``tuser[0]`` beat starts the next picture when it reaches the head.
 
-While ``aborting`` is high every beat is taken and dropped, the FIFOs, the job queue and the fill engine are
-cleared, both halves are freed, and the pair ring and the source slot ring are flushed. After the abort, beats
-are dropped until a ``tuser[0]`` beat. After reset the unit waits for a ``tuser[0]`` beat in the same way.
+The rows of the cut picture take their halves and pairs ahead of the next picture. The fill engine claims a free
+half in the cycle of the cut, and later halves in the cycle LOAD frees them, so the ``tuser[0]`` beat waits only
+while both halves are held. A further ``tuser[0]`` that would cut the next picture waits until the fill engine
+has issued every line of the earlier cut. That wait also falls only on a full store: while the fill engine
+issues lines it holds a half, and the next picture holds the other from its first beat until its rows are
+loaded, which comes after those of the cut picture. The checker asserts it. The last line of an earlier cut may
+still be written when the next cut starts, and it does not become a source of the new one.
+
+While ``aborting`` is high every beat is taken and dropped, the FIFOs and the fill engine are cleared, both
+halves are freed, and the pair ring and the source slot ring are flushed. After the abort, beats are dropped
+until a ``tuser[0]`` beat. After reset the unit waits for a ``tuser[0]`` beat in the same way.
 
 Fill engine
 -----------
 
-The fill engine writes padding one ring entry at a time: 32 luma samples, or 16 Cb and 16 Cr samples. An entry
-covers four row store words of one line, luma words ``4e`` to ``4e + 3`` or Cb and Cr words ``2e`` and ``2e + 1``,
-which share one address and lie in four different banks. The engine takes its work from two sources:
-
-* tail jobs of short lines, from a queue of two, which go first;
-* the lines of a cut picture, which a walker issues one at a time in stream order when the queue is empty and the
-  engine is free.
-
-A tail job writes the constant sample it carries into every word from the first missing word to the end of the
-line, and into every ring entry after the one that the intake completed. A replayed line reads each entry of the
-source line from the ring and writes it to the row store and to the ring pair of its own row. After a replayed
-line, the pair it was written to becomes the source of the next line of its kind, because the older pair may be
-freed once the row below it is loaded.
+The fill engine writes the rest of a cut picture one ring entry at a time: 32 luma samples, or 16 Cb and 16 Cr
+samples. An entry covers four row store words of one line, luma words ``4e`` to ``4e + 3`` or Cb and Cr words
+``2e`` and ``2e + 1``, which share one address and lie in four different banks. A walker issues the lines of the
+cut picture one at a time in stream order. A replayed line reads each entry of the source line from the ring and
+writes it to the row store and to the ring pair of its own row. After a replayed line, the pair it was written to
+becomes the source of the next line of its kind, because the older pair may be freed once the row below it is
+loaded.
 
 .. list-table:: Schedule of one entry
    :header-rows: 1
 
    * - Step
      - Cycle
-   * - Ring read of the source entry (replay only)
+   * - Ring read of the source entry
      - Odd cycle, where LOAD never reads the ring
    * - Row store write of the four words
      - Next odd cycle. A word whose bank the intake writes in that cycle waits for the following odd cycle
    * - Ring write of the entry
      - Any cycle in which the intake does not write the ring
    * - Next entry
-     - After both writes, so a tail job takes two cycles an entry and a replayed line four, plus two when a word
-       waits
-
-A tail job pads at 16 samples a cycle, or 8 when every entry meets the intake on a bank, against the 4 samples a
-cycle of the stream. A tail of ``p`` samples therefore takes at most about ``p / 8`` cycles, and the queue does
-not fill while each line after a short one takes as long as that padding, which is the case when it carries at
-least half as many samples as the tail. Runs of lines of one beat fill it (run ``short_tiny_s31``).
+     - After both writes, so an entry takes four cycles, plus two when a word waits
 
 The walker keeps the position, geometry and sources of the cut picture, and the halves and pairs of its current
 row and of the row after it. It claims a half for its current row if that row has none, and then one for the
-row after it, each as soon as the half is free, and takes the pairs in row order when the pair ring has room. While it has rows without a half or a pair, the
-intake opens no row. Before its first line, it waits until the word FIFO has written every word that the intake
-queued for the cut picture. It marks a half done when it issues the row's last line, and the row completes when
-that line's job finishes.
+row after it, each as soon as the half is free, from the cycle of the cut on, and takes the pairs in row order
+when the pair ring has room. While it has rows without a half or a pair, the intake opens no row. Before its
+first line, it waits until the word FIFO has written every word that the intake queued for the cut picture. It
+marks a half done when it issues the row's last line, and the row completes when that line is written.
 
 LOAD
 ----
@@ -285,6 +307,7 @@ ring and LOAD at ``MAX_WIDTH = 64``, that:
 
 * a row store write, by the intake or the fill engine, goes only to a half that is being filled, and the two never
   write one bank in the same cycle;
+* a line table write goes only to a half that is being filled, or opened in the same cycle;
 * LOAD reads only a complete half, which stays complete until LOAD frees it;
 * a complete half is freed only by LOAD, after the last CTU of its row;
 * an above-line write, by the intake or the fill engine, goes only to a held pair whose row is not yet complete;
@@ -292,18 +315,19 @@ ring and LOAD at ``MAX_WIDTH = 64``, that:
 
 Every stream and abort input is free. The descriptors are free too, except that a descriptor names row 0 exactly
 when the previous row that LOAD freed was the last row of its picture (or none was), as the descriptors of
-``jv_ctl`` do, because LOAD frees the pair above every other row. The harness follows each pair with the half of
-the row that took it and whether that row is complete, and adds helper assertions on the FIFOs, the tail job
-queue and the job counts, the walker's halves and pairs, the line counters and the ring pointers, which the
-induction also proves. A cover task reaches the first row store writes of both writers and the first ring
+``jv_ctl`` do, because LOAD frees the pair above every other row. The harness also assumes that the word FIFO
+never holds more than four entries, because its bound rests on the timing of lines and pictures that the free
+stream of the harness does not keep (see Intake). The harness follows each pair with the half of the row that
+took it and whether that row is complete, and adds helper assertions on the FIFOs, the replayed line counts,
+the walker's halves and pairs, the line counters and the ring pointers, which the induction also proves. A cover task reaches the first row store writes of both writers and the first ring
 write. ``make formal`` runs both tasks.
 
 The ownership properties, the FIFO level, the reason for a low ``s_axis_tready``, the handshakes and the busy
 bound are concurrent assertions in ``dv/checkers/jv_stream_src_chk.sv``, bound to every ``jv_stream_src``. For
 the fill engine it also asserts that its writes fall in write-phase cycles, on banks and ring ports that the
-intake and LOAD leave free, that no job is pushed into a full queue, that the job count of a half never wraps
-and no half completes with padding outstanding, that rows open in stream order, and that a row's own pair is
-freed only right after its half.
+intake and LOAD leave free, that the count of replayed lines of a half never wraps and no half completes with
+one outstanding, that rows open in stream order, that a start of frame waits for an earlier cut only while
+both halves are held, and that a row's own pair is freed only right after its half.
 
 Test
 ----
@@ -345,15 +369,21 @@ source that never pauses:
    * - ``sof_last_row_s28``
      - An early start of frame in the middle of the last row
    * - ``sof_padding_s30``
-     - Three short lines of 8 beats, then an early start of frame while their tails are padded
+     - Three short lines of 8 beats, then an early start of frame right after them
    * - ``mid_cut_luma_s32``, ``mid_cut_word_s34``
      - An early start of frame in the middle of a luma line, after an odd and an even number of beats
    * - ``mid_cut_cbcr_s33``
      - An early start of frame in the middle of a CbCr line, in the middle of a Cb and Cr word
    * - ``mid_cut_last_row_s35``
      - An early start of frame in the middle of a luma line of the last row
-   * - ``short_tiny_s31``
-     - 12 lines of one beat back to back, a known failure (see Known limitations)
+   * - ``short_tiny_s31``, ``tiny_*_s36`` to ``tiny_*_s39``
+     - 12 lines of one beat back to back, pictures 64 to 200 wide
+   * - ``odd_17_*_s40`` to ``odd_17_*_s43``, ``odd_17_full_row_s60``
+     - 16 lines, and a whole 64-line row, of 17 of 20 beats back to back
+   * - ``short_random_s44`` to ``short_random_s46``
+     - Every line of a picture short, of random length
+   * - ``sof_chain_s47``, ``sof_chain_s48``
+     - Four pictures in a row, each cut by the next
 
 ``fault_count`` and ``fault_step`` make a run of short lines, and ``+fault=short_sof`` adds an early start of
 frame at ``sof_line``. ``jv_axis_source`` cuts a picture only at a line boundary, so with ``+mid_cut=1`` the
@@ -377,8 +407,7 @@ as a line cut in its middle.
    * - Cycles with ``s_axis_tready`` low, back-to-back source and a ready consumer (run ``back_to_back_s4``)
      - 0
      - 0
-   * - Cycles with ``s_axis_tready`` low while the store is not full, runs ``ready_short_s22`` to
-       ``sof_padding_s30`` and ``mid_cut_luma_s32`` to ``mid_cut_last_row_s35``
+   * - Cycles with ``s_axis_tready`` low while the store is not full, every run with ``+ready_check=1``
      - 0
      - 0 (store full for 3,325 cycles in ``ready_sof_s23``, 0 in ``sof_last_row_s28``)
    * - Row half and pair ownership (``make formal``, ``stream``)
@@ -431,17 +460,6 @@ source and on the 4K60 timing.
      - 24,000
      - 20,748 (picture 1, row 1)
 
-Known limitations
------------------
-
-* ``s_axis_tready`` also falls under runs of very short lines, as listed under Intake, which the interface
-  specification does not allow. Run ``short_tiny_s31`` (12 lines of one beat, 126 cycles low) fails on it, and
-  every slot it loads matches the model.
-* An early start of frame holds the head of the input FIFO for one or two cycles, and the FIFO absorbs them only
-  if the source has paused (in line blanking, for example) since the FIFO last filled. After a full store or an
-  earlier cut with no pause since, ``s_axis_tready`` can fall for those cycles with room in the store. No run
-  covers it.
-
 Storage
 -------
 
@@ -463,6 +481,11 @@ Storage
      - 230,400
      - ``jv_ram_1r1w``, 30 ``fakeregfile_128x64`` macros
      - One write and one read
+   * - Line table (``jv_stream_src``, ``u_lines``), four lanes of 29 bits a word
+     - 48 x 116
+     - 5,568
+     - ``jv_ram_1r1w``, 2 ``fakeregfile_64x64`` macros
+     - One write of one lane and one read
    * - Source slot main banks (``jv_src_slot``)
      - 48 banks of 132 x 80
      - 506,880
@@ -474,11 +497,11 @@ Storage
      - ``jv_ram_1r1w`` with ``ALWAYS_MACRO``, 2 ``fakeregfile_32x46`` macros a bank
      - One write in each bank at its own address, one read at an address shared by the four banks of a slot
    * - Word FIFO of the intake (``jv_stream_src_intake``, ``fifo_reg``)
-     - 4 x 180
-     - 720
+     - 4 x 192
+     - 768
      - Flops, below 4,096 bits
-     - One push, and the head read in the cycle it is popped
-   * - Entry being written by the fill engine, with its job (``jv_stream_src_fill``)
+     - One push, and the three oldest entries read in the cycle they are popped
+   * - Entry being written by the fill engine, with its line (``jv_stream_src_fill``)
      - 1 x 356
      - 356
      - Flops, below 4,096 bits
@@ -488,14 +511,14 @@ Storage
      - 198
      - Flops, below 4,096 bits
      - One push, and the head read in the cycle it is popped
-   * - Tail job queue of the fill engine (``jv_stream_src_fill``, ``queue_reg``)
-     - 2 x 49
-     - 98
+   * - Last entry and samples of the line in each pair (``jv_stream_src_intake``, ``pair_last_reg`` and
+       ``pair_value_*_reg``)
+     - 6 x 27
+     - 162
      - Flops, below 4,096 bits
-     - One push, and the head read in the cycle it is popped
+     - Written at a line's end, read by LOAD and the fill engine in any cycle
 
 The row store holds 7,372,800 bits at ``MAX_WIDTH = 3840``, and the source slots are those of ``jv_src``. The
-FIFOs of the intake and the fill engine are flip-flops, because each is far below the 4,096 bits above which an
-array becomes a macro, and the intake and the engine use their heads in the same cycle, without the cycle of a
-RAM read. The unit keeps no store over 4,096 bits in flops. The assembly registers of LOAD (the lane words, the
+FIFOs of the intake and the pair registers are flip-flops, because each is far below the 4,096 bits above which an
+array becomes a macro, and their readers use them in the cycle they read them, without the cycle of a RAM read. The unit keeps no store over 4,096 bits in flops. The assembly registers of LOAD (the lane words, the
 left and next neighbor samples) are pipeline registers of a few hundred bits each and are not listed.

@@ -595,14 +595,14 @@ synthesis removed the logic whose results reach no output.
    * - ``jv_stream_src``
      - This revision
      - Hierarchical
-     - 193,961
-     - 10,634
-     - 569,925
-     - 414
-     - +155.5
-     - +13.2
-     - 1,257
-     - 3,368
+     - 200,079
+     - 10,831
+     - 571,019
+     - 416
+     - +169.1
+     - +1.4
+     - 1,100
+     - 3,380
    * - ``jv_quant``
      - Earlier
      - Flat
@@ -810,10 +810,10 @@ holds two output valids low during abort, and that run ended during the timing o
      - 16
      - ``u_assemble`` register ``nb_data[0]`` to the ``wdata_in[0]`` pin of a neighbor bank macro
    * - ``jv_stream_src``
-     - input ``rd_slot[4]`` to the ``raddr_in[3]`` pin of a source slot main bank macro
-       (``u_store.g_slot[2].u_slot.g_main[0].u_ram``)
-     - 14
-     - ``u_load`` register ``wr_nb_data[0]`` to the ``wdata_in[0]`` pin of a neighbor bank macro
+     - input ``rd_plane[1]`` to the ``raddr_in[4]`` pin of a source slot main bank macro
+       (``u_store.g_slot[0].u_slot.g_main[0].u_ram``)
+     - 16
+     - register ``line_waddr_reg[0]`` to the ``waddr_in[0]`` pin of the line table macro (``u_lines``)
    * - ``jv_ipre``
      - input ``abort`` to output ``in_ready``
      - 4
@@ -976,15 +976,17 @@ Known misses
   the inside of a cut CTU. The worst path runs from the ``rd_plane`` input through the clamp of a block outside
   the picture and the bank address of the read port in ``jv_src_store`` to the address pin of a slot RAM macro
   (16 levels), and it includes the 780 ps input budget. The slack is positive, so no change was made.
-* ``jv_stream_src`` met WC setup with +155.5 ps once its macro pins were driven from flops or through short
-  gates (``HIER=1 make synth TOP=jv_stream_src``). Before that it missed by 37,840 ps, with 9,852 endpoints
+* ``jv_stream_src`` meets WC setup with +169.1 ps (``HIER=1 make synth TOP=jv_stream_src``), with its macro
+  pins driven from flops or through short gates. The line table's write port is registered in front of its
+  macros for the same reason as the ring's, and its BC hold slack of +1.4 ps is that of this register driving a
+  macro address pin directly. Before the macro pins were driven that way, the unit it missed by 37,840 ps, with 9,852 endpoints
   below zero, every one at a macro pin. ``jv_ram_1r1w`` spread its lane enables over the bit mask of every
   macro it placed, so with one lane the gate that drove the write enable of the above-line ring also drove the
   ``wmask_in`` pins of all 30 ring macros, 1,924 pins and 9.6 pF, which took 30.8 ns at WC before placement.
   The write lane gates of the source slots drove 162 mask pins each in the same way (-950.3 ps). A macro column
   that lies inside one lane now takes the lane's enable on ``wen_in`` with its mask held high, and the ring's
   write port is registered in front of the ring (see the stream source design note). The worst path now runs
-  from the ``rd_slot`` input to a read address pin of a source slot RAM (14 levels).
+  from the ``rd_plane`` input to a read address pin of a source slot RAM (16 levels).
 
 Inputs of ``jv_x4``
 ~~~~~~~~~~~~~~~~~~~

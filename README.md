@@ -82,7 +82,7 @@ after LOAD), with this unit as its LOAD stage:
 
 | Unit | Stage | Contents |
 | --- | --- | --- |
-| `jv_stream_src` | LOAD | The stream build's source: `s_axis_*` intake, two-CTU-row store, a fill engine that pads short lines and cut pictures beside the stream, above-line ring of three pairs, and LOAD into the same source slots as `jv_src` |
+| `jv_stream_src` | LOAD | The stream build's source: `s_axis_*` intake, two-CTU-row store, a line table from which short lines are padded as they are read, a fill engine that pads cut pictures beside the stream, above-line ring of three pairs, and LOAD into the same source slots as `jv_src` |
 
 `top_stream` runs the picture checks of `top_intra` and `top_p` on `jv_stream` with the source on `s_axis_*`,
 and measures the latency of every CTU row.
@@ -191,7 +191,7 @@ slow corner for setup and fast corner for hold).
 | Transpose mapping conflict-free and a permutation (`make formal`, `tpm`) | proof | pass, bounded at depth 3 with every index free |
 | Ring slot ownership (`make formal`, `ring`) | proof | pass, k-induction |
 | Row half and above-line pair ownership of the stream source with its fill engine (`make formal`, `stream`) | proof | pass, k-induction at depth 12 |
-| Cycles with `s_axis_tready` low while the store is not full, a source that never pauses, short lines and early starts of frame (`stream`, runs `ready_short_s22` to `sof_padding_s30` and `mid_cut_*`) | 0 | 0 |
+| Cycles with `s_axis_tready` low while the store is not full, a source that never pauses, short lines and early starts of frame (`stream`, every run with `+ready_check=1`) | 0 | 0 |
 | LOAD busy cycles per CTU, stream build (`stream`) | `3 * n8 + 32` plus 64, and 3,000 | 223 on a full CTU, 37 on an 8x8 CTU, at most 63 over the figure (32x64 CTU) |
 | Reference reads per P picture, 3840x2160 and 1920x1080 at 8 and 10 bits (model test `test_read_ratio`) | under 2.6 times the reference | 2.547 and 2.501 |
 | Reference reads of `jv_refc` on a 1920x1080 picture at 10 bits (`refc`, run `fast_1080p_s9`) | under 2.6 times the reference | 2.501, equal to the model's bytes |
@@ -241,7 +241,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_ipre` (hierarchical mapping) | 786,283 (77,347 flops) | 114,832 | 96 | +850.3 | -2.3 (flop into a macro data pin) | 1,751 s, 2.0 GB |
 | `jv_ime` (hierarchical mapping) | stopped at the limit in ABC | | | | | 3,600 s, 2.7 GB |
 | `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
-| `jv_stream_src` (hierarchical mapping) | 193,961 (10,634 flops) | 569,925 | 414 | +155.5 | +13.2 | 1,257 s, 3.4 GB |
+| `jv_stream_src` (hierarchical mapping) | 200,079 (10,831 flops) | 571,019 | 416 | +169.1 | +1.4 | 1,100 s, 3.4 GB |
 | `jv_pred` | stopped in ABC | | | | | 3,600 s, 8.1 GB |
 | `jv_md` | stopped in ABC | | | | | 2,545 s, 5.5 GB |
 
@@ -317,12 +317,6 @@ Missed targets:
   (28.9 1D points per cycle, `make test T=xfm`, run `direct_size8_back_to_back`), because every block stays
   direct and each forward one closes the input for two cycles. Streams of 4x4 pairs and random mixes keep 32.
   RECON never sends such a stream, because each component has one TU in flight. Engine A has no direct path.
-- `jv_stream_src` pads short lines and cut pictures with a fill engine beside the stream, and holds
-  `s_axis_tready` low only while the store is full, except under runs of very short lines, which the interface
-  specification does not allow: 12 lines of one beat back to back hold it low for 126 cycles (`stream`, run
-  `short_tiny_s31`). An early start of frame holds the head of the three-beat input FIFO for one or two cycles,
-  which the FIFO absorbs only if the source has paused since it last filled, and no run covers a source that
-  has not.
 - The fetch charges of mode decision's time counter pay for the prediction service's merge scores as well as its
   samples, so a CTU with motion has little room for pass 2. The 8x8 and 16x16 charges are 11 cycles, above the
   service's sample stream figures of 6 and 8 on lanes 1, 3 and 5, because `make test T=top_p`, runs
@@ -369,8 +363,6 @@ Known failing runs:
   (twice the figure of the encoding specification), and pass 1, which needs all of them, always completes, so
   the bound cannot be met at that speed. Every word and pass count
   it compares matches the model.
-- `stream`: `short_tiny_s31` checks `s_axis_tready` against the store-full rule under 12 one-beat lines back to
-  back and fails on the tail job queue (126 cycles low). Every slot it loads matches the model.
 - `top_p` `long_runs`, `lat576_8b_q30` and `lat_default_8b_q30`: these runs check the largest single gap between
   done records, which the `period` long runs of the same clip measured at 3,306 and 3,333 cycles against 3,137
   (one CTU time of 4K60 at 384 MHz) on the revision before inter decisions, although every stage boundary takes
