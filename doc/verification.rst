@@ -474,6 +474,9 @@ picture takes 1.5 times its height in line periods; a line that cannot start in 
      -
      - Faults of the next picture: a line shorter or longer by ``beats`` beats, or a picture cut after
        ``line - 1`` so that the next one starts early
+   * - ``inject_line_beats(line, beats)``
+     -
+     - Line ``line`` of the next picture has ``beats`` beats. Any number of lines can be set
    * - ``send_picture(picture)``, ``send_file(path, frame, width, height, ten_bit)``
      -
      - Send a ``jv_picture`` or a frame of a raw file
@@ -971,12 +974,17 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        range limits, abort, reset and a one-cycle reset, an I picture
      - passed
    * - Stream build source
-     - ``stream``: 18 runs, 2 more in ``long_runs``; ``make formal`` (``stream``)
+     - ``stream``: 48 runs, 2 more in ``long_runs``; ``make formal`` (``stream``)
      - Every slot block and neighbor group against the model, 8 and 10 bits, cut CTUs, 48-line and 56-line last
        rows, stream faults, abort and reset, and the review cases at unit level: a source that stalls for 500
        cycles before the CbCr line that ends each row, and a back-to-back source with a 12,000-cycle consumer
-       stall mid-row and a 48-line last row
-     - passed; ``long_runs`` passed by hand
+       stall mid-row and a 48-line last row. The ready rule with a source that never pauses, under 12 one-beat
+       lines from line 0, 3, 6 or 9 of pictures 64 to 128 wide and 32 high, 16 lines of 17 of 20 beats at 80x48,
+       pictures whose every line is short with random lengths, and chains of pictures each cut by the next
+       start of frame
+     - passed, apart from 14 known failures: the ready rule under runs of short lines (12 runs) and the CbCr
+       padding of a picture cut while the cut before it is still replayed (``sof_chain_s47``,
+       ``sof_chain_s48``). ``long_runs`` passed by hand
    * - Stream build
      - ``top_stream``: 6 runs, 4 more in ``long_runs``
      - Every output of ``jv_stream`` against the model on I and P pictures, and the review cases at the top

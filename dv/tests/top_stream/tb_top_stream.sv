@@ -122,6 +122,51 @@ module tb_top_stream;
     return int'(luma_line() * 2.0 / 3.0);
   endfunction
 
+  // Short lines of each picture as gen.py plans them, and padded into the model's source
+  int short_beats[MAX_PICTURES][int];
+  int short_lines = 0;
+
+  function automatic void read_short_lines();
+    int fd;
+    int number;
+    int line;
+    int beats;
+    fd = $fopen("short_lines.txt", "r");
+    if (fd == 0) begin
+      fail("cannot open short_lines.txt, which gen.py writes");
+      return;
+    end
+    while ($fscanf(fd, "%d %d %d\n", number, line, beats) == 3) begin
+      if (number >= MAX_PICTURES) begin
+        fail($sformatf("short_lines.txt names picture %0d", number));
+        break;
+      end
+      short_beats[number][line] = beats;
+      short_lines++;
+    end
+    $fclose(fd);
+  endfunction
+
+  // Check ERR_CAUSE[2] after the short lines, then clear it and IRQ_STATUS.ERROR, because the picture checks
+  // expect no error at the end
+  task automatic check_line_error();
+    logic [31:0] value;
+    bit slverr;
+    longint unsigned start = env.cycle;
+    do begin
+      repeat (32) @(posedge env.clk);
+      env.apb_do(1'b0, `JV_REG_ERR_CAUSE, 32'h0, 4'h0, value, slverr);
+    end while (!value[2] && env.cycle - start < 20_000);
+    env.checks++;
+    if (value != 32'h4) begin
+      fail($sformatf("ERR_CAUSE reads %h after %0d short lines, expected 00000004", value, short_lines));
+      return;
+    end
+    $display("[%0d] stream: ERR_CAUSE reads 4 after %0d short lines, cleared", env.cycle, short_lines);
+    env.apb_do(1'b1, `JV_REG_ERR_CAUSE, 32'h4, 4'hF, value, slverr);
+    env.apb_do(1'b1, `JV_REG_IRQ_STATUS, 32'h1 << `JV_IRQ_ERROR, 4'hF, value, slverr);
+  endtask
+
   task automatic feed();
     jv_picture picture;
     bit uhd_timing = jv_plusarg_int("uhd_timing", 0) != 0;
@@ -149,6 +194,12 @@ module tb_top_stream;
         return;
       end
 
+      begin
+        automatic int lines[int] = short_beats[number];
+        foreach (lines[line]) env.source.inject_line_beats(line, lines[line]);
+        if (lines.size() > 0) $display("stream: picture %0d has %0d short lines", number, lines.size());
+      end
+
       // The command of a picture must be pushed before its first beat
       wait (pushes > longint'(number));
       $display("[%0d] stream: picture %0d (frame %0d, %0dx%0d, %0d bits) starts", env.cycle, number, frames[number],
@@ -156,7 +207,105 @@ module tb_top_stream;
       env.source.send_picture(picture);
       $display("[%0d] stream: picture %0d sent", env.cycle, number);
     end
+    if (ready_check) begin
+      $display("[%0d] ready: %0d cycles with s_axis_tready low while the store had room, of %0d cycles low", env.cycle,
+               ready_room_cycles, ready_low_cycles);
+    end
+    if (short_lines > 0) check_line_error();
   endtask
+
+  // ---------------------------------------------------------------------------------------------
+  // Ready rule: s_axis_tready low only while the store is full
+  // ---------------------------------------------------------------------------------------------
+
+  // The store is full while the first beat of a CTU row finds both halves held by rows not yet loaded. The
+  // testbench sees neither the halves nor the input FIFO, so it counts rows instead. A row is held from its first
+  // beat on the port until LOAD hands out its last CTU (out_valid and out_ready of the stream source, a row-last
+  // descriptor), plus READY_GRACE cycles for a ready output registered behind the free. A start of frame also
+  // holds every row of the cut picture that has not opened yet. The store can be full only while three rows are
+  // held, two with halves and one waiting, and a low s_axis_tready with fewer fails the run. The count never
+  // rejects a full store, but misses a low ready while three rows are held and a half is free.
+  localparam int READY_GRACE = 4;
+
+  bit ready_check;
+  longint unsigned ready_room_cycles = 0;
+  longint unsigned ready_low_cycles = 0;
+  longint unsigned rows_opened = 0;
+  longint unsigned rows_loaded = 0;
+  longint unsigned loaded_at[$];
+  int ready_picture = -1;
+  int ready_line = 0;
+  int ready_beat = 0;
+  int picture_rows_opened = 0;
+  bit opener_counted = 1'b0;
+
+  always @(posedge env.clk) begin
+    if (!env.rst_n) begin
+      rows_opened = 0;
+      rows_loaded = 0;
+      loaded_at.delete();
+      ready_picture = -1;
+      ready_line = 0;
+      ready_beat = 0;
+      picture_rows_opened = 0;
+      opener_counted = 1'b0;
+    end else begin
+      automatic bit sof = env.s_axis_tuser[0];
+      automatic bit opener = sof || (ready_picture >= 0 && ready_picture < picture_height.size() && ready_beat == 0 &&
+                                     ready_line % 96 == 0 && ready_line / 96 < rows_of(ready_picture));
+
+      // Count the row that the beat on the port opens, and with a start of frame the rows of the cut picture
+      if (env.s_axis_tvalid && opener && !opener_counted) begin
+        if (sof && ready_picture >= 0 && ready_picture < picture_height.size()) begin
+          rows_opened += longint'(rows_of(ready_picture) - picture_rows_opened);
+        end
+        rows_opened++;
+        picture_rows_opened = sof ? 1 : picture_rows_opened + 1;
+        opener_counted = 1'b1;
+      end
+
+      // Free a row READY_GRACE cycles after its last CTU leaves LOAD
+      if (env.dut.u_src.out_valid && env.dut.u_src.out_ready && env.dut.u_src.out_desc[`JV_DESC_ROW_LAST]) begin
+        loaded_at.push_back(env.cycle);
+      end
+      while (loaded_at.size() > 0 && env.cycle >= loaded_at[0] + READY_GRACE) begin
+        void'(loaded_at.pop_front());
+        rows_loaded++;
+      end
+
+      if (!env.s_axis_tready) ready_low_cycles++;
+      if (ready_check && !env.s_axis_tready && rows_opened < rows_loaded + 3) begin
+        if (ready_room_cycles == 0) begin
+          fail($sformatf("s_axis_tready low with %0d rows held, tvalid %0d, at beat %0d of stream line %0d of picture %0d",
+                         rows_opened - rows_loaded, env.s_axis_tvalid, ready_beat, ready_line, ready_picture));
+        end
+        ready_room_cycles++;
+      end
+
+      // Follow the stream position of the beat taken
+      if (env.s_axis_tvalid && env.s_axis_tready) begin
+        opener_counted = 1'b0;
+        if (sof) begin
+          ready_picture++;
+          ready_line = 0;
+          ready_beat = 0;
+        end
+        if (env.s_axis_tlast) begin
+          ready_line++;
+          ready_beat = 0;
+        end else begin
+          ready_beat++;
+        end
+      end
+    end
+  end
+
+  final begin
+    if (ready_check) begin
+      $display("ready: %0d cycles with s_axis_tready low while the store had room, of %0d cycles low", ready_room_cycles,
+               ready_low_cycles);
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Row latency: the row's last input sample to the tlast of its last CTU packet
@@ -266,7 +415,9 @@ module tb_top_stream;
     height = jv_plusarg_int("height", 64);
     ten_bit = jv_plusarg_int("bitdepth", 8) == 10;
     latency_check = jv_plusarg_int("latency_check", 0) != 0;
+    ready_check = jv_plusarg_int("ready_check", 0) != 0;
     read_frames();
+    read_short_lines();
     $display("tb_top_stream: %s flow, %0d pictures of %0dx%0d on the stream", flow, frames.size(), width, height);
     fork
       feed();
