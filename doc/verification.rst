@@ -986,15 +986,20 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        padding of a picture cut while the cut before it is still replayed (``sof_chain_s47``,
        ``sof_chain_s48``). ``long_runs`` passed by hand
    * - Stream build
-     - ``top_stream``: 6 runs, 4 more in ``long_runs``
+     - ``top_stream``: 11 runs, 4 more in ``long_runs``
      - Every output of ``jv_stream`` against the model on I and P pictures, and the review cases at the top
        level: the row latency of every row on the 4K60 line timing with a 48-line last row, a back-to-back
        source, a 2,000-cycle row-end stall, and 10,000-cycle sink stalls mid-row (random blanking and gaps, and
        P pictures on rows of 64 lines, in ``long_runs``). A size change and
        then a bit-depth change between pictures that follow each other on the stream, each P command carried
        out as I with FORCED_INTRA, and the geometry that ``jv_stream_src`` samples with each picture's first beat
-       against the picture's own command
-     - every run passed in ``make test`` of this revision. ``long_runs`` passed by hand before the eight-bank window
+       against the picture's own command. The ready rule, which fails a low ``s_axis_tready`` while fewer than
+       three CTU rows are held (rows opened on the stream less rows handed out by LOAD), on a back-to-back source,
+       on a store that fills behind a 20,000-cycle sink stall, and under short lines (12 one-beat lines, 16 lines
+       of 17 of 20 beats, and pictures whose every line is short), which the model codes padded and which set
+       ERR_CAUSE[2]
+     - every run passed in ``make test`` of this revision, apart from 4 known failures of the ready rule under
+       short lines. ``long_runs`` passed by hand before the eight-bank window
    * - Reference progress
      - ``top_p``: runs ``late_rows_10b_q22_three``, ``ref_first_8b_q30`` and ``abort_lag_rc_10b_q30``
      - Review case: a filter-engine model that follows every row report with one for the next picture index,
