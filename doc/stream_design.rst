@@ -199,9 +199,10 @@ the mid-level value (128 at 8 bits, 512 at 10 bits). If the ended line was the p
 handed over. Every row of the cut picture is then complete, the descriptors of ``jv_ctl`` find their rows, and
 the ``tuser[0]`` beat starts the next picture when it reaches the head.
 
-The rows of the cut picture take their halves and pairs ahead of the next picture. The fill engine claims a free
-half in the cycle of the cut, and later halves in the cycle LOAD frees them, so the ``tuser[0]`` beat waits only
-while both halves are held. A further ``tuser[0]`` that would cut the next picture waits until the fill engine
+The rows of the cut picture take their halves and pairs ahead of the next picture, and the ``tuser[0]`` beat
+waits until the cut picture's last row has both, as the interface specification allows. The fill engine claims
+a free half in the cycle of the cut, with its pair when the pair ring has room, and later halves in the cycle
+LOAD frees them, so in the runs with the ready check the beat waits only while both halves are held. A further ``tuser[0]`` that would cut the next picture waits until the fill engine
 has issued every line of the earlier cut. That wait also falls only on a full store: while the fill engine
 issues lines it holds a half, and the next picture holds the other from its first beat until its rows are
 loaded, which comes after those of the cut picture. The checker asserts it. The last line of an earlier cut may
