@@ -974,7 +974,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        range limits, abort, reset and a one-cycle reset, an I picture
      - passed
    * - Stream build source
-     - ``stream``: 48 runs, 2 more in ``long_runs``; ``make formal`` (``stream``)
+     - ``stream``: 49 runs, 2 more in ``long_runs``; ``make formal`` (``stream``)
      - Every slot block and neighbor group against the model, 8 and 10 bits, cut CTUs, 48-line and 56-line last
        rows, stream faults, abort and reset, and the review cases at unit level: a source that stalls for 500
        cycles before the CbCr line that ends each row, and a back-to-back source with a 12,000-cycle consumer
@@ -982,9 +982,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        lines from line 0, 3, 6 or 9 of pictures 64 to 128 wide and 32 high, 16 lines of 17 of 20 beats at 80x48,
        pictures whose every line is short with random lengths, and chains of pictures each cut by the next
        start of frame
-     - passed, apart from 14 known failures: the ready rule under runs of short lines (12 runs) and the CbCr
-       padding of a picture cut while the cut before it is still replayed (``sof_chain_s47``,
-       ``sof_chain_s48``). ``long_runs`` passed by hand
+     - passed; ``long_runs`` passed by hand
    * - Stream build
      - ``top_stream``: 11 runs, 4 more in ``long_runs``
      - Every output of ``jv_stream`` against the model on I and P pictures, and the review cases at the top
@@ -998,8 +996,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        on a store that fills behind a 20,000-cycle sink stall, and under short lines (12 one-beat lines, 16 lines
        of 17 of 20 beats, and pictures whose every line is short), which the model codes padded and which set
        ERR_CAUSE[2]
-     - every run passed in ``make test`` of this revision, apart from 4 known failures of the ready rule under
-       short lines. ``long_runs`` passed by hand before the eight-bank window
+     - every run passed in ``make test`` of this revision. ``long_runs`` passed by hand before the eight-bank window
    * - Reference progress
      - ``top_p``: runs ``late_rows_10b_q22_three``, ``ref_first_8b_q30`` and ``abort_lag_rc_10b_q30``
      - Review case: a filter-engine model that follows every row report with one for the next picture index,
