@@ -976,17 +976,12 @@ Known misses
   the inside of a cut CTU. The worst path runs from the ``rd_plane`` input through the clamp of a block outside
   the picture and the bank address of the read port in ``jv_src_store`` to the address pin of a slot RAM macro
   (16 levels), and it includes the 780 ps input budget. The slack is positive, so no change was made.
-* ``jv_stream_src`` meets WC setup with +169.1 ps (``HIER=1 make synth TOP=jv_stream_src``), with its macro
-  pins driven from flops or through short gates. The line table's write port is registered in front of its
-  macros for the same reason as the ring's, and its BC hold slack of +1.4 ps is that of this register driving a
-  macro address pin directly. Before the macro pins were driven that way, the unit it missed by 37,840 ps, with 9,852 endpoints
-  below zero, every one at a macro pin. ``jv_ram_1r1w`` spread its lane enables over the bit mask of every
-  macro it placed, so with one lane the gate that drove the write enable of the above-line ring also drove the
-  ``wmask_in`` pins of all 30 ring macros, 1,924 pins and 9.6 pF, which took 30.8 ns at WC before placement.
-  The write lane gates of the source slots drove 162 mask pins each in the same way (-950.3 ps). A macro column
-  that lies inside one lane now takes the lane's enable on ``wen_in`` with its mask held high, and the ring's
-  write port is registered in front of the ring (see the stream source design note). The worst path now runs
-  from the ``rd_plane`` input to a read address pin of a source slot RAM (16 levels).
+* ``jv_stream_src`` meets WC setup with +169.1 ps (``HIER=1 make synth TOP=jv_stream_src``), because every macro
+  pin is driven from a flop or through a short gate. A macro column that lies inside one lane of ``jv_ram_1r1w``
+  takes the lane's enable on ``wen_in`` with its mask held high, and the write ports of the above-line ring and
+  the line table are registered in front of their macros (see the stream source design note). The BC hold slack of
+  +1.4 ps is that of the line table's address register driving a macro address pin directly. The worst setup path
+  runs from the ``rd_plane`` input to a read address pin of a source slot RAM (16 levels).
 
 Inputs of ``jv_x4``
 ~~~~~~~~~~~~~~~~~~~
