@@ -149,12 +149,21 @@ Bit counts
 ----------
 
 ``jv_ctl_bits`` watches ``m_se_*`` for CTU_START records. The packets that have been sent and not yet counted
-are held as up to four runs, each a range of consecutive CTU addresses of one picture. A count must match the
-oldest outstanding packet (picture index and CTU address), which then leaves its run. A count whose picture
-index is the most recently aborted picture is dropped without error. Any other count is dropped and sets
-ERR_CAUSE[4]. When an abort completes, the run of the aborted picture is removed. If packets of a fifth picture
-are sent while four runs are still open, the oldest run is dropped, so counts may lag by at most three picture
-boundaries. ``s_bits_tready`` is high from the first cycle after reset.
+are held as up to four runs in the order they were sent, each a range of consecutive CTU addresses of one
+picture. When an abort that caught a running picture completes, the run of that picture, which is the newest,
+is marked aborted and stays in the table. Each count is handled by the first rule that applies:
+
+#. A count that matches the oldest packet (picture index and CTU address) of the oldest run that is not aborted
+   is passed to rate control. The packet leaves its run, and the aborted runs in front of that run leave the
+   table.
+#. A count whose picture index is that of an aborted run still held is dropped without error.
+#. Any other count is dropped and sets ERR_CAUSE[4].
+
+The count is compared with all four runs in the same cycle. Aborted runs count toward the four. If packets of a
+fifth picture are sent while four runs are held, the oldest run is dropped, aborted or not, so counts may lag by
+at most three picture boundaries. A new run whose picture index is already held belongs to a picture 256 or more
+pictures after the held one. The held run then loses its packets and is marked aborted, so that later counts
+pass it and none is dropped for it. ``s_bits_tready`` is high from the first cycle after reset.
 
 Reference progress
 ------------------
@@ -201,9 +210,9 @@ The abort sequence has three states:
      - Both records have been taken
 
 At the end of RECORD, in one cycle, the queue is cleared, the reference becomes invalid, BUSY ends, the
-progress of both pictures and the run of the aborted picture are dropped, ABORT_DONE is set and CTRL.ABORT
-reads 0. The PIC_END abort record is requested only when a picture was running and its normal PIC_END had
-not been sent. A picture that completes in the cycle of the abort write is complete and not aborted. Once the
+progress of both pictures is dropped, the run of the aborted picture is marked aborted, ABORT_DONE is set and
+CTRL.ABORT reads 0. The PIC_END abort record is requested only when a picture was running and its normal PIC_END
+had not been sent. A picture that completes in the cycle of the abort write is complete and not aborted. Once the
 abort has started, a completion is no longer taken.
 
 The abort record carries the index of the last started picture (STATUS[15:8]), also when no picture was
@@ -260,6 +269,11 @@ running picture. You attach it from the testbench with::
 
    bind jv_ctl jv_ctl_chk u_ctl_chk (.*, .irq_status(u_regs.irq_status_reg),
                                      .irq_enable(u_regs.irq_enable_reg));
+
+The same file binds ``jv_ctl_bits_chk`` to ``jv_ctl_bits``. It checks that the run level stays within four
+and agrees with the pointers, that every held run that is not aborted holds a packet, that no count is matched
+while no run is held and that such a count sets the error, that every count is matched, dropped or flagged and
+only one of these, and that a new run drops the oldest one from a full table.
 
 ``dv/checkers/jv_busy_chk.sv`` asserts that no reported CTU exceeds 3,000 busy cycles. Attach it with
 ``bind jv_busy jv_busy_chk u_busy_chk (.*);``.

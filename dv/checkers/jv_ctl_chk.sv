@@ -151,3 +151,80 @@ module jv_ctl_chk (
   else $error("jv_ctl_chk: done record dropped or changed before it was taken");
 
 endmodule
+
+// Bit count run invariants
+module jv_ctl_bits_chk #(
+    parameter RUNS      = 4,
+    parameter POINTER_W = 2,
+    parameter LEVEL_W   = 3
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [POINTER_W-1:0] head_reg,
+    input logic [POINTER_W-1:0] tail_reg,
+    input logic [  LEVEL_W-1:0] level_reg,
+    input logic [     RUNS-1:0] held,
+    input logic [     RUNS-1:0] aborted,
+    input logic [     RUNS-1:0] packets_held,
+    input logic                 count_fire,
+    input logic                 live_hit,
+    input logic                 aborted_hit,
+    input logic                 push,
+    input logic                 matched_valid,
+    input logic                 error
+);
+
+  // Keep the level within the runs and in step with the pointers
+  assert property (@(posedge clk) disable iff (!rst_n) level_reg <= LEVEL_W'(RUNS))
+  else $error("jv_ctl_bits_chk: level %0d above %0d runs", level_reg, RUNS);
+
+  assert property (@(posedge clk) disable iff (!rst_n) POINTER_W'(tail_reg - head_reg) == POINTER_W'(level_reg))
+  else $error("jv_ctl_bits_chk: level %0d, pointers %0d %0d", level_reg, head_reg, tail_reg);
+
+  // Hold at least one packet in every run that is not aborted
+  assert property (@(posedge clk) disable iff (!rst_n) (held & ~aborted & ~packets_held) == '0)
+  else $error("jv_ctl_bits_chk: live run without packets, held %b aborted %b", held, aborted);
+
+  // Take no count from an empty table, and flag every count that arrives then
+  assert property (@(posedge clk) disable iff (!rst_n) live_hit |-> level_reg != '0)
+  else $error("jv_ctl_bits_chk: count matched while no run is held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) count_fire && level_reg == '0 |=> error)
+  else $error("jv_ctl_bits_chk: count with no run held did not raise the error");
+
+  // Give every count one outcome
+  assert property (@(posedge clk) disable iff (!rst_n) count_fire |=> $onehot(
+      {matched_valid, error, $past(aborted_hit && !live_hit)}
+  ))
+  else $error("jv_ctl_bits_chk: count matched, dropped and flagged at once");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !count_fire |=> !matched_valid && !error)
+  else $error("jv_ctl_bits_chk: match or error without a count");
+
+  // Drop the oldest run for a new one when the table is full
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   push && !live_hit && level_reg == LEVEL_W'(RUNS) |=> level_reg == LEVEL_W'(RUNS))
+  else $error("jv_ctl_bits_chk: full table did not drop a run for the new one");
+
+endmodule
+
+bind jv_ctl_bits jv_ctl_bits_chk #(
+    .RUNS     (RUNS),
+    .POINTER_W(POINTER_W),
+    .LEVEL_W  (LEVEL_W)
+) u_jv_ctl_bits_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .head_reg     (head_reg),
+    .tail_reg     (tail_reg),
+    .level_reg    (level_reg),
+    .held         (held),
+    .aborted      (aborted),
+    .packets_held (packets_held),
+    .count_fire   (count_fire),
+    .live_hit     (live_hit),
+    .aborted_hit  (aborted_hit),
+    .push         (push),
+    .matched_valid(matched_valid),
+    .error        (error)
+);

@@ -229,8 +229,6 @@ module jv_ctl #(
   wire abort_done;
   wire [31:0] pic_done_count;
   wire [15:0] ctu_done_count;
-  wire aborted_valid;
-  wire [`JV_PIC_INDEX_W-1:0] aborted_pic;
   wire abort_record;
   wire abort_record_sent;
   wire done_sent;
@@ -511,9 +509,7 @@ module jv_ctl #(
       .frame_done           (frame_done),
       .abort_done           (abort_done),
       .pic_done_count       (pic_done_count),
-      .ctu_done_count       (ctu_done_count),
-      .aborted_valid        (aborted_valid),
-      .aborted_pic          (aborted_pic)
+      .ctu_done_count       (ctu_done_count)
   );
 
   jv_ctl_done u_done (
@@ -533,6 +529,8 @@ module jv_ctl #(
       .empty            (done_empty)
   );
 
+  // Mark the aborted picture's run at abort_done. BUSY is still high then only if the abort caught a running
+  // picture, and pic_index still holds its index.
   jv_ctl_bits u_bits (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -542,8 +540,8 @@ module jv_ctl #(
       .s_bits_tvalid(s_bits_tvalid),
       .s_bits_tready(s_bits_tready),
       .s_bits_tdata (s_bits_tdata),
-      .aborted_valid(aborted_valid),
-      .aborted_pic  (aborted_pic),
+      .aborted_valid(status_busy),
+      .aborted_pic  (pic_index),
       .purge        (abort_done),
       .matched_valid(rc_count_valid),
       .matched_bits (rc_count_bits),

@@ -103,15 +103,13 @@ module jv_ctl_seq (
     output wire [   `JV_STRIDE_W-1:0] pic_rec_chroma_stride,
 
     // Status and events
-    output wire                       busy,
-    output wire                       aborting,
-    output wire                       ref_valid,
-    output wire                       frame_done,
-    output wire                       abort_done,
-    output wire [               31:0] pic_done_count,
-    output wire [               15:0] ctu_done_count,
-    output wire                       aborted_valid,
-    output wire [`JV_PIC_INDEX_W-1:0] aborted_pic
+    output wire        busy,
+    output wire        aborting,
+    output wire        ref_valid,
+    output wire        frame_done,
+    output wire        abort_done,
+    output wire [31:0] pic_done_count,
+    output wire [15:0] ctu_done_count
 );
 
   localparam [1:0] ABORT_IDLE = 2'd0;
@@ -145,8 +143,6 @@ module jv_ctl_seq (
   reg settle_reg;
   reg record_done_reg;
   reg se_abort_reg;
-  reg aborted_valid_reg;
-  reg [`JV_PIC_INDEX_W-1:0] aborted_pic_reg;
 
   // CTU position
   reg [CW-1:0] column_reg;
@@ -271,22 +267,16 @@ module jv_ctl_seq (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      abort_state_reg   <= ABORT_IDLE;
-      settle_reg        <= 1'b0;
-      record_done_reg   <= 1'b0;
-      se_abort_reg      <= 1'b0;
-      aborted_valid_reg <= 1'b0;
-      aborted_pic_reg   <= {`JV_PIC_INDEX_W{1'b0}};
+      abort_state_reg <= ABORT_IDLE;
+      settle_reg      <= 1'b0;
+      record_done_reg <= 1'b0;
+      se_abort_reg    <= 1'b0;
     end else begin
       case (abort_state_reg)
         ABORT_IDLE: begin
           if (abort_start) begin
             abort_state_reg <= ABORT_DRAIN;
             settle_reg      <= 1'b0;
-            if (running_reg && !complete) begin
-              aborted_valid_reg <= 1'b1;
-              aborted_pic_reg   <= index_reg;
-            end
           end
         end
         ABORT_DRAIN: begin
@@ -513,7 +503,5 @@ module jv_ctl_seq (
   assign abort_done            = finish;
   assign pic_done_count        = pic_done_count_reg;
   assign ctu_done_count        = ctu_done_count_reg;
-  assign aborted_valid         = aborted_valid_reg;
-  assign aborted_pic           = aborted_pic_reg;
 
 endmodule

@@ -95,8 +95,6 @@ module jv_ctl_seq_miter (
   wire                       gold_abort_done;
   wire                [31:0] gold_pic_done_count;
   wire                [15:0] gold_ctu_done_count;
-  wire                       gold_aborted_valid;
-  wire [`JV_PIC_INDEX_W-1:0] gold_aborted_pic;
 
   // Outputs of the mutant
   wire                       gate_queue_pop;
@@ -146,8 +144,6 @@ module jv_ctl_seq_miter (
   wire                       gate_abort_done;
   wire                [31:0] gate_pic_done_count;
   wire                [15:0] gate_ctu_done_count;
-  wire                       gate_aborted_valid;
-  wire [`JV_PIC_INDEX_W-1:0] gate_aborted_pic;
 
   jv_ctl_seq_gold u_gold (
       .clk(clk),
@@ -238,9 +234,7 @@ module jv_ctl_seq_miter (
       .frame_done(gold_frame_done),
       .abort_done(gold_abort_done),
       .pic_done_count(gold_pic_done_count),
-      .ctu_done_count(gold_ctu_done_count),
-      .aborted_valid(gold_aborted_valid),
-      .aborted_pic(gold_aborted_pic)
+      .ctu_done_count(gold_ctu_done_count)
   );
 
   jv_ctl_seq_gate u_gate (
@@ -332,9 +326,7 @@ module jv_ctl_seq_miter (
       .frame_done(gate_frame_done),
       .abort_done(gate_abort_done),
       .pic_done_count(gate_pic_done_count),
-      .ctu_done_count(gate_ctu_done_count),
-      .aborted_valid(gate_aborted_valid),
-      .aborted_pic(gate_aborted_pic)
+      .ctu_done_count(gate_ctu_done_count)
   );
 
   // Hold reset in the first cycle
@@ -400,8 +392,6 @@ module jv_ctl_seq_miter (
       assert (gold_abort_done == gate_abort_done);
       assert (gold_pic_done_count == gate_pic_done_count);
       assert (gold_ctu_done_count == gate_ctu_done_count);
-      assert (gold_aborted_valid == gate_aborted_valid);
-      assert (gold_aborted_pic == gate_aborted_pic);
     end
   end
 
