@@ -127,12 +127,13 @@ module jv_ctl_bits #(
   // count and mark it aborted, to be passed without dropping the new picture's counts.
   wire [RUNS-1:0] forget = push ? sent_same : {RUNS{1'b0}};
 
+  // Count the runs that leave, the passed ones and the live one on its last packet
   wire live_empties = live_hit && (live_match & last_packet) != {RUNS{1'b0}} &&
                       !(tail_extend && live_slot == last);
-
-  // Drop the oldest run when a new one finds no room
   wire [LEVEL_W-1:0] leave = live_hit ? {1'b0, live_offset} + {{(LEVEL_W-1){1'b0}}, live_empties} :
                                         {LEVEL_W{1'b0}};
+
+  // Drop the oldest run when a new one finds no room
   wire overflow = push && level_reg == LEVEL_FULL && leave == {LEVEL_W{1'b0}};
   wire [LEVEL_W-1:0] pop = leave + {{(LEVEL_W - 1) {1'b0}}, overflow};
 
