@@ -74,7 +74,13 @@ module tb_ctl_bench
   logic [`JV_SE_DATA_W-1:0] se_mon_tdata;
   logic se_abort_valid;
   logic se_abort_ready;
+  logic s_bits_tvalid = 1'b0;
   logic s_bits_tready;
+  logic [`JV_BITS_DATA_W-1:0] s_bits_tdata = '0;
+  logic rc_count_valid;
+  logic [31:0] rc_count_bits;
+  logic [`JV_CTU_ADDR_W-1:0] rc_count_addr;
+  logic [`JV_PIC_INDEX_W-1:0] rc_count_pic;
   logic s_ref_tready;
 
   jv_ctl #(
@@ -156,13 +162,13 @@ module tb_ctl_bench
       .se_mon_tdata         (se_mon_tdata),
       .se_abort_valid       (se_abort_valid),
       .se_abort_ready       (se_abort_ready),
-      .s_bits_tvalid        (1'b0),
+      .s_bits_tvalid        (s_bits_tvalid),
       .s_bits_tready        (s_bits_tready),
-      .s_bits_tdata         ('0),
-      .rc_count_valid       (),
-      .rc_count_bits        (),
-      .rc_count_addr        (),
-      .rc_count_pic         (),
+      .s_bits_tdata         (s_bits_tdata),
+      .rc_count_valid       (rc_count_valid),
+      .rc_count_bits        (rc_count_bits),
+      .rc_count_addr        (rc_count_addr),
+      .rc_count_pic         (rc_count_pic),
       .s_ref_tvalid         (1'b0),
       .s_ref_tready         (s_ref_tready),
       .s_ref_tdata          ('0),
@@ -209,7 +215,8 @@ module tb_ctl_bench
   // Stages behind jv_ctl
   // ---------------------------------------------------------------------------------------------
 
-  // LOAD takes CTUs at random, in the stream build only once the picture's first beat has landed.
+  // LOAD takes CTUs at random, in the stream build only once the picture's first beat has landed, and
+  // stops at load_cap CTUs since time 0 when a test sets it.
   // RECON returns each CTU's done record after a random latency, and the packer sends its CTU_START
   // and, after the last CTU, the PIC_END record on the monitored syntax port.
   typedef struct {
@@ -229,6 +236,7 @@ module tb_ctl_bench
   int latency_max = 40;
   int done_ready_permille = 700;
   int ctus_taken = 0;
+  int load_cap = -1;
   bit verbose = jv_plusarg_int("verbose", 0) != 0;
   int pictures_ended = 0;
 
@@ -320,7 +328,8 @@ module tb_ctl_bench
   always @(negedge clk) begin
     bit load_ok;
     load_ok = STREAM_BUILD == 0 || sofs >= pops;
-    ctu_ready <= rst_n && !abort_units && load_ok && rng.chance(ready_permille);
+    ctu_ready <= rst_n && !abort_units && load_ok && (load_cap < 0 || ctus_taken < load_cap) &&
+        rng.chance(ready_permille);
     rec_done_valid <= rst_n && !abort_units && inflight.size() != 0 && inflight[0].due <= cycle;
     rec_done_data <= inflight.size() != 0 ? done_record(inflight[0].desc) : '0;
     if (rst_n && !abort_units && records.size() != 0 && rng.chance(500)) begin
@@ -950,6 +959,303 @@ module tb_ctl_bench
   endtask
 
   // ---------------------------------------------------------------------------------------------
+  // Bit counts
+  // ---------------------------------------------------------------------------------------------
+
+  // Counts wait in count_queue until s_bits_* takes them. A count marked passed must come out on
+  // rc_count_* in order, and any other count must not.
+  typedef struct {
+    logic [`JV_BITS_DATA_W-1:0] data;
+    bit passed;
+  } count_t;
+
+  count_t count_queue[$];
+  count_t counts_held[$];
+  logic [`JV_BITS_DATA_W-1:0] counts_expected[$];
+  bit count_offered = 1'b0;
+  bit bits_hold = 1'b0;
+  bit auto_counts = 1'b0;
+  bit index_check = 1'b0;
+  int counts_sent = 0;
+  int counts_passed = 0;
+  int abort_requests = 0;
+  int pictures_started = 0;
+  int last_packet_pic = -1;
+  int last_packet_addr = -1;
+
+  function automatic count_t make_count(int index, int address, bit passed);
+    count_t entry;
+    entry.data = jv_bits_record(32'(rng.range(64, 60000)), address, index);
+    entry.passed = passed;
+    return entry;
+  endfunction
+
+  function automatic string count_text(logic [`JV_BITS_DATA_W-1:0] data);
+    return $sformatf("picture %0d CTU %0d (%0d bits)", data[`JV_BITS_PIC], data[`JV_BITS_ADDR], data[`JV_BITS_COUNT]);
+  endfunction
+
+  // Follow CTU packets, picture starts and abort requests, and return a count for each packet when asked
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pictures_started <= 0;
+    end else begin
+      if (se_mon_tvalid && se_mon_tready && se_mon_tuser == `JV_SE_CTU_START) begin
+        last_packet_pic <= int'(se_mon_tdata[`JV_SE_CTU_PIC]);
+        last_packet_addr <= int'(se_mon_tdata[`JV_SE_CTU_ADDR]);
+        if (auto_counts) begin
+          count_queue.push_back(make_count(int'(se_mon_tdata[`JV_SE_CTU_PIC]), int'(se_mon_tdata[`JV_SE_CTU_ADDR]),
+                                           1'b1));
+        end
+      end
+      if (pic_start) begin
+        pictures_started <= pictures_started + 1;
+        if (index_check) expect_equal("index of a started picture", 64'(pic_index), 64'(pictures_started % 256));
+      end
+      if (se_abort_valid && se_abort_ready) abort_requests++;
+    end
+  end
+
+  // Offer the head of count_queue, and keep an offer until s_bits_tready takes it
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      s_bits_tvalid <= 1'b0;
+    end else if (!count_offered) begin
+      s_bits_tvalid <= !bits_hold && count_queue.size() != 0;
+      if (count_queue.size() != 0) s_bits_tdata <= count_queue[0].data;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_offered = 1'b0;
+    end else begin
+      if (s_bits_tvalid && s_bits_tready) begin
+        count_t entry;
+        entry = count_queue.pop_front();
+        counts_sent++;
+        if (entry.passed) counts_expected.push_back(entry.data);
+        if (verbose) $display("cycle %0d: count of %s sent", cycle, count_text(entry.data));
+        count_offered = 1'b0;
+      end else begin
+        count_offered = s_bits_tvalid;
+      end
+      if (rc_count_valid) begin
+        logic [`JV_BITS_DATA_W-1:0] seen;
+        seen = '0;
+        seen[`JV_BITS_COUNT] = rc_count_bits;
+        seen[`JV_BITS_ADDR] = rc_count_addr;
+        seen[`JV_BITS_PIC] = rc_count_pic;
+        checks++;
+        if (counts_expected.size() == 0) begin
+          fail($sformatf("count of %s passed to rate control, which should have been dropped", count_text(seen)));
+        end else begin
+          logic [`JV_BITS_DATA_W-1:0] want;
+          want = counts_expected.pop_front();
+          if (seen != want) fail($sformatf("rate control got the count of %s, expected %s", count_text(seen),
+                                           count_text(want)));
+          counts_passed++;
+        end
+      end
+    end
+  end
+
+  function automatic void send_count(int index, int address, bit passed);
+    count_queue.push_back(make_count(index, address, passed));
+  endfunction
+
+  function automatic jv_frame_cmd_t counted_command(int width, bit rate_control);
+    jv_frame_cmd_t cmd = command(width, 16, 1'b0, 1'b0);
+    cmd.rate_control = rate_control;
+    cmd.bits = rate_control ? 32'd20000 : 32'd50000;
+    return cmd;
+  endfunction
+
+  // Wait until every queued count is taken and each passed one has come out
+  task automatic wait_counts(string label);
+    longint unsigned start = cycle;
+    while (count_queue.size() != 0 && cycle - start < 20000) @(posedge clk);
+    repeat (32) @(posedge clk);
+    checks += 2;
+    if (count_queue.size() != 0) fail($sformatf("%s: %0d counts not taken on s_bits_*", label, count_queue.size()));
+    if (counts_expected.size() != 0) begin
+      fail($sformatf("%s: %0d counts not passed to rate control, the first of %s", label, counts_expected.size(),
+                     count_text(counts_expected[0])));
+    end
+    count_queue.delete();
+    counts_expected.delete();
+    $display("%s: %0d counts sent, %0d passed to rate control, cycle %0d", label, counts_sent, counts_passed, cycle);
+  endtask
+
+  // Read ERR_CAUSE and IRQ_STATUS.ERROR, then clear both for the next step
+  task automatic expect_cause(string label, logic [31:0] cause);
+    bit slverr;
+    check_reg({label, ": ERR_CAUSE"}, `JV_REG_ERR_CAUSE, cause);
+    check_reg({label, ": IRQ_STATUS.ERROR"}, `JV_REG_IRQ_STATUS, cause != 0 ? 32'h2 : 32'h0, 32'h2);
+    write_reg(`JV_REG_ERR_CAUSE, 32'h1F, slverr);
+    write_reg(`JV_REG_IRQ_STATUS, 32'h2, slverr);
+  endtask
+
+  task automatic wait_packet(string label, int index, int address);
+    longint unsigned start = cycle;
+    while (!(last_packet_pic == index && last_packet_addr == address) && cycle - start < 20000) @(posedge clk);
+    checks++;
+    if (cycle - start >= 20000) fail($sformatf("%s: no CTU packet of picture %0d CTU %0d", label, index, address));
+  endtask
+
+  task automatic wait_done_count(string label, int count);
+    logic [31:0] value;
+    bit slverr;
+    longint unsigned start = cycle;
+    forever begin
+      read_reg(`JV_REG_PIC_DONE_COUNT, value, slverr);
+      if (value == 32'(count) || cycle - start > 400000) break;
+      repeat (16) @(posedge clk);
+    end
+    expect_equal({label, ": PIC_DONE_COUNT"}, 64'(value), 64'(count));
+  endtask
+
+  // Abort a running picture, which must ask the packer for its aborted PIC_END
+  task automatic abort_running(string label);
+    bit slverr;
+    bit found;
+    bit geometry = check_hold;
+    int requests = abort_requests;
+    check_hold = 1'b1;
+    stream_hold = 1'b1;
+    write_reg(`JV_REG_CTRL, 32'h1, slverr);
+    apb.poll(`JV_REG_IRQ_STATUS, 32'h4, 32'h4, 20000, found);
+    if (!found) fail($sformatf("%s: no ABORT_DONE", label));
+    restart_stream();
+    write_reg(`JV_REG_IRQ_STATUS, 32'h4, slverr);
+    checks++;
+    if (abort_requests == requests) fail($sformatf("%s: no picture was running", label));
+    $display("%s: done at cycle %0d", label, cycle);
+    check_hold = geometry;
+    stream_hold = STREAM_BUILD == 0;
+  endtask
+
+  // Push a picture of the given width, let LOAD take packets of it, then abort it
+  task automatic abort_after(string label, int width, int packets);
+    int index = pictures_started % 256;
+    load_cap = ctus_taken + packets;
+    push_command(counted_command(width, 1'b0));
+    wait_packet(label, index, packets - 1);
+    abort_running(label);
+    load_cap = -1;
+  endtask
+
+  task automatic start_counts();
+    check_hold = STREAM_BUILD == 0;
+    stream_hold = STREAM_BUILD == 0;
+    sof_permille = 300;
+    index_check = 1'b1;
+  endtask
+
+  // Picture 0 is aborted after its first packet, then 255 one-CTU pictures make the index wrap, and a
+  // ten-CTU picture with rate control gets index 0 again. Every count comes as its packet is sent.
+  task automatic run_bits_wrap();
+    start_counts();
+    auto_counts = 1'b1;
+
+    // Abort picture 0 once the count of its first packet has been taken
+    load_cap = ctus_taken + 1;
+    push_command(counted_command(128, 1'b0));
+    wait_packet("picture 0", 0, 0);
+    wait_counts("picture 0 before the abort");
+    abort_running("abort of picture 0");
+    load_cap = -1;
+
+    // Run indices 1 to 255
+    for (int i = 1; i < 256; i++) push_command(counted_command(16, 1'b0));
+    wait_done_count("indices 1 to 255", 255);
+    wait_counts("indices 1 to 255");
+    expect_cause("indices 1 to 255", 32'h0);
+
+    // Reuse index 0 with rate control on
+    push_command(counted_command(640, 1'b1));
+    wait_done_count("index 0 after the wrap", 256);
+    wait_counts("index 0 after the wrap");
+    expect_cause("index 0 after the wrap", 32'h0);
+
+    // Count index 1, whose counts must find their own packets
+    push_command(counted_command(128, 1'b0));
+    wait_done_count("index 1 after the wrap", 257);
+    wait_counts("index 1 after the wrap");
+    expect_cause("index 1 after the wrap", 32'h0);
+    expect_equal("pictures started", 64'(pictures_started), 258);
+  endtask
+
+  // Two pictures aborted after their first packet with every count held back, then their counts, then a
+  // complete picture and a count of a picture never started
+  task automatic run_bits_aborted();
+    start_counts();
+    abort_after("abort of picture 0", 128, 1);
+    abort_after("abort of picture 1", 128, 1);
+
+    send_count(0, 0, 1'b0);
+    wait_counts("count of aborted picture 0");
+    expect_cause("count of aborted picture 0", 32'h0);
+    send_count(1, 0, 1'b0);
+    wait_counts("count of aborted picture 1");
+    expect_cause("count of aborted picture 1", 32'h0);
+
+    auto_counts = 1'b1;
+    push_command(counted_command(256, 1'b0));
+    wait_done_count("picture 2", 1);
+    wait_counts("picture 2");
+    expect_cause("picture 2", 32'h0);
+    auto_counts = 1'b0;
+
+    send_count(9, 0, 1'b0);
+    wait_counts("count of picture 9, never started");
+    expect_cause("count of picture 9, never started", 32'h10);
+  endtask
+
+  // Counts lag across an abort while the next picture's counts follow in order, and counts of an aborted
+  // picture that arrive after a later picture's counts find nothing held
+  task automatic run_bits_lag();
+    start_counts();
+
+    // Return the first count of picture 0 before its abort and three after it
+    load_cap = ctus_taken + 4;
+    push_command(counted_command(320, 1'b0));
+    wait_packet("picture 0", 0, 3);
+    send_count(0, 0, 1'b1);
+    wait_counts("picture 0 before the abort");
+    abort_running("abort of picture 0");
+    load_cap = -1;
+    bits_hold = 1'b1;
+    send_count(0, 1, 1'b0);
+    send_count(0, 2, 1'b0);
+    send_count(0, 3, 1'b0);
+    auto_counts = 1'b1;
+    push_command(counted_command(192, 1'b0));
+    wait_packet("picture 1", 1, 1);
+    bits_hold = 1'b0;
+    wait_done_count("picture 1", 1);
+    wait_counts("picture 0 lagging behind its abort, then picture 1");
+    expect_cause("picture 0 lagging behind its abort, then picture 1", 32'h0);
+    auto_counts = 1'b0;
+
+    // Abort picture 2 after two packets and count picture 3 before picture 2's counts arrive
+    abort_after("abort of picture 2", 256, 2);
+    auto_counts = 1'b1;
+    push_command(counted_command(128, 1'b0));
+    wait_done_count("picture 3", 2);
+    wait_counts("picture 3");
+    expect_cause("picture 3", 32'h0);
+    auto_counts = 1'b0;
+    send_count(2, 0, 1'b0);
+    wait_counts("count of aborted picture 2 after picture 3");
+    expect_cause("count of aborted picture 2 after picture 3", 32'h10);
+
+    // Send a count of a picture index not yet started
+    send_count(200, 0, 1'b0);
+    wait_counts("count of picture 200, never started");
+    expect_cause("count of picture 200, never started", 32'h10);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
 
@@ -973,6 +1279,9 @@ module tb_ctl_bench
       "regs": run_regs();
       "stream": run_stream();
       "pictures": run_pictures();
+      "bits_wrap": run_bits_wrap();
+      "bits_aborted": run_bits_aborted();
+      "bits_lag": run_bits_lag();
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
 
