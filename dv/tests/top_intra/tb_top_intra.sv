@@ -37,6 +37,10 @@ module tb_top_intra;
 
   class picture_c extends jv_picture_track;
     int frame;
+    int width;
+    int height;
+    bit rate_control;
+    string source;
     jv_frame_cmd_t cmd;
     jv_picture recon;
     byte unsigned side [$];
@@ -55,8 +59,6 @@ module tb_top_intra;
   bit ten_bit;
   int slice_qp;
   int budget;
-  int columns;
-  int rows;
   bit check_packet_time;
 
   // Read "name value" lines of a summary file
@@ -99,15 +101,15 @@ module tb_top_intra;
   endfunction
 
   // Place each picture's buffers in their own 16 MB, with strides one burst wider than the picture
-  function automatic jv_frame_cmd_t command_for(int number);
+  function automatic jv_frame_cmd_t command_for(picture_c picture);
     jv_frame_cmd_t cmd = '{default: 0};
-    longint unsigned base = PICTURE_BASE + PICTURE_STEP * longint'(number);
-    int stride = jv_min_stride(width, ten_bit) + 32;
-    cmd.width = width;
-    cmd.height = height;
+    longint unsigned base = PICTURE_BASE + PICTURE_STEP * longint'(picture.number);
+    int stride = jv_min_stride(picture.width, ten_bit) + 32;
+    cmd.width = picture.width;
+    cmd.height = picture.height;
     cmd.ten_bit = ten_bit;
     cmd.qp = slice_qp;
-    cmd.rate_control = jv_plusarg_int("rate_control", 0) != 0;
+    cmd.rate_control = picture.rate_control;
     cmd.bits = 32'(jv_plusarg_int("pic_bits", 1_000_000));
     cmd.src_luma = base;
     cmd.src_chroma = base + PLANE_STEP;
@@ -138,22 +140,41 @@ module tb_top_intra;
     for (int i = 0; i < count; i++) begin
       picture_c picture = new();
       int number;
-      if ($fscanf(fd, "%s %d %d %d %d %d\n", word, number, picture.frame, picture.index, picture.ctus,
-                  picture.records) != 6 || word != "picture" || number != i) begin
+      int found;
+      int fields = scenario == "index_wrap" ? 9 : 6;
+      int controlled;
+
+      // The plan of index_wrap also gives each picture's size and rate control
+      picture.width = width;
+      picture.height = height;
+      picture.rate_control = jv_plusarg_int("rate_control", 0) != 0;
+      picture.source = "source.yuv";
+      if (scenario == "index_wrap") begin
+        found = $fscanf(fd, "%s %d %d %d %d %d %d %d %d\n", word, number, picture.frame, picture.index, picture.ctus,
+                        picture.records, picture.width, picture.height, controlled);
+        picture.rate_control = controlled != 0;
+        picture.source = $sformatf("pic%0d_source.yuv", i);
+      end else begin
+        found = $fscanf(fd, "%s %d %d %d %d %d\n", word, number, picture.frame, picture.index, picture.ctus,
+                        picture.records);
+      end
+      if (found != fields || word != "picture" || number != i) begin
         fail($sformatf("plan.txt line %0d unreadable", i + 2));
         break;
       end
       picture.number = i;
-      picture.cmd = command_for(i);
-      picture.recon = new(width, height, ten_bit);
+      picture.cmd = command_for(picture);
+      picture.recon = new(picture.width, picture.height, ten_bit);
       if (!picture.recon.read_file($sformatf("pic%0d_recon.yuv", i), 0)) fail("expected reconstruction missing");
       env.track_picture(picture);
       env.read_records(picture, $sformatf("pic%0d_records.txt", i));
       env.read_done(picture, $sformatf("pic%0d_done.hex", i));
       read_side(picture, $sformatf("pic%0d_side.hex", i));
       read_summary(picture, $sformatf("pic%0d_summary.txt", i));
-      if (picture.ctus != columns * rows) fail($sformatf("picture %0d has %0d CTUs, expected %0d", i, picture.ctus,
-                                                         columns * rows));
+      if (picture.ctus != jv_ctu_columns(picture.width) * jv_ctu_rows(picture.height)) begin
+        fail($sformatf("picture %0d has %0d CTUs, expected %0d", i, picture.ctus,
+                       jv_ctu_columns(picture.width) * jv_ctu_rows(picture.height)));
+      end
       pictures.push_back(picture);
     end
     $fclose(fd);
@@ -163,15 +184,18 @@ module tb_top_intra;
   function automatic void load_picture(picture_c picture);
     jv_frame_cmd_t cmd = picture.cmd;
     int bytes = jv_bytes_per_sample(ten_bit);
-    if (!env.mem.load_picture_file("source.yuv", picture.frame, width, height, ten_bit, cmd.src_luma, cmd.src_chroma,
-                               cmd.src_luma_stride, cmd.src_chroma_stride)) begin
-      fail($sformatf("cannot load frame %0d of source.yuv", picture.frame));
+    int frame = picture.source == "source.yuv" ? picture.frame : 0;
+    if (!env.mem.load_picture_file(picture.source, frame, picture.width, picture.height, ten_bit, cmd.src_luma,
+                                   cmd.src_chroma, cmd.src_luma_stride, cmd.src_chroma_stride)) begin
+      fail($sformatf("cannot load frame %0d of %s", frame, picture.source));
     end
-    env.mem.fill(cmd.rec_luma, longint'(cmd.rec_luma_stride) * (height + 1), FILL);
-    env.mem.fill(cmd.rec_chroma, longint'(cmd.rec_chroma_stride) * (height / 2 + 1), FILL);
+    env.mem.fill(cmd.rec_luma, longint'(cmd.rec_luma_stride) * (picture.height + 1), FILL);
+    env.mem.fill(cmd.rec_chroma, longint'(cmd.rec_chroma_stride) * (picture.height / 2 + 1), FILL);
     env.mem.fill(cmd.side, 128 * (picture.ctus + 1), FILL);
-    env.flt.set_picture_size_for(picture.index, width, height);
-    if (width * bytes + 32 > int'(PLANE_STEP / longint'(height + 1))) fail("picture too large for the buffer plan");
+    env.flt.set_picture_size_for(picture.index, picture.width, picture.height);
+    if (picture.width * bytes + 32 > int'(PLANE_STEP / longint'(picture.height + 1))) begin
+      fail("picture too large for the buffer plan");
+    end
   endfunction
 
   // Report progress, which also tells where a hang stopped
@@ -332,7 +356,7 @@ module tb_top_intra;
         end
       end
     end
-    check_stages(worst, last.stage_last, scenario != "abort");
+    check_stages(worst, last.stage_last, scenario != "abort" && scenario != "abort_counts");
     read_reg(`JV_REG_MD_PASSES, value);
     $display("MD_PASSES %h: pass 1 %0d, pass 2 %0d, pass 3 %0d (model %h)", value, value[9:0], value[19:10],
              value[29:20], last.md_passes_last);
@@ -352,7 +376,8 @@ module tb_top_intra;
 
   task automatic check_picture(picture_c picture);
     env.section = $sformatf("picture %0d outputs", picture.number);
-    env.check_recon(picture.cmd, picture.recon, picture.number, width, height, ten_bit, FILL, 0, picture.ctus - 1);
+    env.check_recon(picture.cmd, picture.recon, picture.number, picture.width, picture.height, ten_bit, FILL, 0,
+                    picture.ctus - 1);
     env.check_side(picture.cmd.side, picture.side, picture.number, picture.ctus, FILL, 0, picture.ctus - 1);
     env.report_packets(picture.index, picture.number, picture.beats_max, check_packet_time);
   endtask
@@ -445,7 +470,7 @@ module tb_top_intra;
 
     // Every CTU with a done record has its writes in memory
     if (first.done_before_abort > 0) begin
-      env.check_recon(first.cmd, first.recon, first.number, width, height, ten_bit, FILL,
+      env.check_recon(first.cmd, first.recon, first.number, first.width, first.height, ten_bit, FILL,
                       0, first.done_before_abort - 1);
       env.check_side(first.cmd.side, first.side, first.number, first.ctus, FILL, 0, first.done_before_abort - 1);
     end
@@ -491,6 +516,125 @@ module tb_top_intra;
     check_completion(second, 1, 5'h0);
   endtask
 
+  // Push a picture and abort it once the sink has taken its first CTU packet
+  task automatic abort_after_packet(picture_c picture);
+    int logged = env.se.ctu_log.size();
+    picture.abortable = 1'b1;
+    push_picture(picture);
+    while (env.se.ctu_log.size() == logged) @(posedge env.clk);
+    env.section = $sformatf("abort of picture %0d", picture.number);
+    env.checks++;
+    if (env.se.ctu_log[logged].index != picture.index || env.se.ctu_log[logged].address != 0 ||
+        !env.se.ctu_log[logged].complete) begin
+      fail($sformatf("first packet after the push is CTU %0d of picture %0d, complete %0d",
+                     env.se.ctu_log[logged].address, env.se.ctu_log[logged].index, env.se.ctu_log[logged].complete));
+    end
+    write_reg(`JV_REG_CTRL, 32'h1);
+    wait_abort_done();
+    repeat (4) @(posedge env.clk);
+    env.checks += 2;
+    if (!picture.aborted) fail("no PIC_END with the abort flag before ABORT_DONE");
+    if (!picture.done_aborted) fail("no abort done record before ABORT_DONE");
+    write_reg(`JV_REG_IRQ_STATUS, 32'h4);
+    $display("[%0d] picture %0d (index %0d) aborted after %0d CTU packets", env.cycle, picture.number, picture.index,
+             picture.aborted_packets);
+  endtask
+
+  // Return the held counts of the complete packets logged from entry first on, then read ERR_CAUSE and
+  // IRQ_STATUS.ERROR and clear them, so that a failure here does not repeat in later checks
+  task automatic return_counts(string label, int first, int count, bit required);
+    int sent = 0;
+    env.section = label;
+    for (int i = first; i < first + count; i++) begin
+      if (env.se.ctu_log[i].complete) begin
+        env.se.inject_bits(env.se.ctu_log[i].index, env.se.ctu_log[i].address, env.se.ctu_log[i].bits);
+        $display("[%0d] %s: count of picture index %0d CTU %0d returned", env.cycle, label, env.se.ctu_log[i].index,
+                 env.se.ctu_log[i].address);
+        sent++;
+      end
+    end
+    env.checks++;
+    if (sent == 0) begin
+      if (required) fail($sformatf("%s: no complete packet to count", label));
+      else $display("[%0d] %s: no complete packet to count", env.cycle, label);
+      return;
+    end
+    env.se.wait_bits_drained();
+    repeat (200) @(posedge env.clk);
+    expect_reg({label, ": ERR_CAUSE"}, `JV_REG_ERR_CAUSE, 32'h0);
+    expect_reg({label, ": IRQ_STATUS.ERROR"}, `JV_REG_IRQ_STATUS, 32'h0, 32'h2);
+    write_reg(`JV_REG_ERR_CAUSE, 32'h1F);
+    write_reg(`JV_REG_IRQ_STATUS, 32'h2);
+  endtask
+
+  // Two pictures aborted after their first packet, with every count held back until both aborts are done.
+  // The counts of the first aborted picture come first, then those of the second, then the next picture
+  // runs with counts returned as usual.
+  task automatic run_abort_counts();
+    picture_c third = pictures[2];
+    int first_log = env.se.ctu_log.size();
+    int second_log;
+    env.se.bits_enable = 1'b0;
+    program_block();
+    abort_after_packet(pictures[0]);
+    second_log = env.se.ctu_log.size();
+    abort_after_packet(pictures[1]);
+
+    return_counts("count of aborted picture 0 CTU 0", first_log, 1, 1'b1);
+    return_counts("other counts of aborted picture 0", first_log + 1, second_log - first_log - 1, 1'b0);
+    return_counts("counts of aborted picture 1", second_log, env.se.ctu_log.size() - second_log, 1'b1);
+
+    env.section = "picture after the aborts";
+    env.se.bits_enable = 1'b1;
+    push_picture(third);
+    wait_picture(third, 1);
+    check_picture(third);
+    check_completion(third, 1, 5'h0);
+  endtask
+
+  // Picture 0 is aborted after its first packet, 255 pictures of 16x16 take indices 1 to 255, and the last
+  // picture, with rate control on, takes index 0 again. It must complete within WRAP_LIMIT cycles of the
+  // picture before it.
+  localparam longint unsigned WRAP_LIMIT = 200_000;
+
+  task automatic run_index_wrap();
+    picture_c last = pictures[pictures.size() - 1];
+    longint unsigned start;
+    logic [31:0] count;
+    bit complete = 1'b0;
+    program_block();
+    abort_after_packet(pictures[0]);
+
+    for (int i = 1; i < pictures.size(); i++) begin
+      if (i > `JV_QUEUE_DEPTH) wait_picture(pictures[i - `JV_QUEUE_DEPTH], i - `JV_QUEUE_DEPTH);
+      push_picture(pictures[i]);
+    end
+    for (int i = 1; i < pictures.size() - 1; i++) wait_picture(pictures[i], i);
+
+    // Wait for the picture that reuses index 0, which must not stop at CTU 8
+    env.section = $sformatf("picture %0d", last.number);
+    start = env.cycle;
+    while (env.cycle - start < WRAP_LIMIT) begin
+      repeat (POLL_CYCLES) @(posedge env.clk);
+      if (env.record_position >= env.picture_end(last.number) && env.done_position >= last.done_start + last.ctus) begin
+        read_reg(`JV_REG_PIC_DONE_COUNT, count);
+        if (count >= pictures.size() - 1) begin
+          complete = 1'b1;
+          break;
+        end
+      end
+    end
+    env.checks++;
+    if (!complete) begin
+      fail($sformatf("picture %0d (index %0d) incomplete %0d cycles after the one before: %0d of %0d CTU packets sent",
+                     last.number, last.index, WRAP_LIMIT, last.packets_started, last.ctus));
+      return;
+    end
+    $display("[%0d] picture %0d (index %0d) complete", env.cycle, last.number, last.index);
+    for (int i = 1; i < pictures.size(); i++) check_picture(pictures[i]);
+    check_completion(last, pictures.size() - 1, 5'h0);
+  endtask
+
   // ---------------------------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------------------------
@@ -506,8 +650,6 @@ module tb_top_intra;
     slice_qp = jv_plusarg_int("qp", 22);
     budget = jv_plusarg_int("budget", 2900);
     check_packet_time = jv_plusarg_int("check_packet_time", 0) != 0;
-    columns = jv_ctu_columns(width);
-    rows = jv_ctu_rows(height);
     read_plan();
     env.check_recon_invariants(width, height);
     foreach (pictures[i]) env.expect_recon(pictures[i].recon);
@@ -527,6 +669,11 @@ module tb_top_intra;
         "axi_error": run_axi_error();
         "abort": run_abort();
         "reset": run_reset();
+        "abort_counts": run_abort_counts();
+        "index_wrap": begin
+          if (STREAM_BUILD) fail("index_wrap runs on the frame build");
+          else run_index_wrap();
+        end
         default: fail($sformatf("unknown scenario %s", scenario));
       endcase
     end
