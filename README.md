@@ -85,7 +85,8 @@ after LOAD), with this unit as its LOAD stage:
 | `jv_stream_src` | LOAD | The stream build's source: `s_axis_*` intake, two-CTU-row store, a line table from which short lines are padded as they are read, a fill engine that pads cut pictures beside the stream, above-line ring of three pairs, and LOAD into the same source slots as `jv_src` |
 
 `top_stream` runs the picture checks of `top_intra` and `top_p` on `jv_stream` with the source on `s_axis_*`,
-and measures the latency of every CTU row.
+and measures the latency of every CTU row. Its runs also send short lines, which the model pads before it codes
+the picture, and check that `s_axis_tready` stays high while the store cannot be full.
 
 Every unit that the requirements name is built. Layout (`make pnr`), coverage and the formal proof of
 reference-row progress are not in place yet.
@@ -253,6 +254,14 @@ Each line is a feature not built yet, a missed target, a known failing test run 
 Features not built yet and checks not run:
 
 - `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
+- The stream source's word FIFO never holds more than four entries by an exhaustive search of its states made
+  outside the repository, which assumes that two cuts of a picture by a start of frame are at least three cycles
+  apart (the design note gives why they are at least 37). The checker asserts the level in every `stream` and
+  `top_stream` run, but the formal proof of the stream source assumes the FIFO never overflows, and the intake
+  has no wait on a full FIFO.
+- The ready check of the `stream` unit testbench judges a full store from internal signals of the intake. The
+  one of `top_stream` sees only the ports and the LOAD handshakes, so it counts a low `s_axis_tready` as an
+  error only while fewer than three CTU rows are held, and it is off in runs with an abort or reset mid-picture.
 - `make synth` has no figure of this revision for `jv_refc`, `jv_ime`, `jv_md`, `jv_fme`, `jv_pred`,
   `jv_rec_core`, `jv_rec`, `jv_stream` and `jv_frame`. The flat run of `jv_refc` with its selects of whole
   words finished in 2,795 s at 2.4 GB, before the one-lane write enables of `jv_ram_1r1w`, and missed WC setup
