@@ -894,7 +894,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        ERR_CAUSE bit, and a picture after them against the model (``abort_counts_8b_q30``, also in
        ``top_stream``). ``long_runs`` holds the index wrap: an abort after the first CTU packet, 255 pictures of
        16x16 and a ten-CTU picture with rate control that takes the aborted picture's index again and must
-       complete within 200,000 cycles of the picture before it (``index_wrap_8b_q30``)
+       complete within 50,000 cycles of the picture before it (``index_wrap_8b_q30``)
      - every run passed in ``make test`` of this revision. ``long_runs`` passed on the revision before inter
        decisions. ``abort_counts_8b_q30`` and ``index_wrap_8b_q30`` are known failing
    * - Top-level P pictures

@@ -594,8 +594,9 @@ module tb_top_intra;
 
   // Picture 0 is aborted after its first packet, 255 pictures of 16x16 take indices 1 to 255, and the last
   // picture, with rate control on, takes index 0 again. It must complete within WRAP_LIMIT cycles of the
-  // picture before it.
-  localparam longint unsigned WRAP_LIMIT = 200_000;
+  // picture before it, a limit below the idle limit of the environment's watchdog, so that a hang is reported
+  // here with the packets sent.
+  localparam longint unsigned WRAP_LIMIT = 50_000;
 
   task automatic run_index_wrap();
     picture_c last = pictures[pictures.size() - 1];
