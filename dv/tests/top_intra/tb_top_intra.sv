@@ -610,7 +610,10 @@ module tb_top_intra;
       if (i > `JV_QUEUE_DEPTH) wait_picture(pictures[i - `JV_QUEUE_DEPTH], i - `JV_QUEUE_DEPTH);
       push_picture(pictures[i]);
     end
-    for (int i = 1; i < pictures.size() - 1; i++) wait_picture(pictures[i], i);
+
+    // Wait for the picture before the last alone, because polling every earlier picture again would pass the
+    // watchdog's idle limit
+    wait_picture(pictures[pictures.size() - 2], pictures.size() - 2);
 
     // Wait for the picture that reuses index 0, which must not stop at CTU 8
     env.section = $sformatf("picture %0d", last.number);
