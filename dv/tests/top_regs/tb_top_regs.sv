@@ -944,6 +944,7 @@ module tb_top_regs;
     longint unsigned aborts_before;
     longint unsigned records_before;
     int index;
+    int held;
     env.section = "abort";
 
     // Abort with nothing running
@@ -996,10 +997,20 @@ module tb_top_regs;
     check_abort_record(0);
     check_pic_end_abort(0, records_before);
 
-    // A count for the aborted picture is dropped without error
+    // A count for the aborted picture is dropped without error only while a CTU packet of it whose count was not
+    // returned is held. The sink returns a count for every complete packet, ahead of the injected one.
+    held = 0;
+    foreach (env.se.ctu_log[i]) begin
+      if (env.se.ctu_log[i].index == 0 && (!env.se.ctu_log[i].complete || !env.se.bits_enable)) held++;
+    end
+    $display("abort: %0d CTU packets of the aborted picture sent without a count", held);
     env.se.inject_bits(0, 1, 32'd500);
     repeat (200) @(posedge env.clk);
-    check_reg("ERR_CAUSE after a count of the aborted picture", `JV_REG_ERR_CAUSE, 32'h0);
+    check_reg("ERR_CAUSE after a count of the aborted picture", `JV_REG_ERR_CAUSE, held != 0 ? 32'h0 : 32'h10);
+    check_reg("IRQ_STATUS.ERROR after a count of the aborted picture", `JV_REG_IRQ_STATUS, held != 0 ? 32'h0 : 32'h2,
+              32'h2);
+    write_reg(`JV_REG_ERR_CAUSE, 32'h10, slverr);
+    write_reg(`JV_REG_IRQ_STATUS, 32'h2, slverr);
 
     // A new command starts a picture
     write_reg(`JV_REG_IRQ_STATUS, 32'h4, slverr);
