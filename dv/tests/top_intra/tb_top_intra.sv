@@ -594,8 +594,9 @@ module tb_top_intra;
 
   // Picture 0 is aborted after its first packet, 255 pictures of 16x16 take indices 1 to 255, and the last
   // picture, with rate control on, takes index 0 again. It must complete within WRAP_LIMIT cycles of the
-  // picture before it.
-  localparam longint unsigned WRAP_LIMIT = 200_000;
+  // picture before it, a limit below the idle limit of the environment's watchdog, so that a hang is reported
+  // here with the packets sent.
+  localparam longint unsigned WRAP_LIMIT = 50_000;
 
   task automatic run_index_wrap();
     picture_c last = pictures[pictures.size() - 1];
@@ -609,7 +610,10 @@ module tb_top_intra;
       if (i > `JV_QUEUE_DEPTH) wait_picture(pictures[i - `JV_QUEUE_DEPTH], i - `JV_QUEUE_DEPTH);
       push_picture(pictures[i]);
     end
-    for (int i = 1; i < pictures.size() - 1; i++) wait_picture(pictures[i], i);
+
+    // Wait for the picture before the last alone, because polling every earlier picture again would pass the
+    // watchdog's idle limit
+    wait_picture(pictures[pictures.size() - 2], pictures.size() - 2);
 
     // Wait for the picture that reuses index 0, which must not stop at CTU 8
     env.section = $sformatf("picture %0d", last.number);
