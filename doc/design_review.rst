@@ -58,9 +58,14 @@ says why.
        against the next picture, and the filter engine waits for the rest of the aborted picture.
      - Medium-high
      - Bit counts carry the picture index and CTU address, and the counts of an aborted picture are dropped
-       without error. ``m_done_*`` sends a record for every acknowledged CTU and then an abort record.
-     - ``top_regs/abort_s7`` aborts with reads outstanding and the sink stalled, drops a bit count of the
-       aborted picture without error and checks the abort record. ``top_intra/abort_8b_q22`` aborts a
+       without error while its packets are held. ``m_done_*`` sends a record for every acknowledged CTU and
+       then an abort record.
+     - ``top_regs/abort_s7`` aborts with reads outstanding and the sink stalled, before any packet of the
+       picture is sent, so a count of it sets ERR_CAUSE[4], and checks the abort record.
+       ``top_intra/abort_counts_8b_q30`` and ``top_stream/abort_counts_8b_q30`` abort two pictures after their
+       first packet with every count held back, then drop the counts of both without error. ``ctl`` runs
+       ``bits_*`` add counts across an abort, after a later picture's counts, and after the picture index wraps
+       (``top_intra/index_wrap_8b_q30`` with rate control). ``top_intra/abort_8b_q22`` aborts a
        twelve-CTU picture after its first CTU is done, with reads in flight and the sink's bit counts lagging by
        up to three CTUs. It checks the done records before the abort record, the abort PIC_END, the memory of
        every acknowledged CTU, no bit-count error, and a following picture against the model.

@@ -825,7 +825,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - Reset values, access types, unmapped offsets, partial strobes, command checks at each boundary, queue full, pushes in the cycle of a pop, reset in traffic and an access in the first cycle after reset, abort with reads outstanding and the sink stalled, the PIC_START and abort PIC_END records, bit-count errors
      - passed. Since the environment gained the shared checkers only ``regs_s1`` was run, and it passed
    * - Control unit alone
-     - ``ctl``: 13 runs, 6 of them known failing
+     - ``ctl``: 13 runs
      - ``jv_ctl`` of both builds with the APB master, the APB checker and ``jv_ctl_chk``, and a model of the
        stages that takes CTUs and returns their done records and picture-end records. The reset value of every
        register, a write and read of every RW register, RO writes ignored, the MD_BUDGET range, partial
@@ -843,7 +843,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        (``bits_aborted``); counts lagging across an abort while the next picture's counts follow in order, and
        counts of an aborted picture that arrive after a later picture's, which must set ERR_CAUSE[4]
        (``bits_lag``)
-     - passed; the ``bits_*`` runs are known failing
+     - passed
    * - Intra preselection
      - ``ipre``: 15 runs
      - Every candidate word against the model, edges and partial CTUs, abort and reset, busy cycles against the schedule
@@ -881,8 +881,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - Records in order with picture start and end, 10,000-cycle stall, aborts
      - passed
    * - Top-level intra
-     - ``top_intra``: 14 runs, 1 of them known failing; ``long_runs``: 12 runs outside ``make test``, 1 of them
-       known failing
+     - ``top_intra``: 15 runs; ``long_runs``: 11 runs outside ``make test``
      - ``jv_frame`` intra pictures against the model: records, reconstruction, side data, done records, MD_PASSES
        and the completion registers, at 8 and 10 bits, slice QPs -12 to 51, a width of 200, budget 1,872 with a
        56-line last row, noise with every packet within one stage time, AXI errors, abort and reset under
@@ -895,11 +894,11 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
        ``long_runs``). Two pictures aborted after their first CTU packet with every bit count held back until
        both aborts are done, then the counts of the earlier picture and of the later one, which must set no
        ERR_CAUSE bit, and a picture after them against the model (``abort_counts_8b_q30``, also in
-       ``top_stream``). ``long_runs`` holds the index wrap: an abort after the first CTU packet, 255 pictures of
+       ``top_stream``). The index wrap: an abort after the first CTU packet, 255 pictures of
        16x16 and a ten-CTU picture with rate control that takes the aborted picture's index again and must
        complete within 50,000 cycles of the picture before it (``index_wrap_8b_q30``)
      - every run passed in ``make test`` of this revision. ``long_runs`` passed on the revision before inter
-       decisions. ``abort_counts_8b_q30`` and ``index_wrap_8b_q30`` are known failing
+       decisions
    * - Top-level P pictures
      - ``top_p``: 22 runs, 2 of them known failing; ``long_runs``: 6 runs outside ``make test``, 3 of them
        known failing
