@@ -259,6 +259,10 @@ Features not built yet and checks not run:
   apart (the design note gives why they are at least 37). The checker asserts the level in every `stream` and
   `top_stream` run, but the formal proof of the stream source assumes the FIFO never overflows, and the intake
   has no wait on a full FIFO.
+- A run of `jv_frame` made of 16x16 pictures alone, tried by hand outside the suite, read 50 cycles in
+  STAGE_LAST0 and STAGE_MAX0 (LOAD) where the schedule figure of the encoding specification gives 56, so the
+  exact LOAD check of `top_intra` would fail on it. No run of the suite checks the stage registers after such a
+  picture (`index_wrap_8b_q30` codes 255 of them and checks records only), and the cause was not investigated.
 - The ready check of the `stream` unit testbench judges a full store from internal signals of the intake. The
   one of `top_stream` sees only the ports and the LOAD handshakes, so it counts a low `s_axis_tready` as an
   error only while fewer than three CTU rows are held, and it is off in runs with an abort or reset mid-picture.
