@@ -261,8 +261,9 @@ Features not built yet and checks not run:
   has no wait on a full FIFO.
 - A run of `jv_frame` made of 16x16 pictures alone, tried by hand outside the suite, read 50 cycles in
   STAGE_LAST0 and STAGE_MAX0 (LOAD) where the schedule figure of the encoding specification gives 56, so the
-  exact LOAD check of `top_intra` would fail on it. No run of the suite checks the stage registers after such a
-  picture (`index_wrap_8b_q30` codes 255 of them and checks records only), and the cause was not investigated.
+  exact LOAD check of `top_intra` would fail on it. `index_wrap_8b_q30` codes 255 such pictures but reads the
+  stage registers after a picture of 64x16 CTUs, so no run of the suite checks them after a 16x16 picture. The
+  cause was not investigated.
 - The ready check of the `stream` unit testbench judges a full store from internal signals of the intake. The
   one of `top_stream` sees only the ports and the LOAD handshakes, so it counts a low `s_axis_tready` as an
   error only while fewer than three CTU rows are held, and it is off in runs with an abort or reset mid-picture.
