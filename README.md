@@ -129,13 +129,11 @@ unit and on both shipped builds), an open and a doubly connected output of `jv_r
 `make elab` on both shipped builds), and a loop through `jv_rec_syntax` and `jv_rc` (found only by the builds of
 both top-level testbenches, as `%Error-UNOPTFLAT`).
 
-`.ci/run` on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) passed `make
-lint` in 168 s (265 CPU seconds) and `make test` in 3,470 s (6,345 CPU seconds, 411 runs passed and 2 known
-failing) with `make elab` beside it (1,068 s, 373 CPU seconds), and then failed in `make mutants` when the
-machine's disk filled. `make mutants` run again in the same clone on the same two CPUs passed in 1,720 s (about
-2,600 CPU seconds, all 82 rows as expected), while a six-CPU run shared the machine, so the two-CPU run takes
-about 90 minutes. On six CPUs (`taskset -c 2-7`, `J=6`) `make test` took 1,651 s (6,810 CPU seconds) with `make
-elab` beside it. Both figures miss the aim of 60 minutes on two CPUs (see the known issues).
+`.ci/run` on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) passed in 4,548
+s: `make lint` in 143 s (219 CPU seconds), `make test` in 3,026 s (5,502 CPU seconds, 440 runs passed and 1 known
+failing) with `make elab` beside it (484 s, 274 CPU seconds), and `make mutants` in 1,379 s (2,072 CPU seconds,
+all 82 rows as expected). A six-CPU run of the same revision (`taskset -c 2-7`, `J=6`) shared the machine and
+passed in 2,150 s. The two-CPU figure misses the aim of 60 minutes (see the known issues).
 
 The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
 pictures is in its test's `long_runs` file, and every requirement that a long run measures also has a short run
@@ -305,7 +303,7 @@ Features not built yet and checks not run:
 
 Missed targets:
 
-- `.ci/run` takes about 90 minutes on two CPUs (about 9,600 CPU seconds), against the aim of 60 minutes, after
+- `.ci/run` takes about 76 minutes on two CPUs (about 8,070 CPU seconds), against the aim of 60 minutes, after
   two rounds of cuts: the top-level testbenches compile once each at -O1, 15 top-level runs moved to `long_runs`
   with their short counterparts named, and every mutant runs on a unit testbench. The two top-level builds (1,951
   CPU seconds) and the rebuild of a unit testbench for each mutant (about 30 CPU seconds each) are the largest
