@@ -1095,6 +1095,13 @@ module tb_ctl_bench
     write_reg(`JV_REG_IRQ_STATUS, 32'h2, slverr);
   endtask
 
+  // Send one count that rate control must not see, and check the error it leaves
+  task automatic check_stray_count(int index, int address, string label, logic [31:0] cause);
+    send_count(index, address, 1'b0);
+    wait_counts(label);
+    expect_cause(label, cause);
+  endtask
+
   task automatic wait_packet(string label, int index, int address);
     longint unsigned start = cycle;
     while (!(last_packet_pic == index && last_packet_addr == address) && cycle - start < 20000) @(posedge clk);
@@ -1192,12 +1199,8 @@ module tb_ctl_bench
     abort_after("abort of picture 0", 128, 1);
     abort_after("abort of picture 1", 128, 1);
 
-    send_count(0, 0, 1'b0);
-    wait_counts("count of aborted picture 0");
-    expect_cause("count of aborted picture 0", 32'h0);
-    send_count(1, 0, 1'b0);
-    wait_counts("count of aborted picture 1");
-    expect_cause("count of aborted picture 1", 32'h0);
+    check_stray_count(0, 0, "count of aborted picture 0", 32'h0);
+    check_stray_count(1, 0, "count of aborted picture 1", 32'h0);
 
     auto_counts = 1'b1;
     push_command(counted_command(256, 1'b0));
@@ -1206,9 +1209,7 @@ module tb_ctl_bench
     expect_cause("picture 2", 32'h0);
     auto_counts = 1'b0;
 
-    send_count(9, 0, 1'b0);
-    wait_counts("count of picture 9, never started");
-    expect_cause("count of picture 9, never started", 32'h10);
+    check_stray_count(9, 0, "count of picture 9, never started", 32'h10);
   endtask
 
   // Counts lag across an abort while the next picture's counts follow in order, and counts of an aborted
@@ -1245,14 +1246,10 @@ module tb_ctl_bench
     wait_counts("picture 3");
     expect_cause("picture 3", 32'h0);
     auto_counts = 1'b0;
-    send_count(2, 0, 1'b0);
-    wait_counts("count of aborted picture 2 after picture 3");
-    expect_cause("count of aborted picture 2 after picture 3", 32'h10);
+    check_stray_count(2, 0, "count of aborted picture 2 after picture 3", 32'h10);
 
     // Send a count of a picture index not yet started
-    send_count(200, 0, 1'b0);
-    wait_counts("count of picture 200, never started");
-    expect_cause("count of picture 200, never started", 32'h10);
+    check_stray_count(200, 0, "count of picture 200, never started", 32'h10);
   endtask
 
   // ---------------------------------------------------------------------------------------------
