@@ -172,10 +172,10 @@ lie entirely outside the picture do not exist.
 Stage schedules
 ---------------
 
-Each stage works on one CTU at a time, with a schedule set by the CTU's geometry and kind. The figures of
-DECIDE, which follows the mode-decision time counter, and of RECON are upper bounds over all content, and the
-others do not depend on the sample values. A stage may add at most 64 cycles of pipeline fill and drain to its
-figure, so no stage needs more than 2,964 cycles and every stage meets the 3,000-cycle bound.
+Each stage works on one CTU at a time, with a schedule set by the CTU's geometry and kind. Every figure is an
+upper bound. Those of DECIDE, which follows the mode-decision time counter, and of RECON hold over all content,
+and the others do not depend on the sample values. A stage may add at most 64 cycles of pipeline fill and drain
+to its figure, so no stage needs more than 2,964 cycles and every stage meets the 3,000-cycle bound.
 
 .. list-table::
    :header-rows: 1

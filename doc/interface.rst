@@ -771,9 +771,9 @@ The CABAC engine sends one record on ``s_bits_*`` per CTU packet, in CTU order.
    * - 55:48
      - Picture index
 
-``s_bits_tready`` is high out of reset. A count that matches the oldest CTU packet sent and not yet counted is
-taken. A count of an aborted picture whose packets are still held is dropped without error. Any other count is
-dropped and sets ERR_CAUSE[4].
+``s_bits_tready`` is high out of reset. A count that matches the oldest CTU packet sent and not yet counted of a
+picture that was not aborted is taken. A count of an aborted picture whose packets are still held is dropped
+without error. Any other count is dropped and sets ERR_CAUSE[4].
 
 The block holds the packets sent and not yet counted of at most four pictures, aborted pictures included. When
 a fifth picture sends its first CTU packet, the oldest picture's packets are dropped, and their counts then set

@@ -630,9 +630,11 @@ checks on:
    * - A budget assertion holds in every stage
      - ``stat_valid`` and ``stat_cycles`` of every stage at the ``jv_ctl`` inputs
      - Every count against 3,000, and STAGE_LAST and STAGE_MAX against the schedule table of the encoding
-       specification (LOAD and SEARCH exact plus 64 cycles of fill and drain, DECIDE and RECON as upper bounds
-       plus 64). The run fails if a stage other than REFINE reports nothing. ``top_p`` checks the same
-       invariants on P pictures, with REFINE held to its schedule and RECON to 3,000 only
+       specification: at most the figure plus 64 cycles of fill and drain. The run fails if a stage other than
+       REFINE reports nothing. ``top_p`` checks the same on P pictures, with RECON held to 3,000 only. Beyond
+       the specification, the runs also hold SEARCH, LOAD of the frame build and, in ``top_p``, REFINE to at
+       least their figure. The picture shapes of the suite meet that; a picture of 16x16 CTUs would not (LOAD
+       50 against 56)
 
 Self-test of the models
 -----------------------

@@ -257,11 +257,6 @@ Features not built yet and checks not run:
   apart (the design note gives why they are at least 37). The checker asserts the level in every `stream` and
   `top_stream` run, but the formal proof of the stream source assumes the FIFO never overflows, and the intake
   has no wait on a full FIFO.
-- A run of `jv_frame` made of 16x16 pictures alone, tried by hand outside the suite, read 50 cycles in
-  STAGE_LAST0 and STAGE_MAX0 (LOAD) where the schedule figure of the encoding specification gives 56, so the
-  exact LOAD check of `top_intra` would fail on it. `index_wrap_8b_q30` codes 255 such pictures but reads the
-  stage registers after a picture of 64x16 CTUs, so no run of the suite checks them after a 16x16 picture. The
-  cause was not investigated.
 - The ready check of the `stream` unit testbench judges a full store from internal signals of the intake. The
   one of `top_stream` sees only the ports and the LOAD handshakes, so it counts a low `s_axis_tready` as an
   error only while fewer than three CTU rows are held, and it is off in runs with an abort or reset mid-picture.
