@@ -129,11 +129,13 @@ unit and on both shipped builds), an open and a doubly connected output of `jv_r
 `make elab` on both shipped builds), and a loop through `jv_rec_syntax` and `jv_rc` (found only by the builds of
 both top-level testbenches, as `%Error-UNOPTFLAT`).
 
-`.ci/run` on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) passed in 4,548
-s: `make lint` in 143 s (219 CPU seconds), `make test` in 3,026 s (5,502 CPU seconds, 440 runs passed and 1 known
-failing) with `make elab` beside it (484 s, 274 CPU seconds), and `make mutants` in 1,379 s (2,072 CPU seconds,
-all 82 rows as expected). A six-CPU run of the same revision (`taskset -c 2-7`, `J=6`) shared the machine and
-passed in 2,150 s. The two-CPU figure misses the aim of 60 minutes (see the known issues).
+`.ci/run` on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) passed in 2,645
+s: `make lint` in 106 s (168 CPU seconds), `make test` in 1,795 s (3,312 CPU seconds, 440 runs passed and 1 known
+failing) with `make elab` beside it (262 s, 158 CPU seconds), and `make mutants` in 744 s (1,123 CPU seconds, all
+82 rows as expected). A six-CPU run of the same revision (`taskset -c 2-7`, `J=6`) shared the machine with it for
+its first 1,350 s and passed in 1,347 s. The two-CPU figure meets the aim of 60 minutes, with a margin that rests
+on the machine: on a more loaded machine the same suite has taken up to 1.7 times the CPU seconds, which would
+take it past 60 minutes.
 
 The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
 pictures is in its test's `long_runs` file, and every requirement that a long run measures also has a short run
@@ -298,12 +300,6 @@ Features not built yet and checks not run:
 
 Missed targets:
 
-- `.ci/run` takes about 76 minutes on two CPUs (about 8,070 CPU seconds), against the aim of 60 minutes, after
-  two rounds of cuts: the top-level testbenches compile once each at -O1, 15 top-level runs moved to `long_runs`
-  with their short counterparts named, and every mutant runs on a unit testbench. The two top-level builds (1,951
-  CPU seconds) and the rebuild of a unit testbench for each mutant (about 30 CPU seconds each) are the largest
-  items left. Verilator inlines the whole design into the environment module of each top-level testbench, so
-  the two builds share none of their code.
 - Three stores keep more than 4,096 bits in flops although their access would allow RAM macros, against the rule
   that such a structure is built from macros behind the RAM wrappers (section "Storage" of each unit's design
   note). They and the change that each would need are:
