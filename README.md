@@ -132,10 +132,10 @@ both top-level testbenches, as `%Error-UNOPTFLAT`).
 `.ci/run` on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) passed in 2,645
 s: `make lint` in 106 s (168 CPU seconds), `make test` in 1,795 s (3,312 CPU seconds, 440 runs passed and 1 known
 failing) with `make elab` beside it (262 s, 158 CPU seconds), and `make mutants` in 744 s (1,123 CPU seconds, all
-82 rows as expected). A six-CPU run of the same revision (`taskset -c 2-7`, `J=6`) shared the machine with it for
-its first 1,350 s and passed in 1,347 s. The two-CPU figure meets the aim of 60 minutes, with a margin that rests
-on the machine: on a more loaded machine the same suite has taken up to 1.7 times the CPU seconds, which would
-take it past 60 minutes.
+82 rows as expected). A six-CPU run of the same revision (`taskset -c 2-7`, `J=6`) ran beside it over the first
+part and passed in 1,347 s. The two-CPU figure meets the aim of 60 minutes, with a margin that rests on the
+machine's load: a two-CPU run of the revision before, which shared a more loaded machine throughout, used 1.7
+times these CPU seconds and took 4,548 s.
 
 The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
 pictures is in its test's `long_runs` file, and every requirement that a long run measures also has a short run
