@@ -393,15 +393,22 @@ design note of each unit lists its storage, with the reason for every store that
 ``fakeram7_64x256`` each, 24 of them) and the decimated RAMs (40 x 180, one ``fakeram7_64x256`` each, 12 of
 them) of ``jv_refc``.
 
-The PDK ships no simulation models for its fake macros, so ``dv/macros`` holds behavioral models of the three
-register-file shapes. They define the behavior that the wrapper relies on, which is that of the behavioral
-array: read data appears in the cycle after ``ren_in`` and holds until the next read, and a read of the word
-written in the same cycle returns the old word. The testbench ``ram`` (``make test T=ram``) builds the wrapper
+The PDK ships no usable simulation models for its fake macros, so ``dv/macros`` holds behavioral models of the
+three register-file shapes and the six fakeram7 shapes. They define the behavior that the wrappers rely on, which
+is that of the behavioral arrays. In a register file, read data appears in the cycle after ``ren_in`` and holds
+until the next read, and a read of the word written in the same cycle returns the old word. In a fakeram7
+macro, a cycle with ``ce_in`` high either writes the whole word (``we_in`` high) or reads it, the read data
+appears in the next cycle, and it holds through writes and idle cycles until the next read. The testbench ``ram`` (``make test T=ram``) builds the wrapper
 with ``JV_ASAP7_MACROS`` on these models, for every shape, for multi-row, padded and unpadded tilings, for
 write lanes that cross macro columns and for a small array placed with ``ALWAYS_MACRO``, and compares each
 read, and the held output in every cycle, with a reference array. Half of its writes enable a random set of
 lanes. The ``recw`` and ``ipre`` testbenches are also built on the macro models, so their masked RAMs run
-through the macro path.
+through the macro path. The testbench ``ram_sp`` (``make test T=ram_sp``) does the same for ``jv_ram_sp`` with
+every fakeram7 shape, padded and unpadded, in one and several macro columns, and compares the held output in
+every cycle as well. Its run over 2,048 words (``rows_s3``, 3,000 x 80 in two rows of two
+``fakeram7_2048x39``) fails and is a known issue. The macro path registers its row select on writes as well as
+reads, so after a write into the other macro row the output shows that row's held word, where the behavioral
+array keeps the word last read.
 
 Register arrays
 ---------------

@@ -802,6 +802,10 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - ``ram``: 2 runs
      - ``jv_ram_1r1w`` built with ``JV_ASAP7_MACROS`` on the macro models of ``dv/macros``, in seven shapes that cover the three macro shapes, multi-row, padded and unpadded tilings and the behavioral array. Every read, the held output and reads of the word being written against a reference array
      - passed
+   * - Single-port RAM wrapper on macros
+     - ``ram_sp``: 3 runs
+     - ``jv_ram_sp`` built with ``JV_ASAP7_MACROS`` on the fakeram7 models of ``dv/macros``, in eight shapes that cover the six macro shapes, padded and unpadded tilings and two macro rows. Every read and the held output in every cycle against a reference array
+     - ``one_row_s1`` and ``one_row_s2`` passed. ``rows_s3``, the two-row tiling, fails and is a known issue
    * - Quantizer
      - ``quant``: 8 runs
      - Levels, dequantized values and estimates against the model for every QP, size, component and bit depth, the 16-bit clips, estimate timing
