@@ -10,7 +10,7 @@ T ?=
 TOPS := $(sort $(basename $(notdir $(wildcard rtl/*.f))))
 SBY_FILES := $(sort $(wildcard dv/formal/*/*.sby))
 
-.PHONY: lint test test-long elab formal mutants ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
+.PHONY: lint test test-long elab formal mutants gate ci clean $(addprefix lint-,$(TOPS)) $(addprefix elab-,$(TOPS))
 
 # Lint every build with Verilator -Wall and with slang as Verilog-2005, the builds in parallel
 lint:
@@ -97,6 +97,12 @@ formal:
 # Apply every mutant of the table to a copy and run its test
 mutants:
 	python3 dv/mutants/run.py -j $(J)
+
+# Check the netlist of one unit from X through reset in Icarus, and run its listed testbench run on it in
+# Verilator
+gate:
+	@test -n "$(TOP)" || { echo "gate: give TOP=<unit>, and NETLIST=<file> for a netlist other than make synth's"; exit 1; }
+	syn/gate.sh $(TOP) $(NETLIST)
 
 # Run a command and write the CPU seconds of it and its children to the file named first
 CPU_TIMED := python3 -c 'import resource, subprocess, sys; rc = subprocess.call(sys.argv[2:]); \

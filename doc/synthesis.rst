@@ -467,6 +467,86 @@ slow-corner library does not have, and OpenSTA warns about them (STA-1111) when 
 cells are timed with the arcs that both libraries share. The macro libraries have a single corner, which is
 used for both.
 
+Gate-level checks
+-----------------
+
+``make gate TOP=<unit>`` runs two checks on the netlist of one unit, outside CI. It takes the netlist that
+``make synth`` wrote (``1_2_yosys.v``) unless you give another one, such as a routed netlist, with
+``NETLIST=<file>``. Both checks read the ASAP7 cell models where the flow keeps them (``*RVT*.v`` and
+``empty.v`` in ``$FLOW_HOME/platforms/asap7/verilog/stdcell``), and the macro models of ``dv/macros``.
+``syn/gate.sh <unit> [<netlist>]`` is the same command for the layout flow. It always runs both checks and
+exits with one of the codes below. A check that cannot run, for a missing tool, netlist, port or run, fails.
+
+.. list-table:: Exit status of ``syn/gate.sh``
+   :header-rows: 1
+
+   * - Status
+     - Meaning
+   * - 0
+     - Both checks passed
+   * - 1
+     - The X-start reset check failed
+   * - 2
+     - The unit testbench run on the netlist failed, or ``dv/gate/runs`` lists no run for the unit
+   * - 3
+     - Both failed, or the netlist or a simulator is missing
+
+The X-start reset check starts the netlist from unknown values and fails unless it leaves reset with every
+control output known. ``dv/gate/gate.py`` writes a testbench for the unit from the netlist's port list into
+``build/gate/<unit>/xstart`` and runs it in Icarus, where every flop and every macro word starts as X. The
+testbench holds the reset for 16 clock cycles with every other input at zero, so every valid is low, and then
+releases it. It checks every control output at the falling clock edge of the last reset cycle and of each of
+the 32 cycles after, and a value with an X or Z bit in any of these 33 checks fails the run. At the end it
+lists every other output that still has unknown bits, for information. The clock is the input named ``clk``
+(or ending in ``_clk``), and the reset is the input named ``rst_n`` or ``reset_n`` (active low), or ``rst`` or
+``reset`` (active high). A netlist without exactly one of each is refused.
+
+An output is a control output when the last word of its name, after the last underscore, is one of
+``valid``, ``ready``, ``last``, ``busy``, ``idle``, ``done``, ``start``, ``error``, ``req``, ``grant``,
+``free``, ``release``, ``en``, ``commit``, ``irq`` and ``pslverr``. A channel prefix of AXI4, AXI4-Stream or APB
+may stand before ``valid``, ``ready`` and ``last`` (``m_se_tvalid``, ``m_axi_wlast``, ``s_apb_pready``). A
+one-bit output whose first word is ``err`` counts as well (``err_line``). The word list is kept in
+``dv/gate/gate.py`` and nowhere else. Note that the rule takes ``last`` as a control output although AMBA
+qualifies it with valid, so the register behind a ``tlast`` or ``wlast`` must be reset.
+
+The second check runs one run of a unit testbench on the netlist. ``dv/gate/runs`` names the testbench folder and
+the run of each unit. The testbench is built in Verilator with the options of ``make test`` into one binary, which
+ignores the cell models' specify blocks. Its file list is taken with the file of the unit's top module replaced by
+the netlist, and the cell and macro models are added. The run takes the plusargs of the test's ``runs`` file and a
+random initial state, and is judged by the same rule as in ``make test``. Icarus cannot build the testbenches,
+which use unpacked structs, classes and concurrent assertions. A checker that the testbench binds to a submodule of
+the unit finds no instance in a flat netlist, so it does not run on the netlist.
+
+.. list-table:: Gate-level checks of the unit netlists (``make gate TOP=<unit>`` on the ``make synth`` netlist)
+   :header-rows: 1
+
+   * - Unit
+     - Control outputs
+     - X-start reset check
+     - Testbench run
+   * - ``jv_rc``
+     - ``idle``, ``qp_in_ready``, ``qp_out_valid``, ``se_ready``, ``se_abort_ready``, ``m_se_tvalid``,
+       ``m_se_tlast``
+     - Fails: ``m_se_tlast`` is X in all 33 checks, because ``out_last_reg`` has no reset. For information,
+       ``m_se_tdata`` and ``m_se_tuser`` are unknown
+     - ``rc/random_s1`` passes, with its port checker
+   * - ``jv_recw``
+     - ``idle``, ``ro_ready``, ``rec_aw_valid``, ``rec_w_valid``, ``rec_w_last``, ``side_aw_valid``,
+       ``side_w_valid``, ``side_w_last``, ``rec_done_valid``
+     - Fails: ``rec_w_last`` (head of the beat FIFO of ``jv_recw_beat``) and ``side_w_last``
+       (``w_last_reg`` of ``jv_recw_side``) are X in all 33 checks. For information, ``rec_aw_addr``,
+       ``rec_aw_len``, ``rec_w_data``, ``rec_w_strb``, ``side_aw_addr``, ``side_aw_len``, ``side_w_data`` and
+       ``rec_done_data`` have unknown bits
+     - ``recw/edge10_s1`` passes, with the port checker of ``jv_recw``. The ring checker bound to ``jv_ring``
+       does not run, because the ring is inside the flat netlist
+
+Every other output of both units is known after reset. The X-start check was shown to find an uninitialised
+control flop on a copy of the ``jv_rc`` netlist outside the repository, in which ``out_valid_reg`` took its own
+output as its D input: ``idle`` and ``m_se_tvalid`` were reported unknown, and the ``rc/random_s1`` run on the
+same copy failed on an assertion of its checker. On a build outside the repository whose ``out_last_reg`` is
+reset with ``out_valid_reg``, the check passed. No other unit has been checked, and no unit other than these two
+has a run listed.
+
 Results
 -------
 

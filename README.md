@@ -107,6 +107,7 @@ build share one testbench build, `dv/tests/top`, and `top_stream` has its own.
 | `make formal` | The SymbiYosys proofs in `dv/formal/` (outside CI) |
 | `make synth` | Synthesis and pre-placement timing of each unit with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc` (outside CI, `TOP=<unit>` for one) |
 | `make synth-top` | Timing of `jv_frame` or `jv_stream` (`TOP=`) assembled from the unit netlists of `make synth`, at both corners (outside CI) |
+| `make gate` | Gate-level checks of one unit's synthesized netlist (`TOP=<unit>`, and `NETLIST=<file>` for another netlist such as a routed one): the X-start reset check in Icarus and the unit's listed testbench run in Verilator with the ASAP7 cell models (outside CI) |
 | `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs the one named run of its test, built from the unmutated test's objects. The mutants share the CPUs, so a compile runs on several, and the longest of the last run start first. A row counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent`. The run ends with the counts by outcome |
 
 Each fault that the structural checks reject is found by the tool and build below. A unit build is the file
@@ -254,6 +255,8 @@ Each line is a feature not built yet, a missed target, a known failing test run 
 Features not built yet and checks not run:
 
 - `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
+- `make gate` has a unit testbench run listed for `jv_rc` and `jv_recw` only (`dv/gate/runs`), so its second
+  check fails on every other unit, and no other unit's netlist has been through the X-start reset check.
 - The stream source's word FIFO never holds more than four entries by an exhaustive search of its states made
   outside the repository, which assumes that two cuts of a picture by a start of frame are at least three cycles
   apart (the design note gives why they are at least 37). The checker asserts the level in every `stream` and
@@ -352,6 +355,10 @@ Missed targets:
   because pictures do not overlap in the pipeline and the row's input lands while the picture before it still
   drains. These runs do not check the latency. The runs on the 4K60 line timing, which keep the blanking of a
   2,250-line frame, check it on every row and pass.
+- The X-start reset check of `make gate` fails on `jv_rc` and `jv_recw`, whose `last` outputs are X after reset
+  because their registers have no reset: `m_se_tlast` (`out_last_reg` of `jv_rc`), `rec_w_last` (the head of
+  the beat FIFO of `jv_recw_beat`) and `side_w_last` (`w_last_reg` of `jv_recw_side`). Every other control
+  output of both units is known. Their unit testbench runs on the netlists pass.
 
 Known failing runs:
 
