@@ -393,15 +393,21 @@ design note of each unit lists its storage, with the reason for every store that
 ``fakeram7_64x256`` each, 24 of them) and the decimated RAMs (40 x 180, one ``fakeram7_64x256`` each, 12 of
 them) of ``jv_refc``.
 
+Both wrappers gate the write data of each macro with the macro's write enable, and in ``jv_ram_1r1w`` also
+with its bit mask. The data pins stay still while a macro is not written, and a register that supplies the
+data reaches them through one gate. Without that gate a flop's clock-to-output at the fast corner can be
+shorter than the flat 50 ps hold time of the fake macro libraries. A ``jv_ram_sp`` of several macro rows
+registers the row of a read only on reads, so its output holds across writes as the behavioral array's does.
+
 The PDK ships no simulation models for its fake macros, so ``dv/macros`` holds behavioral models of the three
-register-file shapes. They define the behavior that the wrapper relies on, which is that of the behavioral
-array: read data appears in the cycle after ``ren_in`` and holds until the next read, and a read of the word
-written in the same cycle returns the old word. The testbench ``ram`` (``make test T=ram``) builds the wrapper
-with ``JV_ASAP7_MACROS`` on these models, for every shape, for multi-row, padded and unpadded tilings, for
-write lanes that cross macro columns and for a small array placed with ``ALWAYS_MACRO``, and compares each
-read, and the held output in every cycle, with a reference array. Half of its writes enable a random set of
-lanes. The ``recw`` and ``ipre`` testbenches are also built on the macro models, so their masked RAMs run
-through the macro path.
+register-file shapes and the six fakeram7 shapes. They define the behavior that the wrappers rely on, which
+is that of the behavioral array: read data appears in the cycle after the read and holds until the next read,
+and in a register file a read of the word written in the same cycle returns the old word. The testbench
+``ram`` (``make test T=ram``) builds both wrappers with ``JV_ASAP7_MACROS`` on these models, for every shape,
+for multi-row, padded and unpadded tilings, for write lanes that cross macro columns and for a small array
+placed with ``ALWAYS_MACRO``, and compares each read, and the held output in every cycle, with a reference
+array. Half of the ``jv_ram_1r1w`` writes enable a random set of lanes. The ``recw`` and ``ipre`` testbenches
+are also built on the register-file models, so their masked RAMs run through the macro path.
 
 Register arrays
 ---------------
@@ -571,16 +577,16 @@ synthesis removed the logic whose results reach no output.
      - 201
      - -
    * - ``jv_rc``
-     - Earlier
+     - This revision
      - Flat
-     - 11,301
-     - -
-     - 2,202
+     - 11,157
+     - 1,574
+     - 2,188
      - 3
-     - +744.8
+     - +653.9
      - +4.5
-     - 70
-     - -
+     - 56
+     - 316
    * - ``jv_src``
      - This revision
      - Hierarchical
@@ -637,16 +643,27 @@ synthesis removed the logic whose results reach no output.
      - 1,789
      - -
    * - ``jv_rec_syntax``
-     - Earlier
+     - This revision
      - Flat
-     - 40,068
-     - -
-     - 11,916
-     - 24
-     - +807.7
-     - +13.4
-     - 203
-     - -
+     - 72,395
+     - 10,116
+     - 17,171
+     - 29
+     - +764.7
+     - +7.4
+     - 280
+     - 461
+   * - ``jv_rec_syntax``
+     - Before the wrappers gated the write data
+     - Flat
+     - 70,709
+     - 10,116
+     - 17,038
+     - 29
+     - +735.1
+     - -1.9
+     - 251
+     - 458
    * - ``jv_refc``
      - This revision
      - Flat
@@ -798,9 +815,9 @@ holds two output valids low during abort, and that run ended during the timing o
      - 9
      - ``err_addr[0]`` to ``err_addr[0]``
    * - ``jv_rc``
-     - input ``m_se_tready`` to ``se_abort_ready``
-     - 1
-     - ``u_fifo.write_data_reg[0]`` to ``u_fifo.u_ram`` macro pin ``wdata_in[0]``
+     - input ``pic_qp[1]`` to ``u_qp.previous_reg[5]``
+     - 23
+     - ``u_fifo.write_address_reg[0]`` to ``u_fifo.u_ram`` macro pin ``waddr_in[0]``
    * - ``jv_recw``
      - input ``ro_wr_plane[0]`` to the ``wen_in`` pin of a bank B macro (``u_store.u_bank_b``)
      - 7
@@ -832,8 +849,8 @@ holds two output valids low during abort, and that run ended during the timing o
      - register to output ``m_dist[0]``
    * - ``jv_rec_syntax``
      - input ``aborting`` to ``cu_ready``
-     - 5
-     - ``level_wdata_reg[0]`` to ``u_levels`` macro pin ``wdata_in[0]``
+     - 6
+     - input ``ctu_desc[16]`` to ``u_mv.u_above`` macro pin ``raddr_in[0]``
    * - ``jv_xfm``
      - ``u_core.u_r16`` adder-tree register ``g_output[4].g_node[1].left[0]`` to ``u_core.data_s5_reg[503]``
      - 37
@@ -850,9 +867,13 @@ holds two output valids low during abort, and that run ended during the timing o
 Known misses
 ~~~~~~~~~~~~
 
-* ``jv_rc`` met BC hold by only 4.5 ps, and missed it by 1.9 ps before its record FIFO gated the RAM write data
-  with the write enable. The worst hold path now runs from the FIFO's write address register to the macro's
-  ``waddr_in``, against the flat 50 ps hold time of the fake macro library.
+* ``jv_rc`` meets BC hold by only 4.5 ps. Its worst hold path runs from the FIFO's write address register to
+  the macro's ``waddr_in``, against the flat 50 ps hold time of the fake macro library. The write data of the
+  FIFO, which missed hold by 1.9 ps when it drove the macro straight from its register, is gated in the wrapper
+  (section "Memories").
+* ``jv_rec_syntax`` missed BC hold by 1.9 ps, from ``u_mv.column_reg[10]`` straight into ``wdata_in[10]`` of the
+  above-motion macro (48.1 ps against 50 ps), until the wrappers gated the write data. It now meets hold with
+  +7.4 ps, on the ``ctu_desc`` input to a read address pin of the same macro.
 * ``jv_fme`` has no figure. Its hierarchical run was killed by the out-of-memory handler after 3,211 s, at a
   peak of 17.2 GB, while Yosys was in the technology mapping (``techmap``) of the ``fine`` stage, before ABC.
   Testbench and elaboration builds shared the machine at the time. The first sizing pass had finished, and 18

@@ -800,7 +800,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
      - passed
    * - RAM wrapper on macros
      - ``ram``: 2 runs
-     - ``jv_ram_1r1w`` built with ``JV_ASAP7_MACROS`` on the macro models of ``dv/macros``, in seven shapes that cover the three macro shapes, multi-row, padded and unpadded tilings and the behavioral array. Every read, the held output and reads of the word being written against a reference array
+     - ``jv_ram_1r1w`` and ``jv_ram_sp`` built with ``JV_ASAP7_MACROS`` on the macro models of ``dv/macros``, in shapes that cover every macro shape, multi-row, padded and unpadded tilings and the behavioral array. Every read, the held output and reads of the word being written against a reference array
      - passed
    * - Quantizer
      - ``quant``: 8 runs

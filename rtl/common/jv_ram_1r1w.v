@@ -147,7 +147,7 @@ module jv_ram_1r1w #(
           localparam LAST_LANE = (COLUMN_END - 1) / LANE_W;
 
           wire macro_we;
-          wire [MACRO_WIDTH-1:0] macro_wdata = wide_wdata[column*MACRO_WIDTH+:MACRO_WIDTH];
+          wire [MACRO_WIDTH-1:0] macro_wdata;
           wire [MACRO_WIDTH-1:0] macro_wmask;
           wire [MACRO_WIDTH-1:0] macro_rdata;
 
@@ -160,6 +160,12 @@ module jv_ram_1r1w #(
             assign macro_we    = row_selected && any_we;
             assign macro_wmask = wide_wmask[column*MACRO_WIDTH+:MACRO_WIDTH];
           end
+
+          // Gate the data with the write enable and mask. The macro data pins then sit behind a gate and hold
+          // still while the column is not written, which also meets their flat hold time when the data comes
+          // straight from a flop.
+          assign macro_wdata = wide_wdata[column*MACRO_WIDTH+:MACRO_WIDTH] & macro_wmask &
+              {MACRO_WIDTH{macro_we}};
 
           if (SHAPE == 0) begin : g_128x64
             fakeregfile_128x64 u_macro (

@@ -50,9 +50,10 @@ module jv_ram_sp #(
         assign macro_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, addr};
       end
 
-      // Remember which row answers the read
+      // Remember which row answers the read. A write leaves it, so the output holds until the next read as
+      // the behavioral array does.
       always @(posedge clk) begin
-        if (en) begin
+        if (en && !we) begin
           row_select_reg <= row_select;
         end
       end
@@ -63,13 +64,18 @@ module jv_ram_sp #(
           wire [MACRO_WIDTH-1:0] macro_rdata;
           wire macro_en = en && (row_select == row);
 
+          // Gate the data with the write. The macro data pins then sit behind a gate and hold still on reads
+          // and idle cycles, which also meets their flat hold time when the data comes straight from a flop.
+          wire [MACRO_WIDTH-1:0] macro_wdata = wide_wdata[column*MACRO_WIDTH+:MACRO_WIDTH] &
+              {MACRO_WIDTH{macro_en && we}};
+
           if (MACRO_DEPTH == 64) begin : g_64x256
             fakeram7_64x256 u_macro (
                 .clk    (clk),
                 .ce_in  (macro_en),
                 .we_in  (we),
                 .addr_in(macro_addr),
-                .wd_in  (wide_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
             );
           end else if (MACRO_DEPTH == 128) begin : g_128x64
@@ -78,7 +84,7 @@ module jv_ram_sp #(
                 .ce_in  (macro_en),
                 .we_in  (we),
                 .addr_in(macro_addr),
-                .wd_in  (wide_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
             );
           end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 32) begin : g_256x32
@@ -87,7 +93,7 @@ module jv_ram_sp #(
                 .ce_in  (macro_en),
                 .we_in  (we),
                 .addr_in(macro_addr),
-                .wd_in  (wide_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
             );
           end else if (MACRO_DEPTH == 256 && MACRO_WIDTH == 34) begin : g_256x34
@@ -96,7 +102,7 @@ module jv_ram_sp #(
                 .ce_in  (macro_en),
                 .we_in  (we),
                 .addr_in(macro_addr),
-                .wd_in  (wide_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
             );
           end else if (MACRO_DEPTH == 256) begin : g_256x256
@@ -105,7 +111,7 @@ module jv_ram_sp #(
                 .ce_in  (macro_en),
                 .we_in  (we),
                 .addr_in(macro_addr),
-                .wd_in  (wide_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
             );
           end else begin : g_2048x39
@@ -114,7 +120,7 @@ module jv_ram_sp #(
                 .ce_in  (macro_en),
                 .we_in  (we),
                 .addr_in(macro_addr),
-                .wd_in  (wide_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wd_in  (macro_wdata),
                 .rd_out (macro_rdata)
             );
           end

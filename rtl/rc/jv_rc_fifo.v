@@ -49,10 +49,6 @@ module jv_rc_fifo #(
     end
   end
 
-  // Gate the write data with its enable. The gate keeps the data pins still between writes and puts one cell
-  // between the register and the macro, whose hold time at the fast corner exceeds a flop's clock-to-output.
-  wire [WIDTH-1:0] write_data = write_data_reg & {WIDTH{write_valid_reg}};
-
   jv_ram_1r1w #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
@@ -60,7 +56,7 @@ module jv_rc_fifo #(
       .clk  (clk),
       .we   (write_valid_reg),
       .waddr(write_address_reg),
-      .wdata(write_data),
+      .wdata(write_data_reg),
       .re   (fetch),
       .raddr(read_ptr_reg),
       .rdata(ram_data)

@@ -1,0 +1,23 @@
+// Simulation model of the fakeram7_256x34 macro
+
+module fakeram7_256x34 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 7:0] addr_in,
+    input  wire [33:0] wd_in,
+    output reg  [33:0] rd_out
+);
+
+  reg [33:0] memory[0:255];
+
+  // Write the word, or read it, and hold the output between reads
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory[addr_in] <= wd_in;
+    end else if (ce_in) begin
+      rd_out <= memory[addr_in];
+    end
+  end
+
+endmodule

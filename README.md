@@ -228,10 +228,10 @@ the unit, and the units missing from the table have no figure (see the known iss
 | Unit | Cells | Area (um2) | Macros | WC setup slack (ps) | BC hold slack (ps) | Run time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- |
 | `jv_recw`, recon-out banks in masked register-file macros (hierarchical mapping) | 25,583 (4,181 flops) | 8,476 | 18 | +187.3 | +12.7 | 110 s, 352 MB |
-| `jv_rec_syntax` | 71,703 | 17,146 | 29 | +797.2 | -1.9 (flop into a macro data pin) | 887 s, 0.57 GB |
+| `jv_rec_syntax` | 72,395 | 17,171 | 29 | +764.7 | +7.4 | 280 s, 0.46 GB |
 | `jv_ring` | 29 | 4 | 0 | +1645.7 | +20.1 | |
 | `jv_axi` | 47,494 | 6,696 | 0 | +675.1 | +19.2 | |
-| `jv_rc` (with rate control) | 11,301 | 2,202 | 3 | +744.8 | +4.5 | |
+| `jv_rc` (with rate control) | 11,157 | 2,188 | 3 | +653.9 | +4.5 | 56 s, 0.32 GB |
 | `jv_quant` | 138,553 | 16,954 | 0 | +734.6 | +19.2 | |
 | `jv_x4` | 187,273 | 22,440 | 0 | +107.9 | +19.2 | |
 | `jv_xfm` (hierarchical mapping) | 437,330 | 58,635 | 0 | +923.3 | +19.6 | |
@@ -276,8 +276,8 @@ Features not built yet and checks not run:
   of its four interpolators left as the bulk of the netlist. `jv_md`'s flat run passed technology mapping in
   about 27 minutes at 5.5 GB (before: killed at 14.2 GB) and was stopped by hand in ABC after 2,545 s.
 - `jv_ipre` misses BC hold by 2.3 ps before placement, on a register that drives a data pin of a macro
-  directly, against the flat 50 ps hold time of the fake macro library. `jv_rec_syntax` misses it by 1.9 ps
-  the same way. Neither has been changed.
+  directly, against the flat 50 ps hold time of the fake macro library. Its run predates the write data gate of
+  the RAM wrappers.
 - Some select rewrites made for synthesis rest partly on tests. `jv_refc_read` and `jv_refc_store` were proved
   equal to their earlier sources with Yosys only at reduced widths (2-bit samples, 4-bit bank pairs), and the
   full-width proofs ran out of time or memory. `jv_ime_strip` was proved at 64 rows of 4 bits and at 4 rows of
@@ -344,8 +344,6 @@ Missed targets:
 - Rate control moves the QP too slowly for a picture of 40 CTUs to meet its budget, because the QP restarts
   from the slice QP at every picture and follows the lagging counts by at most 2 a CTU: in
   `top_p/rc_p_512x320_8b_q30` the I picture ends 24 % over PIC_BITS and the P pictures 19 to 52 % under it.
-- `make synth TOP=jv_rec_syntax` misses hold by 1.9 ps before placement, on a flop that drives a data pin of the
-  above-motion register-file macro directly. Hold is repaired only in layout, which is not run yet.
 - `top_stream` runs that send their pictures back to back, without the vertical blanking of a frame
   (`back_to_back_10b_q22`, `geometry_8b_q30`, `sink_stall_10b_q30`, and `p_flow_8b_q30` in `long_runs`), print row latencies above
   (CTUs per row + 4) x 3,000 cycles for the first row of a later picture, up to 29,374 against 18,000 cycles,
