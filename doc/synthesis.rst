@@ -667,25 +667,25 @@ synthesis removed the logic whose results reach no output.
    * - ``jv_refc``
      - This revision
      - Flat
-     - ended
-     - -
-     - -
-     - -
-     - -
-     - -
-     - 2,208
-     - 1,368
-   * - ``jv_refc``
-     - Word selects, before the one-lane write enables
-     - Flat
-     - 683,436
+     - 726,325
      - 22,294
-     - 293,528
+     - 297,292
      - 175
-     - -24,463.8
+     - +108.3
+     - +14.4
+     - 3,074
+     - 2,508
+   * - ``jv_refc``
+     - Before the wrappers gated the write data
+     - Flat
+     - 683,340
+     - 22,294
+     - 293,552
+     - 175
+     - +61.4
      - +14.2
-     - 2,795
-     - 2,412
+     - 2,854
+     - 2,401
    * - ``jv_refc``
      - Earlier
      - Flat
@@ -856,9 +856,9 @@ holds two output valids low during abort, and that run ended during the timing o
      - 37
      - ``s_ready`` to output ``s_ready``
    * - ``jv_refc``
-     - input ``pic_height`` to a slot RAM enable
-     - 25
-     -
+     - input ``pic_width[0]`` to ``u_store.g_group[0].g_bank[0].g_overflow.u_overflow`` macro pin ``addr_in[1]``
+     - 30
+     - input ``win_rd_row[4]`` to ``u_store.g_dec[4].u_dec_ram`` macro pin ``addr_in[4]``
    * - ``jv_ime``
      - input ``abort`` to ``refine_ready``
      -
@@ -987,11 +987,14 @@ Known misses
   ``jv_rec_mc_filter``.
 * ``jv_rec`` and the connected ``jv_frame`` have not been run. ``jv_rec`` contains ``jv_rec_core``, and
   ``jv_xfm`` alone takes about 25 minutes of hierarchical synthesis on this machine.
-* ``jv_refc`` with its selects of whole words (``make synth TOP=jv_refc``, flat) missed WC setup by 24,463.8 ps in
-  a run made before the one-lane write enables of ``jv_ram_1r1w``. The worst path runs from the ``u_recv``
-  register ``wr_k[0]`` to ``u_fill.meta_reg[10]`` (10 levels), and one buffer on it drives 1,317 loads (6.5 pF,
-  21 ns at WC). Its run on the sources of this revision was in ABC after 2,208 s when the machine's disk
-  filled, and it ended without figures.
+* ``jv_refc`` (``make synth TOP=jv_refc``, flat) meets WC setup with +108.3 ps. A run made before the one-lane
+  write enables of ``jv_ram_1r1w`` missed it by 24,463.8 ps, because the word queue's push drove the 1,280 mask
+  pins of its macros through one buffer (1,317 loads, 6.5 pF). Those pins are now tied high and the push drives
+  the 28 ``wen_in`` pins. No net of the netlist drives more than 37 loads apart from the clock and one tie-low
+  cell on 6,880 constant pins. The worst path runs from ``pic_width`` through the lane read's column-to-slot
+  decoding and the bank's access multiplexer to the slot bits (``sub``) of the address of group 0, bank 0. Its
+  last gate, an ``AOI21x1``, drives those address pins of the ten macros of the bank RAM and its chroma-word-40
+  RAM (50 fF) unbuffered and takes 330 ps of the path.
 * The WC setup slack of ``jv_src`` is +132.9 ps (``HIER=1 make synth TOP=jv_src``), against +171.7 ps before
   its neighbor banks moved to macros and +432.1 ps in the flat run taken before its LOAD learned to read only
   the inside of a cut CTU. The worst path runs from the ``rd_plane`` input through the clamp of a block outside

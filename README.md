@@ -236,7 +236,8 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_x4` | 187,273 | 22,440 | 0 | +107.9 | +19.2 | |
 | `jv_xfm` (hierarchical mapping) | 437,330 | 58,635 | 0 | +923.3 | +19.6 | |
 | `jv_src` (hierarchical mapping) | 162,719 (9,841 flops) | 75,510 | 240 | +132.9 | +13.2 | 943 s, 0.7 GB |
-| `jv_refc`, word selects, before the one-lane write enables of `jv_ram_1r1w` | 683,436 (22,294 flops) | 293,528 | 175 | -24,463.8 (unbuffered net of 1,317 loads) | +14.2 | 2,795 s, 2.4 GB |
+| `jv_refc` | 726,325 (22,294 flops) | 297,292 | 175 | +108.3 | +14.4 | 3,074 s, 2.5 GB |
+| `jv_refc`, before the write data gate of the RAM wrappers | 683,340 (22,294 flops) | 293,552 | 175 | +61.4 | +14.2 | 2,854 s, 2.4 GB |
 | `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
 | `jv_rec_core` (hierarchical mapping) | stopped at the limit in ABC | | | | | 3,600 s, 5.3 GB |
 | `jv_ipre` (hierarchical mapping) | 786,283 (77,347 flops) | 114,832 | 96 | +850.3 | -2.3 (flop into a macro data pin) | 1,751 s, 2.0 GB |
@@ -262,11 +263,8 @@ Features not built yet and checks not run:
 - The ready check of the `stream` unit testbench judges a full store from internal signals of the intake. The
   one of `top_stream` sees only the ports and the LOAD handshakes, so it counts a low `s_axis_tready` as an
   error only while fewer than three CTU rows are held, and it is off in runs with an abort or reset mid-picture.
-- `make synth` has no figure of this revision for `jv_refc`, `jv_ime`, `jv_md`, `jv_fme`, `jv_pred`,
-  `jv_rec_core`, `jv_rec`, `jv_stream` and `jv_frame`. The flat run of `jv_refc` with its selects of whole
-  words finished in 2,795 s at 2.4 GB, before the one-lane write enables of `jv_ram_1r1w`, and missed WC setup
-  by 24,463.8 ps on one unbuffered net of 1,317 loads. Its run on the sources of this revision was ended after
-  2,208 s in ABC when the machine's disk filled. The hierarchical run of `jv_rec_core` now passes the flow's
+- `make synth` has no figure of this revision for `jv_ime`, `jv_md`, `jv_fme`, `jv_pred`, `jv_rec_core`,
+  `jv_rec`, `jv_stream` and `jv_frame`. The hierarchical run of `jv_rec_core` now passes the flow's
   memory check, and was stopped at the limit of 3,600 s in ABC, twice: on a loaded machine during the 18th
   kept module, and at 5.3 GB during the 53rd, `jv_rec_mc_filter`. `jv_rec` contains it and was not run. The
   hierarchical run of `jv_ime` was stopped at the limit in the ABC mapping of `jv_ime_sad`, its 1,024-lane
