@@ -78,7 +78,8 @@ above line (groups 0 to 16) and left column (groups 0 to 7), alternating above a
 the seven groups that the first 16x16 group needs land after seven reads. Block port 0 is therefore busy in
 the 64 cycles and neighbor port 0 in the 25 cycles that follow the accept, and free for the rest of the CTU.
 
-Each landed block is written in three places:
+Each landed block is registered and written in the next cycle, so that the read data port of the source slot
+drives no macro pin directly. It is written in three places:
 
 * the source store, four ``jv_ram_1r1w`` banks of 16 x 640 bits, one bank per 8x8 position in a 16x16 group,
   so that the four blocks of a group are read in one cycle;

@@ -535,13 +535,35 @@ synthesis removed the logic whose results reach no output.
    * - ``jv_ipre``
      - This revision
      - Hierarchical
+     - 790,637
+     - 77,997
+     - 115,454
+     - 96
+     - +849.4
+     - +3.2
+     - 1,343
+     - 2,035
+   * - ``jv_ipre``
+     - Wrappers gating the write data, before the copy registered the landed block
+     - Hierarchical
+     - 790,275
+     - 77,347
+     - 115,290
+     - 96
+     - +850.4
+     - -4.0
+     - 2,229
+     - 2,032
+   * - ``jv_ipre``
+     - Before the wrappers gated the write data
+     - Hierarchical
      - 786,283
      - 77,347
      - 114,832
      - 96
      - +850.3
      - -2.3
-     - 1,751
+     - 1,829
      - 2,023
    * - ``jv_ipre``
      - Tiles as one module, before the one-lane write enables
@@ -834,7 +856,7 @@ holds two output valids low during abort, and that run ended during the timing o
    * - ``jv_ipre``
      - input ``abort`` to output ``in_ready``
      - 4
-     - ``u_rank`` register ``nxn_data[0]`` to the ``wdata_in[0]`` pin of the NxN parts macro (``u_cand.u_nxn``)
+     - ``u_rank`` register ``best_pu[2]`` to the ``waddr_in[0]`` pin of a best-three macro (``u_cand.g_bank[0].u_best``)
    * - ``jv_frame``
      - input ``s_apb_psel`` to ``s_apb_prdata[10]``
      - 3
@@ -878,8 +900,8 @@ Known misses
   peak of 17.2 GB, while Yosys was in the technology mapping (``techmap``) of the ``fine`` stage, before ABC.
   Testbench and elaboration builds shared the machine at the time. The first sizing pass had finished, and 18
   distinct modules remained of the 1,026 instances.
-* ``jv_ipre`` meets WC setup with +850.3 ps and misses BC hold by 2.3 ps (``HIER=1 make synth TOP=jv_ipre``,
-  1,751 s at a peak of 2,023 MB). The earlier flat runs were killed at 6.3 GB and 10.7 GB, and the earlier
+* ``jv_ipre`` meets WC setup with +849.4 ps and BC hold with +3.2 ps (``HIER=1 make synth TOP=jv_ipre``,
+  1,343 s at a peak of 2,035 MB). The earlier flat runs were killed at 6.3 GB and 10.7 GB, and the earlier
   hierarchical run was stopped after 2,373 s in the ABC mapping of ``jv_ipre_satd``, one module of 337,643
   gates, with 16 differently parameterized copies of ``jv_ipre_tile`` still to map. The tiles now take their
   position on ports, so the 16 instances are one module, their row, side and window selects pick among the few
@@ -887,10 +909,14 @@ Known misses
   Each new module was proved equal to its earlier source with Yosys (the tile at each of its 16 positions with
   ``equiv_make`` and ``equiv_induct``, the SATD by a miter and temporal induction), outside the repository. A
   run of the same sources before the one-lane write enables of ``jv_ram_1r1w`` missed WC setup by 28,931 ps,
-  on a valid register that drove the mask pins of the edge store's macros. The hold miss is a register that
-  drives the ``wdata_in[0]`` pin of the NxN parts macro of ``jv_ipre_cand`` directly, against the flat 50 ps
-  hold time of the fake macro library, as in ``jv_rc`` before its FIFO gated the write data. It has not been
-  changed.
+  on a valid register that drove the mask pins of the edge store's macros. BC hold was missed by 2.3 ps, on the
+  register ``nxn_data[0]`` of ``jv_ipre_rank`` straight into ``wdata_in[0]`` of the NxN parts macro (47.7 ps
+  against the flat 50 ps hold time). With the write data gated in the wrappers that path passes, and the worst
+  became the ``rd_data`` input, at the 26 ps minimum input delay, through the gate into ``wdata_in[0]`` of a
+  source store macro (-4.0 ps, where the same path had +1.1 ps before the gate lightened the load on the
+  input). The copy now registers each landed block in front of the source and edge stores, so no input drives
+  a macro pin. The worst hold path is a register of ``jv_ipre_rank`` straight into a write address pin of a
+  best-three macro, with +3.2 ps.
 * The flat run of ``jv_pred`` (``make synth TOP=jv_pred`` with ``SYNTH_LIMIT=3600``) was stopped at the limit
   of 3,600 s in ABC, at a peak of 8,110 MB. Yosys finished the coarse and fine synthesis and the technology
   mapping in about 36 minutes and gave ABC a netlist of about 2.26 million gates, which ABC had not mapped 24

@@ -58,6 +58,10 @@ module jv_ipre_copy (
   reg line_pipe_left[0:1];
   reg [4:0] line_pipe_group[0:1];
 
+  reg block_we_reg;
+  reg [5:0] block_index_reg;
+  reg [639:0] block_data_reg;
+
   reg [6:0] blocks_done_reg;
   reg [4:0] lines_done_reg;
 
@@ -131,13 +135,27 @@ module jv_ipre_copy (
     line_pipe_group[1]  <= line_pipe_group[0];
   end
 
-  // Count what has landed
+  // Register the landed block in front of the store, so that the read data port drives no macro pin directly
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      block_we_reg <= 1'b0;
+    end else begin
+      block_we_reg <= block_pipe_valid[1];
+    end
+  end
+
+  always @(posedge clk) begin
+    block_index_reg <= block_pipe_index[1];
+    block_data_reg  <= rd_data;
+  end
+
+  // Count what has been written
   always @(posedge clk) begin
     if (!rst_n || flush || start) begin
       blocks_done_reg <= 7'd0;
       lines_done_reg  <= 5'd0;
     end else begin
-      if (block_pipe_valid[1]) begin
+      if (block_we_reg) begin
         blocks_done_reg <= blocks_done_reg + 7'd1;
       end
       if (line_pipe_valid[1]) begin
@@ -157,9 +175,9 @@ module jv_ipre_copy (
   assign nb_line     = {2'b00, nb_left_reg};
   assign nb_group    = nb_group_reg;
 
-  assign block_we    = block_pipe_valid[1];
-  assign block_index = block_pipe_index[1];
-  assign block_data  = rd_data;
+  assign block_we    = block_we_reg;
+  assign block_index = block_index_reg;
+  assign block_data  = block_data_reg;
 
   assign line_we     = line_pipe_valid[1];
   assign line_left   = line_pipe_left[1];

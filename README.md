@@ -240,7 +240,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_refc`, before the write data gate of the RAM wrappers | 683,340 (22,294 flops) | 293,552 | 175 | +61.4 | +14.2 | 2,854 s, 2.4 GB |
 | `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
 | `jv_rec_core` (hierarchical mapping) | stopped at the limit in ABC | | | | | 3,600 s, 5.3 GB |
-| `jv_ipre` (hierarchical mapping) | 786,283 (77,347 flops) | 114,832 | 96 | +850.3 | -2.3 (flop into a macro data pin) | 1,751 s, 2.0 GB |
+| `jv_ipre` (hierarchical mapping) | 790,637 (77,997 flops) | 115,454 | 96 | +849.4 | +3.2 | 1,343 s, 2.0 GB |
 | `jv_ime` (hierarchical mapping) | stopped at the limit in ABC | | | | | 3,600 s, 2.7 GB |
 | `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
 | `jv_stream_src` (hierarchical mapping) | 200,079 (10,831 flops) | 571,019 | 416 | +169.1 | +1.4 | 1,100 s, 3.4 GB |
@@ -273,9 +273,6 @@ Features not built yet and checks not run:
   `jv_pred`'s flat run was stopped in ABC at the limit of 60 minutes, at 8.1 GB, with the filter arithmetic
   of its four interpolators left as the bulk of the netlist. `jv_md`'s flat run passed technology mapping in
   about 27 minutes at 5.5 GB (before: killed at 14.2 GB) and was stopped by hand in ABC after 2,545 s.
-- `jv_ipre` misses BC hold by 2.3 ps before placement, on a register that drives a data pin of a macro
-  directly, against the flat 50 ps hold time of the fake macro library. Its run predates the write data gate of
-  the RAM wrappers.
 - Some select rewrites made for synthesis rest partly on tests. `jv_refc_read` and `jv_refc_store` were proved
   equal to their earlier sources with Yosys only at reduced widths (2-bit samples, 4-bit bank pairs), and the
   full-width proofs ran out of time or memory. `jv_ime_strip` was proved at 64 rows of 4 bits and at 4 rows of
