@@ -502,6 +502,17 @@ synthesis removed the logic whose results reach no output.
    * - ``jv_recw``
      - This revision
      - Hierarchical
+     - 26,748
+     - 4,181
+     - 8,580
+     - 18
+     - +187.3
+     - +1.4
+     - 68
+     - 355
+   * - ``jv_recw``
+     - Before the wrappers gated the write data
+     - Hierarchical
      - 25,583
      - 4,181
      - 8,476
@@ -612,25 +623,25 @@ synthesis removed the logic whose results reach no output.
    * - ``jv_src``
      - This revision
      - Hierarchical
-     - 162,719
+     - 173,651
      - 9,841
-     - 75,510
+     - 76,667
      - 240
      - +132.9
-     - +13.2
-     - 943
-     - 702
+     - +14.7
+     - 672
+     - 726
    * - ``jv_stream_src``
      - This revision
      - Hierarchical
-     - 200,079
+     - 220,185
      - 10,831
-     - 571,019
+     - 572,986
      - 416
-     - +169.1
+     - +152.4
      - +1.4
-     - 1,100
-     - 3,380
+     - 872
+     - 3,385
    * - ``jv_quant``
      - Earlier
      - Flat
@@ -811,7 +822,10 @@ synthesis removed the logic whose results reach no output.
 ``jv_recw`` keeps its two sample banks in 18 ``fakeregfile_128x64`` macros, written through the bit mask, where
 the earlier run built 32 lane RAMs of 384 x 10 bits from flops. Its cells fell from 698,849 to 25,526 and its
 synthesis from 2,484 s to 172 s. Its worst setup path now runs from the input ``ro_wr_plane`` through the bank
-and lane decode to the write enable of a bank macro (7 levels, with the 780 ps input budget).
+and lane decode to the write enable of a bank macro (7 levels, with the 780 ps input budget). Its BC hold slack
+fell from +12.7 ps to +1.4 ps when the wrappers began to gate the write data. The ``ro_wr_data`` input reaches
+the bank macros through that gate alone (one ``AND3x1``, 21.9 ps after the 26 ps minimum input delay), where
+before it drove the data pins of both banks directly and its heavier load slowed the input's driver.
 
 The ``jv_ime`` run of this revision (``HIER=1 make synth TOP=jv_ime``) was stopped at the limit of 3,600 s
 during the ABC mapping of ``jv_ime_sad``, its 1,024-lane difference array, at a peak of 2,724 MB. It passed the
@@ -843,7 +857,7 @@ holds two output valids low during abort, and that run ended during the timing o
    * - ``jv_recw``
      - input ``ro_wr_plane[0]`` to the ``wen_in`` pin of a bank B macro (``u_store.u_bank_b``)
      - 7
-     - input ``ro_wr_data[0]`` to the ``wdata_in[0]`` pin of a bank A macro
+     - input ``ro_wr_data[19]`` through the write gate to the ``wdata_in[19]`` pin of a bank A macro
    * - ``jv_src``
      - input ``rd_plane[3]`` to ``u_store.g_slot[4].u_slot.g_main[0].u_ram`` macro pin ``raddr_in[3]``
      - 16
@@ -1026,7 +1040,7 @@ Known misses
   the inside of a cut CTU. The worst path runs from the ``rd_plane`` input through the clamp of a block outside
   the picture and the bank address of the read port in ``jv_src_store`` to the address pin of a slot RAM macro
   (16 levels), and it includes the 780 ps input budget. The slack is positive, so no change was made.
-* ``jv_stream_src`` meets WC setup with +169.1 ps (``HIER=1 make synth TOP=jv_stream_src``), because every macro
+* ``jv_stream_src`` meets WC setup with +152.4 ps (``HIER=1 make synth TOP=jv_stream_src``), because every macro
   pin is driven from a flop or through a short gate. A macro column that lies inside one lane of ``jv_ram_1r1w``
   takes the lane's enable on ``wen_in`` with its mask held high, and the write ports of the above-line ring and
   the line table are registered in front of their macros (see the stream source design note). The BC hold slack of

@@ -227,7 +227,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 
 | Unit | Cells | Area (um2) | Macros | WC setup slack (ps) | BC hold slack (ps) | Run time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- |
-| `jv_recw`, recon-out banks in masked register-file macros (hierarchical mapping) | 25,583 (4,181 flops) | 8,476 | 18 | +187.3 | +12.7 | 110 s, 352 MB |
+| `jv_recw`, recon-out banks in masked register-file macros (hierarchical mapping) | 26,748 (4,181 flops) | 8,580 | 18 | +187.3 | +1.4 | 68 s, 355 MB |
 | `jv_rec_syntax` | 72,395 | 17,171 | 29 | +764.7 | +7.4 | 280 s, 0.46 GB |
 | `jv_ring` | 29 | 4 | 0 | +1645.7 | +20.1 | |
 | `jv_axi` | 47,494 | 6,696 | 0 | +675.1 | +19.2 | |
@@ -235,7 +235,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_quant` | 138,553 | 16,954 | 0 | +734.6 | +19.2 | |
 | `jv_x4` | 187,273 | 22,440 | 0 | +107.9 | +19.2 | |
 | `jv_xfm` (hierarchical mapping) | 437,330 | 58,635 | 0 | +923.3 | +19.6 | |
-| `jv_src` (hierarchical mapping) | 162,719 (9,841 flops) | 75,510 | 240 | +132.9 | +13.2 | 943 s, 0.7 GB |
+| `jv_src` (hierarchical mapping) | 173,651 (9,841 flops) | 76,667 | 240 | +132.9 | +14.7 | 672 s, 0.7 GB |
 | `jv_refc` | 726,325 (22,294 flops) | 297,292 | 175 | +108.3 | +14.4 | 3,074 s, 2.5 GB |
 | `jv_refc`, before the write data gate of the RAM wrappers | 683,340 (22,294 flops) | 293,552 | 175 | +61.4 | +14.2 | 2,854 s, 2.4 GB |
 | `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
@@ -243,7 +243,7 @@ the unit, and the units missing from the table have no figure (see the known iss
 | `jv_ipre` (hierarchical mapping) | 790,637 (77,997 flops) | 115,454 | 96 | +849.4 | +3.2 | 1,343 s, 2.0 GB |
 | `jv_ime` (hierarchical mapping) | stopped at the limit in ABC | | | | | 3,600 s, 2.7 GB |
 | `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
-| `jv_stream_src` (hierarchical mapping) | 200,079 (10,831 flops) | 571,019 | 416 | +169.1 | +1.4 | 1,100 s, 3.4 GB |
+| `jv_stream_src` (hierarchical mapping) | 220,185 (10,831 flops) | 572,986 | 416 | +152.4 | +1.4 | 872 s, 3.4 GB |
 | `jv_pred` | stopped in ABC | | | | | 3,600 s, 8.1 GB |
 | `jv_md` | stopped in ABC | | | | | 2,545 s, 5.5 GB |
 
