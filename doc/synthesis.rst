@@ -393,22 +393,23 @@ design note of each unit lists its storage, with the reason for every store that
 ``fakeram7_64x256`` each, 24 of them) and the decimated RAMs (40 x 180, one ``fakeram7_64x256`` each, 12 of
 them) of ``jv_refc``.
 
-The PDK ships no usable simulation models for its fake macros, so ``dv/macros`` holds behavioral models of the
-three register-file shapes and the six fakeram7 shapes. They define the behavior that the wrappers rely on, which
-is that of the behavioral arrays. In a register file, read data appears in the cycle after ``ren_in`` and holds
-until the next read, and a read of the word written in the same cycle returns the old word. In a fakeram7
-macro, a cycle with ``ce_in`` high either writes the whole word (``we_in`` high) or reads it, the read data
-appears in the next cycle, and it holds through writes and idle cycles until the next read. The testbench ``ram`` (``make test T=ram``) builds the wrapper
-with ``JV_ASAP7_MACROS`` on these models, for every shape, for multi-row, padded and unpadded tilings, for
-write lanes that cross macro columns and for a small array placed with ``ALWAYS_MACRO``, and compares each
-read, and the held output in every cycle, with a reference array. Half of its writes enable a random set of
-lanes. The ``recw`` and ``ipre`` testbenches are also built on the macro models, so their masked RAMs run
-through the macro path. The testbench ``ram_sp`` (``make test T=ram_sp``) does the same for ``jv_ram_sp`` with
-every fakeram7 shape, padded and unpadded, in one and several macro columns, and compares the held output in
-every cycle as well. Its run over 2,048 words (``rows_s3``, 3,000 x 80 in two rows of two
-``fakeram7_2048x39``) fails and is a known issue. The macro path registers its row select on writes as well as
-reads, so after a write into the other macro row the output shows that row's held word, where the behavioral
-array keeps the word last read.
+Both wrappers gate the write data of each macro with the macro's write enable, and in ``jv_ram_1r1w`` also
+with its bit mask. The data pins stay still while a macro is not written, and a register that supplies the
+data reaches them through one gate. Without that gate a flop's clock-to-output at the fast corner can be
+shorter than the flat 50 ps hold time of the fake macro libraries. A ``jv_ram_sp`` of several macro rows
+registers the row of a read only on reads, so its output holds across writes as the behavioral array's does.
+
+The PDK ships no simulation models for its fake macros, so ``dv/macros`` holds behavioral models of the three
+register-file shapes and the six fakeram7 shapes. They define the behavior that the wrappers rely on, which
+is that of the behavioral array: read data appears in the cycle after the read and holds until the next read,
+and in a register file a read of the word written in the same cycle returns the old word. The testbench
+``ram`` (``make test T=ram``) builds both wrappers with ``JV_ASAP7_MACROS`` on these models, for every shape,
+for multi-row, padded and unpadded tilings, for write lanes that cross macro columns and for a small array
+placed with ``ALWAYS_MACRO``, and compares each read, and the held output in every cycle, with a reference
+array. Half of the ``jv_ram_1r1w`` writes enable a random set of lanes. The ``recw`` and ``ipre`` testbenches
+are also built on the register-file models, so their masked RAMs run through the macro path.
+The testbench ``ram_sp`` (``make test T=ram_sp``) does the same for ``jv_ram_sp`` with every fakeram7 shape,
+padded and unpadded, in one and several macro columns and rows, and compares the held output in every cycle.
 
 Register arrays
 ---------------
@@ -583,6 +584,17 @@ synthesis removed the logic whose results reach no output.
    * - ``jv_recw``
      - This revision
      - Hierarchical
+     - 26,748
+     - 4,181
+     - 8,580
+     - 18
+     - +187.3
+     - +1.4
+     - 68
+     - 355
+   * - ``jv_recw``
+     - Before the wrappers gated the write data
+     - Hierarchical
      - 25,583
      - 4,181
      - 8,476
@@ -616,13 +628,35 @@ synthesis removed the logic whose results reach no output.
    * - ``jv_ipre``
      - This revision
      - Hierarchical
+     - 790,637
+     - 77,997
+     - 115,454
+     - 96
+     - +849.4
+     - +3.2
+     - 1,343
+     - 2,035
+   * - ``jv_ipre``
+     - Wrappers gating the write data, before the copy registered the landed block
+     - Hierarchical
+     - 790,275
+     - 77,347
+     - 115,290
+     - 96
+     - +850.4
+     - -4.0
+     - 2,229
+     - 2,032
+   * - ``jv_ipre``
+     - Before the wrappers gated the write data
+     - Hierarchical
      - 786,283
      - 77,347
      - 114,832
      - 96
      - +850.3
      - -2.3
-     - 1,751
+     - 1,829
      - 2,023
    * - ``jv_ipre``
      - Tiles as one module, before the one-lane write enables
@@ -658,38 +692,38 @@ synthesis removed the logic whose results reach no output.
      - 201
      - -
    * - ``jv_rc``
-     - Earlier
+     - This revision
      - Flat
-     - 11,301
-     - -
-     - 2,202
+     - 11,157
+     - 1,574
+     - 2,188
      - 3
-     - +744.8
+     - +653.9
      - +4.5
-     - 70
-     - -
+     - 56
+     - 316
    * - ``jv_src``
      - This revision
      - Hierarchical
-     - 162,719
+     - 173,651
      - 9,841
-     - 75,510
+     - 76,667
      - 240
      - +132.9
-     - +13.2
-     - 943
-     - 702
+     - +14.7
+     - 672
+     - 726
    * - ``jv_stream_src``
      - This revision
      - Hierarchical
-     - 200,079
+     - 220,185
      - 10,831
-     - 571,019
+     - 572,986
      - 416
-     - +169.1
+     - +152.4
      - +1.4
-     - 1,100
-     - 3,380
+     - 872
+     - 3,385
    * - ``jv_quant``
      - Earlier
      - Flat
@@ -724,38 +758,49 @@ synthesis removed the logic whose results reach no output.
      - 1,789
      - -
    * - ``jv_rec_syntax``
-     - Earlier
+     - This revision
      - Flat
-     - 40,068
-     - -
-     - 11,916
-     - 24
-     - +807.7
-     - +13.4
-     - 203
-     - -
+     - 72,395
+     - 10,116
+     - 17,171
+     - 29
+     - +764.7
+     - +7.4
+     - 280
+     - 461
+   * - ``jv_rec_syntax``
+     - Before the wrappers gated the write data
+     - Flat
+     - 70,709
+     - 10,116
+     - 17,038
+     - 29
+     - +735.1
+     - -1.9
+     - 251
+     - 458
    * - ``jv_refc``
      - This revision
      - Flat
-     - ended
-     - -
-     - -
-     - -
-     - -
-     - -
-     - 2,208
-     - 1,368
-   * - ``jv_refc``
-     - Word selects, before the one-lane write enables
-     - Flat
-     - 683,436
+     - 726,325
      - 22,294
-     - 293,528
+     - 297,292
      - 175
-     - -24,463.8
+     - +108.3
+     - +14.4
+     - 3,074
+     - 2,508
+   * - ``jv_refc``
+     - Before the wrappers gated the write data
+     - Flat
+     - 683,340
+     - 22,294
+     - 293,552
+     - 175
+     - +61.4
      - +14.2
-     - 2,795
-     - 2,412
+     - 2,854
+     - 2,401
    * - ``jv_refc``
      - Earlier
      - Flat
@@ -859,7 +904,10 @@ synthesis removed the logic whose results reach no output.
 ``jv_recw`` keeps its two sample banks in 18 ``fakeregfile_128x64`` macros, written through the bit mask, where
 the earlier run built 32 lane RAMs of 384 x 10 bits from flops. Its cells fell from 698,849 to 25,526 and its
 synthesis from 2,484 s to 172 s. Its worst setup path now runs from the input ``ro_wr_plane`` through the bank
-and lane decode to the write enable of a bank macro (7 levels, with the 780 ps input budget).
+and lane decode to the write enable of a bank macro (7 levels, with the 780 ps input budget). Its BC hold slack
+fell from +12.7 ps to +1.4 ps when the wrappers began to gate the write data. The ``ro_wr_data`` input reaches
+the bank macros through that gate alone (one ``AND3x1``, 21.9 ps after the 26 ps minimum input delay), where
+before it drove the data pins of both banks directly and its heavier load slowed the input's driver.
 
 The ``jv_ime`` run of this revision (``HIER=1 make synth TOP=jv_ime``) was stopped at the limit of 3,600 s
 during the ABC mapping of ``jv_ime_sad``, its 1,024-lane difference array, at a peak of 2,724 MB. It passed the
@@ -885,13 +933,13 @@ holds two output valids low during abort, and that run ended during the timing o
      - 9
      - ``err_addr[0]`` to ``err_addr[0]``
    * - ``jv_rc``
-     - input ``m_se_tready`` to ``se_abort_ready``
-     - 1
-     - ``u_fifo.write_data_reg[0]`` to ``u_fifo.u_ram`` macro pin ``wdata_in[0]``
+     - input ``pic_qp[1]`` to ``u_qp.previous_reg[5]``
+     - 23
+     - ``u_fifo.write_address_reg[0]`` to ``u_fifo.u_ram`` macro pin ``waddr_in[0]``
    * - ``jv_recw``
      - input ``ro_wr_plane[0]`` to the ``wen_in`` pin of a bank B macro (``u_store.u_bank_b``)
      - 7
-     - input ``ro_wr_data[0]`` to the ``wdata_in[0]`` pin of a bank A macro
+     - input ``ro_wr_data[19]`` through the write gate to the ``wdata_in[19]`` pin of a bank A macro
    * - ``jv_src``
      - input ``rd_plane[3]`` to ``u_store.g_slot[4].u_slot.g_main[0].u_ram`` macro pin ``raddr_in[3]``
      - 16
@@ -904,7 +952,7 @@ holds two output valids low during abort, and that run ended during the timing o
    * - ``jv_ipre``
      - input ``abort`` to output ``in_ready``
      - 4
-     - ``u_rank`` register ``nxn_data[0]`` to the ``wdata_in[0]`` pin of the NxN parts macro (``u_cand.u_nxn``)
+     - ``u_rank`` register ``best_pu[2]`` to the ``waddr_in[0]`` pin of a best-three macro (``u_cand.g_bank[0].u_best``)
    * - ``jv_frame``
      - input ``s_apb_psel`` to ``s_apb_prdata[10]``
      - 3
@@ -919,16 +967,16 @@ holds two output valids low during abort, and that run ended during the timing o
      - register to output ``m_dist[0]``
    * - ``jv_rec_syntax``
      - input ``aborting`` to ``cu_ready``
-     - 5
-     - ``level_wdata_reg[0]`` to ``u_levels`` macro pin ``wdata_in[0]``
+     - 6
+     - input ``ctu_desc[16]`` to ``u_mv.u_above`` macro pin ``raddr_in[0]``
    * - ``jv_xfm``
      - ``u_core.u_r16`` adder-tree register ``g_output[4].g_node[1].left[0]`` to ``u_core.data_s5_reg[503]``
      - 37
      - ``s_ready`` to output ``s_ready``
    * - ``jv_refc``
-     - input ``pic_height`` to a slot RAM enable
-     - 25
-     -
+     - input ``pic_width[0]`` to ``u_store.g_group[0].g_bank[0].g_overflow.u_overflow`` macro pin ``addr_in[1]``
+     - 30
+     - input ``win_rd_row[4]`` to ``u_store.g_dec[4].u_dec_ram`` macro pin ``addr_in[4]``
    * - ``jv_ime``
      - input ``abort`` to ``refine_ready``
      -
@@ -937,15 +985,19 @@ holds two output valids low during abort, and that run ended during the timing o
 Known misses
 ~~~~~~~~~~~~
 
-* ``jv_rc`` met BC hold by only 4.5 ps, and missed it by 1.9 ps before its record FIFO gated the RAM write data
-  with the write enable. The worst hold path now runs from the FIFO's write address register to the macro's
-  ``waddr_in``, against the flat 50 ps hold time of the fake macro library.
+* ``jv_rc`` meets BC hold by only 4.5 ps. Its worst hold path runs from the FIFO's write address register to
+  the macro's ``waddr_in``, against the flat 50 ps hold time of the fake macro library. The write data of the
+  FIFO, which missed hold by 1.9 ps when it drove the macro straight from its register, is gated in the wrapper
+  (section "Memories").
+* ``jv_rec_syntax`` missed BC hold by 1.9 ps, from ``u_mv.column_reg[10]`` straight into ``wdata_in[10]`` of the
+  above-motion macro (48.1 ps against 50 ps), until the wrappers gated the write data. It now meets hold with
+  +7.4 ps, on the ``ctu_desc`` input to a read address pin of the same macro.
 * ``jv_fme`` has no figure. Its hierarchical run was killed by the out-of-memory handler after 3,211 s, at a
   peak of 17.2 GB, while Yosys was in the technology mapping (``techmap``) of the ``fine`` stage, before ABC.
   Testbench and elaboration builds shared the machine at the time. The first sizing pass had finished, and 18
   distinct modules remained of the 1,026 instances.
-* ``jv_ipre`` meets WC setup with +850.3 ps and misses BC hold by 2.3 ps (``HIER=1 make synth TOP=jv_ipre``,
-  1,751 s at a peak of 2,023 MB). The earlier flat runs were killed at 6.3 GB and 10.7 GB, and the earlier
+* ``jv_ipre`` meets WC setup with +849.4 ps and BC hold with +3.2 ps (``HIER=1 make synth TOP=jv_ipre``,
+  1,343 s at a peak of 2,035 MB). The earlier flat runs were killed at 6.3 GB and 10.7 GB, and the earlier
   hierarchical run was stopped after 2,373 s in the ABC mapping of ``jv_ipre_satd``, one module of 337,643
   gates, with 16 differently parameterized copies of ``jv_ipre_tile`` still to map. The tiles now take their
   position on ports, so the 16 instances are one module, their row, side and window selects pick among the few
@@ -953,10 +1005,14 @@ Known misses
   Each new module was proved equal to its earlier source with Yosys (the tile at each of its 16 positions with
   ``equiv_make`` and ``equiv_induct``, the SATD by a miter and temporal induction), outside the repository. A
   run of the same sources before the one-lane write enables of ``jv_ram_1r1w`` missed WC setup by 28,931 ps,
-  on a valid register that drove the mask pins of the edge store's macros. The hold miss is a register that
-  drives the ``wdata_in[0]`` pin of the NxN parts macro of ``jv_ipre_cand`` directly, against the flat 50 ps
-  hold time of the fake macro library, as in ``jv_rc`` before its FIFO gated the write data. It has not been
-  changed.
+  on a valid register that drove the mask pins of the edge store's macros. BC hold was missed by 2.3 ps, on the
+  register ``nxn_data[0]`` of ``jv_ipre_rank`` straight into ``wdata_in[0]`` of the NxN parts macro (47.7 ps
+  against the flat 50 ps hold time). With the write data gated in the wrappers that path passes, and the worst
+  became the ``rd_data`` input, at the 26 ps minimum input delay, through the gate into ``wdata_in[0]`` of a
+  source store macro (-4.0 ps, where the same path had +1.1 ps before the gate lightened the load on the
+  input). The copy now registers each landed block in front of the source and edge stores, so no input drives
+  a macro pin. The worst hold path is a register of ``jv_ipre_rank`` straight into a write address pin of a
+  best-three macro, with +3.2 ps.
 * The flat run of ``jv_pred`` (``make synth TOP=jv_pred`` with ``SYNTH_LIMIT=3600``) was stopped at the limit
   of 3,600 s in ABC, at a peak of 8,110 MB. Yosys finished the coarse and fine synthesis and the technology
   mapping in about 36 minutes and gave ABC a netlist of about 2.26 million gates, which ABC had not mapped 24
@@ -1053,17 +1109,20 @@ Known misses
   ``jv_rec_mc_filter``.
 * ``jv_rec`` and the connected ``jv_frame`` have not been run. ``jv_rec`` contains ``jv_rec_core``, and
   ``jv_xfm`` alone takes about 25 minutes of hierarchical synthesis on this machine.
-* ``jv_refc`` with its selects of whole words (``make synth TOP=jv_refc``, flat) missed WC setup by 24,463.8 ps in
-  a run made before the one-lane write enables of ``jv_ram_1r1w``. The worst path runs from the ``u_recv``
-  register ``wr_k[0]`` to ``u_fill.meta_reg[10]`` (10 levels), and one buffer on it drives 1,317 loads (6.5 pF,
-  21 ns at WC). Its run on the sources of this revision was in ABC after 2,208 s when the machine's disk
-  filled, and it ended without figures.
+* ``jv_refc`` (``make synth TOP=jv_refc``, flat) meets WC setup with +108.3 ps. A run made before the one-lane
+  write enables of ``jv_ram_1r1w`` missed it by 24,463.8 ps, because the word queue's push drove the 1,280 mask
+  pins of its macros through one buffer (1,317 loads, 6.5 pF). Those pins are now tied high and the push drives
+  the 28 ``wen_in`` pins. No net of the netlist drives more than 37 loads apart from the clock and one tie-low
+  cell on 6,880 constant pins. The worst path runs from ``pic_width`` through the lane read's column-to-slot
+  decoding and the bank's access multiplexer to the slot bits (``sub``) of the address of group 0, bank 0. Its
+  last gate, an ``AOI21x1``, drives those address pins of the ten macros of the bank RAM and its chroma-word-40
+  RAM (50 fF) unbuffered and takes 330 ps of the path.
 * The WC setup slack of ``jv_src`` is +132.9 ps (``HIER=1 make synth TOP=jv_src``), against +171.7 ps before
   its neighbor banks moved to macros and +432.1 ps in the flat run taken before its LOAD learned to read only
   the inside of a cut CTU. The worst path runs from the ``rd_plane`` input through the clamp of a block outside
   the picture and the bank address of the read port in ``jv_src_store`` to the address pin of a slot RAM macro
   (16 levels), and it includes the 780 ps input budget. The slack is positive, so no change was made.
-* ``jv_stream_src`` meets WC setup with +169.1 ps (``HIER=1 make synth TOP=jv_stream_src``), because every macro
+* ``jv_stream_src`` meets WC setup with +152.4 ps (``HIER=1 make synth TOP=jv_stream_src``), because every macro
   pin is driven from a flop or through a short gate. A macro column that lies inside one lane of ``jv_ram_1r1w``
   takes the lane's enable on ``wen_in`` with its mask held high, and the write ports of the above-line ring and
   the line table are registered in front of their macros (see the stream source design note). The BC hold slack of

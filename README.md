@@ -228,22 +228,23 @@ the unit, and the units missing from the table have no figure (see the known iss
 
 | Unit | Cells | Area (um2) | Macros | WC setup slack (ps) | BC hold slack (ps) | Run time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- |
-| `jv_recw`, recon-out banks in masked register-file macros (hierarchical mapping) | 25,583 (4,181 flops) | 8,476 | 18 | +187.3 | +12.7 | 110 s, 352 MB |
-| `jv_rec_syntax` | 71,703 | 17,146 | 29 | +797.2 | -1.9 (flop into a macro data pin) | 887 s, 0.57 GB |
+| `jv_recw`, recon-out banks in masked register-file macros (hierarchical mapping) | 26,748 (4,181 flops) | 8,580 | 18 | +187.3 | +1.4 | 68 s, 355 MB |
+| `jv_rec_syntax` | 72,395 | 17,171 | 29 | +764.7 | +7.4 | 280 s, 0.46 GB |
 | `jv_ring` | 29 | 4 | 0 | +1645.7 | +20.1 | |
 | `jv_axi` | 47,494 | 6,696 | 0 | +675.1 | +19.2 | |
-| `jv_rc` (with rate control) | 11,301 | 2,202 | 3 | +744.8 | +4.5 | |
+| `jv_rc` (with rate control) | 11,157 | 2,188 | 3 | +653.9 | +4.5 | 56 s, 0.32 GB |
 | `jv_quant` | 138,553 | 16,954 | 0 | +734.6 | +19.2 | |
 | `jv_x4` | 187,273 | 22,440 | 0 | +107.9 | +19.2 | |
 | `jv_xfm` (hierarchical mapping) | 437,330 | 58,635 | 0 | +923.3 | +19.6 | |
-| `jv_src` (hierarchical mapping) | 162,719 (9,841 flops) | 75,510 | 240 | +132.9 | +13.2 | 943 s, 0.7 GB |
-| `jv_refc`, word selects, before the one-lane write enables of `jv_ram_1r1w` | 683,436 (22,294 flops) | 293,528 | 175 | -24,463.8 (unbuffered net of 1,317 loads) | +14.2 | 2,795 s, 2.4 GB |
+| `jv_src` (hierarchical mapping) | 173,651 (9,841 flops) | 76,667 | 240 | +132.9 | +14.7 | 672 s, 0.7 GB |
+| `jv_refc` | 726,325 (22,294 flops) | 297,292 | 175 | +108.3 | +14.4 | 3,074 s, 2.5 GB |
+| `jv_refc`, before the write data gate of the RAM wrappers | 683,340 (22,294 flops) | 293,552 | 175 | +61.4 | +14.2 | 2,854 s, 2.4 GB |
 | `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
 | `jv_rec_core` (hierarchical mapping) | stopped at the limit in ABC | | | | | 3,600 s, 5.3 GB |
-| `jv_ipre` (hierarchical mapping) | 786,283 (77,347 flops) | 114,832 | 96 | +850.3 | -2.3 (flop into a macro data pin) | 1,751 s, 2.0 GB |
+| `jv_ipre` (hierarchical mapping) | 790,637 (77,997 flops) | 115,454 | 96 | +849.4 | +3.2 | 1,343 s, 2.0 GB |
 | `jv_ime` (hierarchical mapping) | stopped at the limit in ABC | | | | | 3,600 s, 2.7 GB |
 | `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
-| `jv_stream_src` (hierarchical mapping) | 200,079 (10,831 flops) | 571,019 | 416 | +169.1 | +1.4 | 1,100 s, 3.4 GB |
+| `jv_stream_src` (hierarchical mapping) | 220,185 (10,831 flops) | 572,986 | 416 | +152.4 | +1.4 | 872 s, 3.4 GB |
 | `jv_pred` | stopped in ABC | | | | | 3,600 s, 8.1 GB |
 | `jv_md` | stopped in ABC | | | | | 2,545 s, 5.5 GB |
 
@@ -265,11 +266,8 @@ Features not built yet and checks not run:
 - The ready check of the `stream` unit testbench judges a full store from internal signals of the intake. The
   one of `top_stream` sees only the ports and the LOAD handshakes, so it counts a low `s_axis_tready` as an
   error only while fewer than three CTU rows are held, and it is off in runs with an abort or reset mid-picture.
-- `make synth` has no figure of this revision for `jv_refc`, `jv_ime`, `jv_md`, `jv_fme`, `jv_pred`,
-  `jv_rec_core`, `jv_rec`, `jv_stream` and `jv_frame`. The flat run of `jv_refc` with its selects of whole
-  words finished in 2,795 s at 2.4 GB, before the one-lane write enables of `jv_ram_1r1w`, and missed WC setup
-  by 24,463.8 ps on one unbuffered net of 1,317 loads. Its run on the sources of this revision was ended after
-  2,208 s in ABC when the machine's disk filled. The hierarchical run of `jv_rec_core` now passes the flow's
+- `make synth` has no figure of this revision for `jv_ime`, `jv_md`, `jv_fme`, `jv_pred`, `jv_rec_core`,
+  `jv_rec`, `jv_stream` and `jv_frame`. The hierarchical run of `jv_rec_core` now passes the flow's
   memory check, and was stopped at the limit of 3,600 s in ABC, twice: on a loaded machine during the 18th
   kept module, and at 5.3 GB during the 53rd, `jv_rec_mc_filter`. `jv_rec` contains it and was not run. The
   hierarchical run of `jv_ime` was stopped at the limit in the ABC mapping of `jv_ime_sad`, its 1,024-lane
@@ -278,9 +276,6 @@ Features not built yet and checks not run:
   `jv_pred`'s flat run was stopped in ABC at the limit of 60 minutes, at 8.1 GB, with the filter arithmetic
   of its four interpolators left as the bulk of the netlist. `jv_md`'s flat run passed technology mapping in
   about 27 minutes at 5.5 GB (before: killed at 14.2 GB) and was stopped by hand in ABC after 2,545 s.
-- `jv_ipre` misses BC hold by 2.3 ps before placement, on a register that drives a data pin of a macro
-  directly, against the flat 50 ps hold time of the fake macro library. `jv_rec_syntax` misses it by 1.9 ps
-  the same way. Neither has been changed.
 - Some select rewrites made for synthesis rest partly on tests. `jv_refc_read` and `jv_refc_store` were proved
   equal to their earlier sources with Yosys only at reduced widths (2-bit samples, 4-bit bank pairs), and the
   full-width proofs ran out of time or memory. `jv_ime_strip` was proved at 64 rows of 4 bits and at 4 rows of
@@ -347,8 +342,6 @@ Missed targets:
 - Rate control moves the QP too slowly for a picture of 40 CTUs to meet its budget, because the QP restarts
   from the slice QP at every picture and follows the lagging counts by at most 2 a CTU: in
   `top_p/rc_p_512x320_8b_q30` the I picture ends 24 % over PIC_BITS and the P pictures 19 to 52 % under it.
-- `make synth TOP=jv_rec_syntax` misses hold by 1.9 ps before placement, on a flop that drives a data pin of the
-  above-motion register-file macro directly. Hold is repaired only in layout, which is not run yet.
 - `top_stream` runs that send their pictures back to back, without the vertical blanking of a frame
   (`back_to_back_10b_q22`, `geometry_8b_q30`, `sink_stall_10b_q30`, and `p_flow_8b_q30` in `long_runs`), print row latencies above
   (CTUs per row + 4) x 3,000 cycles for the first row of a later picture, up to 29,374 against 18,000 cycles,
@@ -374,11 +367,6 @@ Known failing runs:
   a CTU every 2,730 to 2,734 cycles. DECIDE sets that interval, and a gap between two done records is DECIDE's
   interval plus the difference of two RECON busy counts. The `period` test checks the interval at each stage
   boundary and the mean interval of the done records instead.
-- `ram_sp`: `rows_s3` fails. `jv_ram_sp` built from more than one row of macros (over 2,048 words, here 3,000 x
-  80) registers its row select on writes as well as reads, so after a write into another macro row its output
-  shows that row's held word, where the behavioral array keeps the word last read. The row store of
-  `jv_stream_src` (11,520 words a bank) is built that way. Whether it uses its read data after such a write has
-  not been checked, and its tests run on the behavioral array.
 - `top_p` `long_runs`, `lat576_reads32_8b_q30`: with 576 cycles of read latency and a memory that accepts only 32
   outstanding reads, the window columns arrive too slowly, and the gap between done records reached 9,461 cycles
   against 3,137 when it was last run. The window reads one short burst per row of a column, so it needs the 48
