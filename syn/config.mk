@@ -39,6 +39,10 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# Map with ABC's area script. The speed script repeats its mapping five times and ran for hours on the
+# largest units, and the area mapping of jv_ime still met WC setup with 790 ps to spare.
+export ABC_AREA = 1
+
 # Map the unit flat, or each distinct module once with JV_HIER=1. The slang
 # frontend writes one module per instance, so syn/dedup.tcl merges the copies
 # before the flow estimates module sizes.
