@@ -11,12 +11,18 @@ hierarchical mapping is asked for, and every figure is a whole-unit figure eithe
 Running it
 ----------
 
-Run ``make synth TOP=jv_quant`` for one unit. Without ``TOP`` every unit that has a file list is run in
-turn, and a table of cells, flops, area, macros, WC setup slack, BC hold slack, run time and peak memory is
-printed at the end. The target needs Yosys, OpenSTA (``sta``), GNU ``time`` and the flow scripts in
-``$FLOW_HOME``. It uses three cores and runs one unit at a time. On a shared machine, run it under the memory
-limit of the project (16 GB of address space, ``ulimit -v 16777216``) so that a unit that outgrows it fails
-in Yosys instead of taking the machine's memory.
+Run ``make synth`` for the whole design. It synthesizes every unit with hierarchical mapping (section
+"Hierarchical mapping"), two units at a time and the largest first, then times ``jv_rec``, ``jv_frame`` and
+``jv_stream`` assembled from the timing models of their units (section "Whole design"), and prints a table of
+cells, flops, area, macros, WC setup slack, BC hold slack, run time and peak memory. A file list that the
+target does not name fails it at once. ``make synth TOP=jv_quant`` runs one unit, and ``make synth
+TOP=jv_frame`` times one assembled level from the models already built. The target needs Yosys, OpenSTA
+(``sta``), GNU ``time`` and the flow scripts in ``$FLOW_HOME``.
+
+The largest units peak at about 7 GB in Yosys and 12 GB in OpenSTA (``jv_fme``, 3.0 million cells), so two runs
+at once fit a machine of 24 GB only when nothing else large runs beside them. Set ``SYNTH_J=1`` on a smaller or
+shared machine. ``SYNTH_LIMIT`` (10,800 s by default in ``make synth``) stops a unit that runs longer, and the
+stopped unit fails the target.
 
 ``syn/synth.sh <top>`` does the work for one unit. It runs the flow's ``synth`` step in ``build/synth/<top>``,
 times the netlist at both corners, writes ``summary.txt`` there and prints it. ``syn/synth.sh <top>
@@ -39,6 +45,8 @@ times the netlist at both corners, writes ``summary.txt`` there and prints it. `
        ends with status 1
    * - ``SYNTH_JOBS=<n>``
      - Cores given to the flow (3 by default)
+   * - ``SYNTH_J=<n>``
+     - Units synthesized at once (``make synth`` only, 2 by default)
 
 .. list-table:: Exit status of ``syn/synth.sh``
    :header-rows: 1
@@ -86,6 +94,10 @@ Flow settings
      - ``WC``, ``WC BC``
    * - ``MACRO_PLACE_HALO``, ``GDS_ALLOW_EMPTY``, ``ADDER_MAP_FILE``
      - ``2 2``, ``fake.*``, empty
+   * - ``ABC_AREA``
+     - ``1``, the flow's area script for ABC. The speed script repeats its mapping five times and ran for hours
+       on the largest units, where the area script mapped ``jv_ime`` (1.46 million cells) in 31 minutes with
+       790 ps of WC setup slack
 
 ``SYNTH_MEMORY_MAX_BITS`` keeps the flow's default of 4,096 bits. ``DESIGN_NICKNAME``, ``VERILOG_TOP_PARAMS``
 and ``SYNTH_BLACKBOXES`` are empty for a unit run, and are set only by ``TOP_PARAMS`` and by the assembled
@@ -193,8 +205,10 @@ run is dominated by the ABC mapping of a few large modules that occur once (the 
 the 8-point trees and ``jv_xfm_core``), not by repeated ones. ABC took 1,106 s of its 1,467 s of synthesis.
 Its worst setup path runs from ``u_core.u_r16`` to ``u_core.data_s5_reg`` (37 levels).
 
-Hierarchical mapping did not shorten the runs by a large factor on any unit measured, so the flat mapping
-stays the default. ABC took 676 s of the 1,088 s of synthesis of ``jv_src`` as well, mostly on the source store,
+Hierarchical mapping did not shorten the runs of ``jv_rc`` and ``jv_xfm`` by a large factor. ``make synth``
+still maps every unit hierarchically, because the flat runs of ``jv_fme``, ``jv_md`` and ``jv_pred`` outgrew the
+machine's memory in Yosys or did not finish ABC, and because layout takes modules from the hierarchical
+netlist. ``syn/synth.sh`` alone stays flat unless ``HIER=1`` is given. ABC took 676 s of the 1,088 s of synthesis of ``jv_src`` as well, mostly on the source store,
 which occurs once. ``jv_fme`` did not finish (section "Known misses"). The hierarchical mode also runs the
 coarse synthesis twice, once to estimate module sizes and once to map, and for ``jv_fme`` the first pass alone
 took about 24 minutes.
@@ -202,37 +216,39 @@ took about 24 minutes.
 Whole design
 ------------
 
-``jv_frame`` and ``jv_stream`` are too large to synthesize flat on a machine of 24 GB. ``jv_fme`` alone
-outgrew 17 GB, and each top holds it with ``jv_ime``, ``jv_md``, ``jv_rec``, two transform engines and more.
-The tops are therefore timed as an assembly of unit netlists:
+``jv_frame`` and ``jv_stream`` are too large to synthesize flat on a machine of 24 GB, and so is ``jv_rec``,
+which holds ``jv_rec_core``. ``jv_fme`` alone outgrew 17 GB flat, and the hierarchical netlists of the units add
+up to more cells than OpenSTA can hold in 24 GB (3.0 million for ``jv_fme``, 1.46 million for ``jv_ime``). These
+levels are therefore timed as an assembly of unit timing models:
 
-#. Every unit of the top is synthesized on its own with ``make synth TOP=<unit>``. A unit that the top
-   instantiates with other parameter values is run with them (``TOP_PARAMS``).
-#. ``make synth-top TOP=jv_frame`` (or ``TOP=jv_stream``) runs ``syn/top.sh``. It synthesizes the top with
-   every unit kept as a black box (``SYNTH_BLACKBOXES``), which leaves ``jv_ctl`` and the glue of ``jv_core``,
-   and checks that the glue netlist does not define a unit module.
-#. OpenSTA reads the unit netlists and the glue netlist, links the top, applies ``syn/jv.sdc`` to the top's
-   ports and reports the same figures as ``syn/synth.sh`` at WC and BC, across the unit boundaries. A module
-   that no netlist defines, an unconstrained endpoint or a loop fails the run.
+#. Every unit is synthesized on its own, and ``syn/synth.sh`` writes a timing model of it at each corner
+   (``model_WC.lib`` and ``model_BC.lib``, OpenSTA's ``write_timing_model``) beside its figures. A model holds
+   the unit's own delays from its clock and inputs to its outputs and its setup and hold times at its inputs,
+   without the port budgets of the SDC. A unit that the level instantiates with other parameter values is run
+   with them (``TOP_PARAMS``).
+#. ``syn/top.sh`` synthesizes the level with every unit kept as a black box (``SYNTH_BLACKBOXES``), which
+   leaves the glue (``jv_ctl`` and the glue of ``jv_core`` in the tops, the connections of ``jv_rec``), and
+   checks that the glue netlist does not define a unit module.
+#. OpenSTA reads the glue netlist with the models, links the level, applies ``syn/jv.sdc`` to its ports and
+   reports the same figures as ``syn/synth.sh`` at WC and BC, across the unit boundaries. A module that neither
+   the glue nor a model defines, an unconstrained endpoint or a loop fails the run.
 
-.. list-table:: Units of the assembled tops (``syn/synth.mk``)
+.. list-table:: Units of the assembled levels (``syn/synth.mk``)
    :header-rows: 1
 
-   * - Top
+   * - Level
      - Units synthesized on their own
+   * - ``jv_rec``
+     - ``jv_rec_core``, ``jv_rec_syntax``
    * - ``jv_frame``
      - ``jv_src``, ``jv_axi``, ``jv_refc``, ``jv_ipre``, ``jv_ime``, ``jv_fme``, ``jv_md``, ``jv_pred``,
-       ``jv_rec``, ``jv_recw``, ``jv_rc``
+       ``jv_rec_core``, ``jv_rec_syntax``, ``jv_recw``, ``jv_rc``
    * - ``jv_stream``
      - ``jv_stream_src`` and the same units after LOAD
 
 The unit SDC budgets 30 % of the period at every unit port, which the assembly replaces by the real paths, so
-the assembled figures are the ones that count for a top. Paths inside a unit keep the mapping of the unit run,
-and the optimization across unit boundaries that a flat run would do is given up.
-
-The assembled timing has not been run, and neither has the glue synthesis of either top. The timing needs a
-netlist of every unit in the table from the sources of this revision, and only ``jv_recw`` and
-``jv_stream_src`` have one so far (section "Results").
+the assembled figures are the ones that count for a path between units. Paths inside a unit are checked by
+the unit's own run, and the cell count of an assembled level counts each unit model as one cell.
 
 Memories
 --------

@@ -3,7 +3,7 @@
 # Every unit is synthesized on its own, largest first so that the long runs start early. jv_rec and the two
 # tops do not fit a flat synthesis in 24 GB, so they are timed from the netlists of their units.
 SYNTH_UNITS := jv_ime jv_fme jv_pred jv_md jv_rec_core jv_ipre jv_refc jv_xfm jv_stream_src jv_src jv_x4 \
-  jv_quant jv_rec_syntax jv_axi jv_recw jv_rc jv_ring
+  jv_quant jv_rec_syntax jv_axi jv_recw jv_rc jv_ctl jv_ring
 SYNTH_ASSEMBLED := jv_rec jv_frame jv_stream
 SYNTH_UNITS_jv_rec := jv_rec_core jv_rec_syntax
 SYNTH_CORE_UNITS := jv_axi jv_refc jv_ipre jv_ime jv_fme jv_md jv_pred jv_rec_core jv_rec_syntax jv_recw jv_rc

@@ -141,6 +141,8 @@ read_verilog $netlist
 link_design $top
 read_sdc $sdc
 source $root/syn/report.tcl
+write_timing_model -scene WC -library_name ${top}_WC model_WC.lib
+write_timing_model -scene BC -library_name ${top}_BC model_BC.lib
 TCL
 echo "synth: $top: static timing at WC and BC"
 sta_limit=0
@@ -160,6 +162,8 @@ elif [ $rc -ne 0 ]; then
   tail -20 sta.log
   exit 1
 fi
+
+[ -s model_WC.lib ] && [ -s model_BC.lib ] || { echo "synth: $top: timing models missing, see $build/sta.log"; exit 1; }
 
 # Refuse a result with unconstrained endpoints or loops
 if grep -qiE "unconstrained endpoint|combinational loop" sta.log; then

@@ -1,13 +1,13 @@
 #!/usr/bin/env bash
-# Time a top level assembled from unit netlists
+# Time a top level assembled from unit timing models
 #
 # Usage: syn/top.sh <top> <unit>[:NAME=VALUE,...] ...
-# Every unit must have a netlist from syn/synth.sh, run with the parameters
-# that the top gives its instance (TOP_PARAMS). The top is synthesized with
-# the units as black boxes, and OpenSTA times the glue netlist with every unit
-# netlist at WC and BC against syn/jv.sdc on the top's ports. Exit status 0
-# when timing is met, 2 when a slack is negative, 1 when the run could not
-# produce its figures.
+# Every unit must have timing models from syn/synth.sh, run with the
+# parameters that the top gives its instance (TOP_PARAMS). The top is
+# synthesized with the units as black boxes, and OpenSTA times the glue
+# netlist with the WC and BC model of every unit against syn/jv.sdc on the
+# top's ports. Exit status 0 when timing is met, 2 when a slack is negative,
+# 1 when the run could not produce its figures.
 
 set -euo pipefail
 
@@ -22,9 +22,9 @@ jobs=${SYNTH_JOBS:-3}
 
 command -v sta > /dev/null || { echo "top: $top: sta not found"; exit 1; }
 
-# Find the netlist of every unit
+# Find the timing models of every unit, which syn/synth.sh writes beside its netlist
 units=()
-netlists=()
+models=()
 for spec in "$@"; do
   unit=${spec%%:*}
   folder=$unit
@@ -32,11 +32,12 @@ for spec in "$@"; do
     params=$(echo "${spec#*:}" | tr ',' ' ')
     folder=${unit}_$(echo "$params" | tr -c 'A-Za-z0-9\n' '_')
   fi
-  netlist=$root/build/synth/$folder/results/asap7/$folder/base/1_2_yosys.v
-  [ -s "$netlist" ] || { echo "top: $top: no netlist of $spec, run syn/synth.sh $unit first"; exit 1; }
-  echo "top: $top: unit $spec from $netlist"
+  model=$root/build/synth/$folder/model
+  [ -s "${model}_WC.lib" ] && [ -s "${model}_BC.lib" ] ||
+    { echo "top: $top: no timing models of $spec, run syn/synth.sh $unit first"; exit 1; }
+  echo "top: $top: unit $spec from ${model}_WC.lib and ${model}_BC.lib"
   units+=("$unit")
-  netlists+=("$netlist")
+  models+=("$model")
 done
 
 # Synthesize the glue with the units as black boxes
@@ -74,8 +75,9 @@ eval "$("${flow[@]}" print-WC_LIB_FILES print-BC_LIB_FILES |
   echo "define_corners WC BC"
   echo "foreach lib {$WC_libs} { read_liberty -corner WC \$lib }"
   echo "foreach lib {$BC_libs} { read_liberty -corner BC \$lib }"
-  for netlist in "${netlists[@]}"; do
-    echo "read_verilog $netlist"
+  for model in "${models[@]}"; do
+    echo "read_liberty -corner WC ${model}_WC.lib"
+    echo "read_liberty -corner BC ${model}_BC.lib"
   done
   echo "read_verilog $glue"
   echo "link_design $top"
