@@ -406,9 +406,8 @@ lanes. The ``recw`` and ``ipre`` testbenches are also built on the macro models,
 through the macro path. The testbench ``ram_sp`` (``make test T=ram_sp``) does the same for ``jv_ram_sp`` with
 every fakeram7 shape, padded and unpadded, in one and several macro columns, and compares the held output in
 every cycle as well. Its run over 2,048 words (``rows_s3``, 3,000 x 80 in two rows of two
-``fakeram7_2048x39``) fails and is a known issue. The macro path registers its row select on writes as well as
-reads, so after a write into the other macro row the output shows that row's held word, where the behavioral
-array keeps the word last read.
+``fakeram7_2048x39``) covers a tiling of several macro rows, whose row select is registered on reads only, so
+that the output keeps the word last read through writes into another row.
 
 Register arrays
 ---------------

@@ -805,7 +805,7 @@ Status is the result of the test's runs through ``dv/run_tests.py``, which ``mak
    * - Single-port RAM wrapper on macros
      - ``ram_sp``: 3 runs
      - ``jv_ram_sp`` built with ``JV_ASAP7_MACROS`` on the fakeram7 models of ``dv/macros``, in eight shapes that cover the six macro shapes, padded and unpadded tilings and two macro rows. Every read and the held output in every cycle against a reference array
-     - ``one_row_s1`` and ``one_row_s2`` passed. ``rows_s3``, the two-row tiling, fails and is a known issue
+     - passed
    * - Quantizer
      - ``quant``: 8 runs
      - Levels, dequantized values and estimates against the model for every QP, size, component and bit depth, the 16-bit clips, estimate timing

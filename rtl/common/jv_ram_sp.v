@@ -50,9 +50,10 @@ module jv_ram_sp #(
         assign macro_addr = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, addr};
       end
 
-      // Remember which row answers the read
+      // Remember which row answers the read. A write leaves it alone, because every macro holds its output
+      // until its own next read.
       always @(posedge clk) begin
-        if (en) begin
+        if (en && !we) begin
           row_select_reg <= row_select;
         end
       end

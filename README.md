@@ -374,11 +374,6 @@ Known failing runs:
   a CTU every 2,730 to 2,734 cycles. DECIDE sets that interval, and a gap between two done records is DECIDE's
   interval plus the difference of two RECON busy counts. The `period` test checks the interval at each stage
   boundary and the mean interval of the done records instead.
-- `ram_sp`: `rows_s3` fails. `jv_ram_sp` built from more than one row of macros (over 2,048 words, here 3,000 x
-  80) registers its row select on writes as well as reads, so after a write into another macro row its output
-  shows that row's held word, where the behavioral array keeps the word last read. The row store of
-  `jv_stream_src` (11,520 words a bank) is built that way. Whether it uses its read data after such a write has
-  not been checked, and its tests run on the behavioral array.
 - `top_p` `long_runs`, `lat576_reads32_8b_q30`: with 576 cycles of read latency and a memory that accepts only 32
   outstanding reads, the window columns arrive too slowly, and the gap between done records reached 9,461 cycles
   against 3,137 when it was last run. The window reads one short burst per row of a column, so it needs the 48
