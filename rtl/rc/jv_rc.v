@@ -194,18 +194,25 @@ module jv_rc (
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      out_last_reg <= 1'b0;
+    end else if (load_start || load_end || load_abort_end) begin
+      out_last_reg <= 1'b1;
+    end else if (fifo_pop) begin
+      out_last_reg <= head_last;
+    end
+  end
+
+  always @(posedge clk) begin
     if (load_start) begin
       out_data_reg <= start_record;
       out_type_reg <= `JV_SE_PIC_START;
-      out_last_reg <= 1'b1;
     end else if (load_end || load_abort_end) begin
       out_data_reg <= end_record;
       out_type_reg <= `JV_SE_PIC_END;
-      out_last_reg <= 1'b1;
     end else if (fifo_pop) begin
       out_data_reg <= head_data;
       out_type_reg <= head_type;
-      out_last_reg <= head_last;
     end
   end
 

@@ -124,8 +124,9 @@ module jv_recw_beat (
   end
 
   jv_recw_fifo #(
-      .WIDTH(BEAT_W),
-      .DEPTH(4)
+      .WIDTH (BEAT_W),
+      .DEPTH (4),
+      .FLAG_W(1)
   ) u_beats (
       .clk       (clk),
       .rst_n     (rst_n),

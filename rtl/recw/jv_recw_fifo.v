@@ -3,6 +3,7 @@
 module jv_recw_fifo #(
     parameter WIDTH   = 16,
     parameter DEPTH   = 4,
+    parameter FLAG_W  = 0,
     parameter PTR_W   = $clog2(DEPTH),
     parameter COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -20,7 +21,7 @@ module jv_recw_fifo #(
   localparam integer LAST_INDEX = DEPTH - 1;
   localparam [PTR_W-1:0] PTR_LAST = LAST_INDEX[PTR_W-1:0];
 
-  reg [WIDTH-1:0] entry_reg[0:DEPTH-1];
+  reg [WIDTH-1:FLAG_W] entry_reg[0:DEPTH-1];
   reg [PTR_W-1:0] write_ptr_reg;
   reg [PTR_W-1:0] read_ptr_reg;
   reg [COUNT_W-1:0] count_reg;
@@ -31,9 +32,32 @@ module jv_recw_fifo #(
   // Store the entry
   always @(posedge clk) begin
     if (do_push) begin
-      entry_reg[write_ptr_reg] <= push_data;
+      entry_reg[write_ptr_reg] <= push_data[WIDTH-1:FLAG_W];
     end
   end
+
+  // Keep the low FLAG_W bits of every entry in reset flops, so that the flags at the head of an empty FIFO
+  // are known from reset
+  generate
+    if (FLAG_W > 0) begin : g_flags
+      reg [FLAG_W-1:0] flag_reg[0:DEPTH-1];
+      integer e;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          for (e = 0; e < DEPTH; e = e + 1) begin
+            flag_reg[e] <= {FLAG_W{1'b0}};
+          end
+        end else if (do_push) begin
+          flag_reg[write_ptr_reg] <= push_data[FLAG_W-1:0];
+        end
+      end
+
+      assign head_data = {entry_reg[read_ptr_reg], flag_reg[read_ptr_reg]};
+    end else begin : g_no_flags
+      assign head_data = entry_reg[read_ptr_reg];
+    end
+  endgenerate
 
   // Move the pointers
   always @(posedge clk) begin
@@ -57,7 +81,6 @@ module jv_recw_fifo #(
   end
 
   assign head_valid = count_reg != {COUNT_W{1'b0}};
-  assign head_data  = entry_reg[read_ptr_reg];
   assign count      = count_reg;
 
 endmodule

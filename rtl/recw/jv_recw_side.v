@@ -110,7 +110,9 @@ module jv_recw_side (
   end
 
   always @(posedge clk) begin
-    if (read) begin
+    if (!rst_n) begin
+      w_last_reg <= 1'b0;
+    end else if (read) begin
       w_last_reg <= beat_reg == {1'b0, first_reg[1:0]} - 1'b1 || beat_reg == 3'd3;
     end
   end
