@@ -150,10 +150,18 @@ module jv_axi_rd #(
   end
 
   always @(posedge clk) begin
-    if (r_take) begin
-      r_data_reg  <= m_axi_rdata;
+    if (!rst_n) begin
+      r_last_reg  <= 1'b0;
+      r_error_reg <= 1'b0;
+    end else if (r_take) begin
       r_last_reg  <= m_axi_rlast;
       r_error_reg <= m_axi_rresp[1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_take) begin
+      r_data_reg <= m_axi_rdata;
     end
   end
 

@@ -62,7 +62,7 @@ module jv_axi_wr #(
 );
 
   localparam integer ORDER_W = $clog2(ORDER_DEPTH);
-  localparam integer BEAT_W = `JV_AXI_DATA_W + `JV_AXI_STRB_W + 1;
+  localparam integer BEAT_W = `JV_AXI_DATA_W + `JV_AXI_STRB_W;
 
   reg aw_valid_reg;
   reg [`JV_AXI_ID_W-1:0] aw_id_reg;
@@ -76,6 +76,7 @@ module jv_axi_wr #(
   reg [ORDER_W:0] order_level_reg;
 
   reg [BEAT_W-1:0] beat_reg[0:1];
+  reg [1:0] beat_last_reg;
   reg beat_write_reg;
   reg beat_read_reg;
   reg [1:0] beat_level_reg;
@@ -171,8 +172,15 @@ module jv_axi_wr #(
   // Hold two beats so the W outputs come from registers at full rate
   always @(posedge clk) begin
     if (beat_push) begin
-      beat_reg[beat_write_reg] <= head_side ? {side_w_data, side_w_strb, side_w_last}
-                                            : {rec_w_data, rec_w_strb, rec_w_last};
+      beat_reg[beat_write_reg] <= head_side ? {side_w_data, side_w_strb} : {rec_w_data, rec_w_strb};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_last_reg <= 2'b00;
+    end else if (beat_push) begin
+      beat_last_reg[beat_write_reg] <= beat_last;
     end
   end
 
@@ -244,7 +252,9 @@ module jv_axi_wr #(
   end
 
   always @(posedge clk) begin
-    if (b_take) begin
+    if (!rst_n) begin
+      b_error_reg <= 1'b0;
+    end else if (b_take) begin
       b_error_reg <= m_axi_bresp[1];
     end
   end
@@ -264,9 +274,9 @@ module jv_axi_wr #(
   assign m_axi_awaddr = aw_addr_reg;
   assign m_axi_awlen = {{(`JV_AXI_LEN_W - 4) {1'b0}}, aw_len_reg};
   assign m_axi_awvalid = aw_valid_reg;
-  assign m_axi_wdata = beat_head[BEAT_W-1:`JV_AXI_STRB_W+1];
-  assign m_axi_wstrb = beat_head[`JV_AXI_STRB_W:1];
-  assign m_axi_wlast = beat_head[0];
+  assign m_axi_wdata = beat_head[BEAT_W-1:`JV_AXI_STRB_W];
+  assign m_axi_wstrb = beat_head[`JV_AXI_STRB_W-1:0];
+  assign m_axi_wlast = beat_last_reg[beat_read_reg];
   assign m_axi_wvalid = beat_level_reg != 2'd0;
   assign m_axi_bready = bready_reg;
 
