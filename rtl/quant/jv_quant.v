@@ -35,9 +35,9 @@ module jv_quant #(
   localparam SIZE_W = `JV_XFM_SIZE_W;
 
   // Beat attributes that travel with the levels
-  localparam ATTR_SIZE = 0;
-  localparam ATTR_LAST = ATTR_SIZE + SIZE_W;
-  localparam ATTR_TEN_BIT = ATTR_LAST + 1;
+  localparam ATTR_LAST = 0;
+  localparam ATTR_SIZE = ATTR_LAST + 1;
+  localparam ATTR_TEN_BIT = ATTR_SIZE + SIZE_W;
   localparam ATTR_USER = ATTR_TEN_BIT + 1;
   localparam ATTR_W = ATTR_USER + USER_W;
 
@@ -244,14 +244,23 @@ module jv_quant #(
   reg [BEAT_W-1:0] out_level_reg;
   reg [BEAT_W-1:0] out_dequant_reg;
   reg [BEAT_W-1:0] out_coeff_reg;
-  reg [ATTR_W-1:0] out_attr_reg;
+  reg [ATTR_W-1:ATTR_SIZE] out_attr_reg;
+  reg out_last_reg;
 
   always @(posedge clk) begin
     if (dequant_add_reg) begin
       out_level_reg   <= copy_level_reg;
       out_dequant_reg <= lane_result;
       out_coeff_reg   <= copy_coeff_reg;
-      out_attr_reg    <= copy_attr_reg;
+      out_attr_reg    <= copy_attr_reg[ATTR_W-1:ATTR_SIZE];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_last_reg <= 1'b0;
+    end else if (dequant_add_reg) begin
+      out_last_reg <= copy_attr_reg[ATTR_LAST];
     end
   end
 
@@ -270,7 +279,7 @@ module jv_quant #(
   assign m_level   = out_level_reg;
   assign m_dequant = out_dequant_reg;
   assign m_size    = out_attr_reg[ATTR_SIZE+:SIZE_W];
-  assign m_last    = out_attr_reg[ATTR_LAST];
+  assign m_last    = out_last_reg;
   assign m_user    = out_attr_reg[ATTR_USER+:USER_W];
 
   // Rate and distortion estimates

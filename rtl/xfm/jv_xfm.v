@@ -46,12 +46,12 @@ module jv_xfm #(
   localparam ENTRY_W = ENTRY_BASE + ROW_W;
 
   // Tag fields that travel with a beat
-  localparam TAG_ROW = 0;
+  localparam TAG_LAST = 0;
+  localparam TAG_ROW = TAG_LAST + 1;
   localparam TAG_BEAT = TAG_ROW + ROW_W;
   localparam TAG_USER = TAG_BEAT + BEAT_W;
   localparam TAG_TEN_BIT = TAG_USER + USER_W;
-  localparam TAG_LAST = TAG_TEN_BIT + 1;
-  localparam TAG_KIND = TAG_LAST + 1;
+  localparam TAG_KIND = TAG_TEN_BIT + 1;
 
   // Kinds of datapath beat
   localparam [KIND_W-1:0] KIND_RING_ROW = 2'd0;
@@ -397,7 +397,8 @@ module jv_xfm #(
   wire [TAG_W-1:0] core_in_tag = take_direct ? direct_tag : take_read ? column_tag : row_tag;
 
   jv_xfm_core #(
-      .TAG_W(TAG_W)
+      .TAG_W (TAG_W),
+      .FLAG_W(1)
   ) u_core (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -2,7 +2,8 @@
 `include "jv_defs.vh"
 
 module jv_xfm_core #(
-    parameter TAG_W = 1
+    parameter TAG_W  = 1,
+    parameter FLAG_W = 0
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -49,7 +50,7 @@ module jv_xfm_core #(
   reg                      inverse_reg[0:STAGES-1];
   reg                      dst_reg    [0:STAGES-1];
   reg [               3:0] shift_reg  [0:STAGES-1];
-  reg [         TAG_W-1:0] tag_reg    [0:STAGES-1];
+  reg [    TAG_W-1:FLAG_W] tag_reg    [0:STAGES-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -64,7 +65,7 @@ module jv_xfm_core #(
     inverse_reg[0] <= s_inverse;
     dst_reg[0] <= s_dst;
     shift_reg[0] <= s_shift;
-    tag_reg[0] <= s_tag;
+    tag_reg[0] <= s_tag[TAG_W-1:FLAG_W];
   end
 
   for (stage = 1; stage < STAGES; stage = stage + 1) begin : g_control
@@ -83,6 +84,30 @@ module jv_xfm_core #(
       shift_reg[stage] <= shift_reg[stage-1];
       tag_reg[stage] <= tag_reg[stage-1];
     end
+  end
+
+  // Keep the low FLAG_W tag bits in reset flops and clear them in cycles without a beat, so that the flags on
+  // m_tag are known from reset. They are therefore zero whenever m_valid is low.
+  if (FLAG_W > 0) begin : g_flags
+    reg [FLAG_W-1:0] flag_reg[0:STAGES-1];
+    integer index;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        for (index = 0; index < STAGES; index = index + 1) begin
+          flag_reg[index] <= {FLAG_W{1'b0}};
+        end
+      end else begin
+        flag_reg[0] <= s_valid ? s_tag[FLAG_W-1:0] : {FLAG_W{1'b0}};
+        for (index = 1; index < STAGES; index = index + 1) begin
+          flag_reg[index] <= flag_reg[index-1];
+        end
+      end
+    end
+
+    assign m_tag = {tag_reg[STAGES-1], flag_reg[STAGES-1]};
+  end else begin : g_no_flags
+    assign m_tag = tag_reg[STAGES-1];
   end
 
   // Register the input beat (stage 0)
@@ -474,6 +499,5 @@ module jv_xfm_core #(
   assign m_size = size_reg[STAGES-1];
   assign m_inverse = inverse_reg[STAGES-1];
   assign m_dst = dst_reg[STAGES-1];
-  assign m_tag = tag_reg[STAGES-1];
 
 endmodule
