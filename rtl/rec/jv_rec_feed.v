@@ -320,6 +320,13 @@ module jv_rec_feed (
       recon_comp_reg <= out_user[`JV_REC_USER_COMP];
       recon_log2_reg <= {1'b0, out_size} + 3'd2;
       recon_beat_reg <= inverse_beat_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      recon_last_reg <= 1'b0;
+    end else if (recon_in) begin
       recon_last_reg <= out_last;
     end
   end

@@ -127,7 +127,6 @@ module jv_rec_mc_filter (
     s1_emit_reg   <= in_emit;
     s1_pair_reg   <= in_pair;
     s1_bank_reg   <= in_bank;
-    s1_last_reg   <= in_last;
   end
 
   // Filter both rows across into the shift of the last ten rows, row t lane l at bits 16 * (32 * t + l)
@@ -191,7 +190,6 @@ module jv_rec_mc_filter (
     s2_emit_reg   <= s1_emit_reg;
     s2_pair_reg   <= s1_pair_reg;
     s2_bank_reg   <= s1_bank_reg;
-    s2_last_reg   <= s1_last_reg;
   end
 
   // Filter two output rows down
@@ -233,7 +231,6 @@ module jv_rec_mc_filter (
     end
     s3_pair_reg <= s2_pair_reg;
     s3_bank_reg <= s2_bank_reg;
-    s3_last_reg <= s2_last_reg;
   end
 
   // Round once for the second shift and the default weighted prediction
@@ -263,7 +260,6 @@ module jv_rec_mc_filter (
     end
     out_pair <= s3_pair_reg;
     out_bank <= s3_bank_reg;
-    out_last <= s3_last_reg;
   end
 
   // Advance the valid flags
@@ -278,6 +274,21 @@ module jv_rec_mc_filter (
       s2_valid_reg <= s1_valid_reg;
       s3_valid_reg <= s2_valid_reg && s2_emit_reg;
       out_valid    <= s3_valid_reg;
+    end
+  end
+
+  // Advance the last flags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_last_reg <= 1'b0;
+      s2_last_reg <= 1'b0;
+      s3_last_reg <= 1'b0;
+      out_last    <= 1'b0;
+    end else begin
+      s1_last_reg <= in_last;
+      s2_last_reg <= s1_last_reg;
+      s3_last_reg <= s2_last_reg;
+      out_last    <= s3_last_reg;
     end
   end
 

@@ -232,10 +232,18 @@ module jv_rec_pred (
       end
       job_comp_reg   <= pick;
       job_mode_reg   <= picked_mode;
-      job_log2_reg   <= picked_log2;
       job_intra_reg  <= picked_intra;
       job_skip_reg   <= picked[`JV_REC_JOB_SKIP];
       job_smooth_reg <= picked_smooth;
+    end
+  end
+
+  // Reset the block size, which sets the beat count behind fwd_last
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_log2_reg <= 3'd0;
+    end else if (issue) begin
+      job_log2_reg <= picked_log2;
     end
   end
 

@@ -435,15 +435,16 @@ module jv_rec_syntax (
   wire [2:0]       out_count;
 
   jv_rec_syntax_fifo #(
-      .WIDTH(OUT_W),
-      .DEPTH(OUT_DEPTH)
+      .WIDTH (OUT_W),
+      .DEPTH (OUT_DEPTH),
+      .FLAG_W(1)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (aborting),
       .keep_head(1'b1),
       .push     (form_valid),
-      .push_data({form_last, form_type, form_data}),
+      .push_data({form_type, form_data, form_last}),
       .pop      (se_ready),
       .head     (out_head),
       .empty    (out_empty),
@@ -454,9 +455,9 @@ module jv_rec_syntax (
   assign issue_ok = !aborting && (out_count + {2'b00, form_busy} < OUT_DEPTH[2:0]);
 
   assign se_valid = rst_n && !out_empty;
-  assign se_data  = out_head[`JV_SE_DATA_W-1:0];
-  assign se_type  = out_head[`JV_SE_DATA_W+:`JV_SE_TYPE_W];
-  assign se_last  = out_head[OUT_W-1];
+  assign se_data  = out_head[1+:`JV_SE_DATA_W];
+  assign se_type  = out_head[1+`JV_SE_DATA_W+:`JV_SE_TYPE_W];
+  assign se_last  = out_head[0];
 
   // Side data
   jv_rec_side u_side (

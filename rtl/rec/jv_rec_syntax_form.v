@@ -73,6 +73,13 @@ module jv_rec_syntax_form (
       type_reg <= cmd_type;
       data_reg <= cmd_data;
       scan_reg <= cmd_scan;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_reg <= 1'b0;
+    end else if (cmd_valid) begin
       last_reg <= cmd_last;
     end
   end

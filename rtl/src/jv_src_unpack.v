@@ -197,8 +197,15 @@ module jv_src_unpack (
       s2_region_reg    <= s1_region_reg;
       s2_line_reg      <= s1_line_reg;
       s2_step_reg      <= s1_step_reg;
-      s2_line_last_reg <= s1_line_last_reg;
       s2_sample_reg    <= clamped;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_line_last_reg <= 1'b0;
+    end else if (s1_valid_reg) begin
+      s2_line_last_reg <= s1_line_last_reg;
     end
   end
 
