@@ -179,9 +179,21 @@ module jv_md_mvp (
 
   always @(posedge clk) begin
     if (load2_valid_reg) begin
+      motion_mv_reg[load2_pu_reg]   <= {fmv_y, fmv_x};
+      motion_satd_reg[load2_pu_reg] <= fmv_rd_data[`JV_FMV_SATD];
+    end
+  end
+
+  // Clear the motion flags at reset, because the AMVP flag of every walked CU is read from them
+  integer pu;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (pu = 0; pu < 85; pu = pu + 1) begin
+        motion_valid_reg[pu] <= 1'b0;
+      end
+    end else if (load2_valid_reg) begin
       motion_valid_reg[load2_pu_reg] <= fmv_rd_data[`JV_FMV_VALID];
-      motion_mv_reg[load2_pu_reg]    <= {fmv_y, fmv_x};
-      motion_satd_reg[load2_pu_reg]  <= fmv_rd_data[`JV_FMV_SATD];
     end
   end
 
@@ -276,7 +288,7 @@ module jv_md_mvp (
     end else if (walk_step && walk_place_reg == 7'd84) begin
       walk_active_reg <= 1'b0;
     end
-    if (start) begin
+    if (!rst_n || start) begin
       walk_place_reg <= 7'd0;
     end else if (walk_step) begin
       walk_place_reg <= walk_place_reg + 7'd1;
@@ -419,7 +431,6 @@ module jv_md_mvp (
         s1_mv_reg[MV_W*n+:MV_W]   <= outside_mv[n];
       end
     end
-    s1_amvp_valid_reg <= motion_valid_reg[own_pu];
     s1_amvp_mv_reg    <= motion_mv_reg[own_pu];
     s1_amvp_satd_reg  <= motion_satd_reg[own_pu];
   end
@@ -489,7 +500,6 @@ module jv_md_mvp (
     s2_x_reg          <= s1_x_reg;
     s2_size_reg       <= s1_size_reg;
     s2_merge_reg      <= merge_list;
-    s2_amvp_valid_reg <= s1_amvp_valid_reg;
     s2_amvp_mv_reg    <= s1_amvp_mv_reg;
     s2_amvp_satd_reg  <= s1_amvp_satd_reg;
     s2_mvp0_reg       <= mvp0;
@@ -538,11 +548,23 @@ module jv_md_mvp (
     s3_place_reg      <= s2_place_reg;
     s3_exists_reg     <= {exists2, exists1, exists0};
     s3_merge_reg      <= s2_merge_reg;
-    s3_amvp_valid_reg <= s2_amvp_valid_reg;
     s3_amvp_mv_reg    <= s2_amvp_mv_reg;
     s3_amvp_satd_reg  <= s2_amvp_satd_reg;
     s3_mvp_idx_reg    <= (bits1 < bits0);
     s3_header_reg     <= 6'd6 + ((bits1 < bits0) ? bits1 : bits0);
+  end
+
+  // Carry the AMVP flag through the three stages
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_amvp_valid_reg <= 1'b0;
+      s2_amvp_valid_reg <= 1'b0;
+      s3_amvp_valid_reg <= 1'b0;
+    end else begin
+      s1_amvp_valid_reg <= motion_valid_reg[own_pu];
+      s2_amvp_valid_reg <= s1_amvp_valid_reg;
+      s3_amvp_valid_reg <= s2_amvp_valid_reg;
+    end
   end
 
   assign cu_valid        = s3_valid_reg;

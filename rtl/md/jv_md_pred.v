@@ -44,10 +44,11 @@ module jv_md_pred (
   localparam LATENCY = 5;
 
   // Beat FIFO entry
-  localparam BEAT_SIZE = `JV_XFM_BEAT_W;
+  localparam BEAT_LAST = 0;
+  localparam BEAT_DATA = BEAT_LAST + 1;
+  localparam BEAT_SIZE = BEAT_DATA + `JV_XFM_BEAT_W;
   localparam BEAT_DST  = BEAT_SIZE + `JV_XFM_SIZE_W;
-  localparam BEAT_LAST = BEAT_DST + 1;
-  localparam BEAT_USER = BEAT_LAST + 1;
+  localparam BEAT_USER = BEAT_DST + 1;
   localparam BEAT_W    = BEAT_USER + `JV_MD_USER_W;
 
   // Attributes of a half-beat
@@ -333,7 +334,7 @@ module jv_md_pred (
 
   wire [BEAT_W-1:0] beat;
 
-  assign beat[BEAT_SIZE-1:0]             = {lane_residual, first_half_reg};
+  assign beat[BEAT_DATA+:`JV_XFM_BEAT_W] = {lane_residual, first_half_reg};
   assign beat[BEAT_SIZE+:`JV_XFM_SIZE_W] = out_size;
   assign beat[BEAT_DST]                  = out_dst;
   assign beat[BEAT_LAST]                 = out_last;
@@ -345,8 +346,9 @@ module jv_md_pred (
   wire              fifo_pop;
 
   jv_md_fifo #(
-      .WIDTH(BEAT_W),
-      .DEPTH(DEPTH)
+      .WIDTH (BEAT_W),
+      .DEPTH (DEPTH),
+      .FLAG_W(1)
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -373,7 +375,7 @@ module jv_md_pred (
   wire       filler = flush && open_reg;
 
   assign xfm_valid = filler || (!flush && !fifo_empty);
-  assign xfm_data  = filler ? {`JV_XFM_BEAT_W{1'b0}} : fifo_head[BEAT_SIZE-1:0];
+  assign xfm_data  = filler ? {`JV_XFM_BEAT_W{1'b0}} : fifo_head[BEAT_DATA+:`JV_XFM_BEAT_W];
   assign xfm_size  = filler ? open_size_reg : fifo_head[BEAT_SIZE+:`JV_XFM_SIZE_W];
   assign xfm_dst   = filler ? open_dst_reg : fifo_head[BEAT_DST];
   assign xfm_last  = filler ? (beat_reg == open_last_beat) : fifo_head[BEAT_LAST];

@@ -92,9 +92,21 @@ module jv_md_score (
       place_reg[tail_reg]      <= cu_place;
       exists_reg[tail_reg]     <= cu_merge_exists;
       mv_reg[tail_reg]         <= cu_merge_mv;
-      amvp_valid_reg[tail_reg] <= cu_amvp_valid;
       amvp_cost_reg[tail_reg]  <= {1'b0, cu_amvp_satd} + {16'd0, amvp_term};
       amvp_header_reg[tail_reg] <= cu_amvp_header;
+    end
+  end
+
+  // Reset the AMVP flags, which reach out_amvp_valid in every cycle
+  integer entry;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        amvp_valid_reg[entry] <= 1'b0;
+      end
+    end else if (cu_valid) begin
+      amvp_valid_reg[tail_reg] <= cu_amvp_valid;
     end
   end
 
@@ -163,12 +175,19 @@ module jv_md_score (
     end
     out_pu_reg         <= pu_reg[head_reg];
     out_exists_reg     <= head_exists;
-    out_amvp_valid_reg <= amvp_valid_reg[head_reg];
     out_amvp_reg       <= amvp_cost_reg[head_reg];
     out_header_reg     <= amvp_header_reg[head_reg];
     for (m = 0; m < 3; m = m + 1) begin
       out_merge_reg[29*m+:29] <= (take_score && head_pick == m[1:0]) ? merge_cost : merge_cost_reg[m];
       out_skip_reg[40*m+:40]  <= (take_score && head_pick == m[1:0]) ? skip_cost : skip_cost_reg[m];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_amvp_valid_reg <= 1'b0;
+    end else begin
+      out_amvp_valid_reg <= amvp_valid_reg[head_reg];
     end
   end
 

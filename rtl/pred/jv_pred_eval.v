@@ -176,20 +176,19 @@ module jv_pred_eval (
   // Step tags along the pipeline
   localparam integer TAG_SLOT = 0;
   localparam integer TAG_SCORE = 2;
-  localparam integer TAG_LAST = 3;
-  localparam integer TAG_FIRST = 4;
-  localparam integer TAG_COLUMN = 5;
-  localparam integer TAG_ROW = 7;
-  localparam integer TAG_SMALL = 10;
-  localparam integer TAG_CHROMA = 11;
-  localparam integer TAG_FRAC_Y = 12;
-  localparam integer TAG_FRAC_X = 15;
-  localparam integer TAG_ODD = 18;
-  localparam integer TAG_ROTATE = 19;
-  localparam integer TAG_QUADRANT = 22;
-  localparam integer TAG_SWAP = 24;
-  localparam integer TAG_SRC = 25;
-  localparam integer TAG_W = 31;
+  localparam integer TAG_FIRST = 3;
+  localparam integer TAG_COLUMN = 4;
+  localparam integer TAG_ROW = 6;
+  localparam integer TAG_SMALL = 9;
+  localparam integer TAG_CHROMA = 10;
+  localparam integer TAG_FRAC_Y = 11;
+  localparam integer TAG_FRAC_X = 14;
+  localparam integer TAG_ODD = 17;
+  localparam integer TAG_ROTATE = 18;
+  localparam integer TAG_QUADRANT = 21;
+  localparam integer TAG_SWAP = 23;
+  localparam integer TAG_SRC = 24;
+  localparam integer TAG_W = 30;
 
   wire [TAG_W-1:0] tag_in = {
     step_src_addr,
@@ -205,13 +204,13 @@ module jv_pred_eval (
     row_reg,
     column_reg,
     !chroma_reg && row_reg == 3'd0 && column_reg == 2'd0,
-    last_step,
     score_reg,
     slot_reg
   };
 
   reg [DEPTH*TAG_W-1:0] tag_pipe;
   reg [DEPTH:1] valid_pipe;
+  reg [DEPTH:1] last_pipe;
   always @(posedge clk) begin
     tag_pipe <= {tag_pipe[(DEPTH-1)*TAG_W-1:0], tag_in};
   end
@@ -221,6 +220,14 @@ module jv_pred_eval (
       valid_pipe <= {DEPTH{1'b0}};
     end else begin
       valid_pipe <= {valid_pipe[DEPTH-1:1], step};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_pipe <= {DEPTH{1'b0}};
+    end else begin
+      last_pipe <= {last_pipe[DEPTH-1:1], last_step};
     end
   end
 
@@ -384,7 +391,7 @@ module jv_pred_eval (
   assign out_row = tag_8[TAG_ROW+:3];
   assign out_column = tag_8[TAG_COLUMN+:2];
   assign out_first = tag_8[TAG_FIRST];
-  assign out_last = tag_8[TAG_LAST];
+  assign out_last = last_pipe[DEPTH];
   assign out_score = tag_8[TAG_SCORE];
   assign out_slot = tag_8[TAG_SLOT+:2];
   assign out_swap = tag_8[TAG_SWAP];
