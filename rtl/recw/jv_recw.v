@@ -372,7 +372,28 @@ module jv_recw (
     end
   end
 
-  // Count bursts in flight per slot
+  // Count bursts in flight per slot. The counts add a step of -1, 0 or +1 in every cycle instead of holding,
+  // because the mapped hold path fed the count back around its reset, which left the counts X from reset in a
+  // gate-level simulation.
+  reg [PENDING_W-1:0] rec_step[0:1];
+  reg [2:0] side_step[0:1];
+  reg rec_up;
+  reg rec_down;
+  reg side_up;
+  reg side_down;
+
+  always @(*) begin
+    for (s = 0; s < 2; s = s + 1) begin
+      rec_up       = rec_take && burst_slot == s[0];
+      rec_down     = rec_b_valid && rec_target == s[0];
+      side_up      = side_take && side_aw_slot == s[0];
+      side_down    = side_b_valid && side_target == s[0];
+      rec_step[s]  = (rec_up == rec_down) ? {PENDING_W{1'b0}} : rec_up ? {{(PENDING_W - 1) {1'b0}}, 1'b1} :
+          {PENDING_W{1'b1}};
+      side_step[s] = (side_up == side_down) ? 3'd0 : side_up ? 3'd1 : 3'd7;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       rec_pending_reg[0]  <= {PENDING_W{1'b0}};
@@ -381,16 +402,8 @@ module jv_recw (
       side_pending_reg[1] <= 3'd0;
     end else begin
       for (s = 0; s < 2; s = s + 1) begin
-        if ((rec_take && burst_slot == s[0]) && !(rec_b_valid && rec_target == s[0])) begin
-          rec_pending_reg[s] <= rec_pending_reg[s] + 1'b1;
-        end else if (!(rec_take && burst_slot == s[0]) && (rec_b_valid && rec_target == s[0])) begin
-          rec_pending_reg[s] <= rec_pending_reg[s] - 1'b1;
-        end
-        if ((side_take && side_aw_slot == s[0]) && !(side_b_valid && side_target == s[0])) begin
-          side_pending_reg[s] <= side_pending_reg[s] + 1'b1;
-        end else if (!(side_take && side_aw_slot == s[0]) && (side_b_valid && side_target == s[0])) begin
-          side_pending_reg[s] <= side_pending_reg[s] - 1'b1;
-        end
+        rec_pending_reg[s]  <= rec_pending_reg[s] + rec_step[s];
+        side_pending_reg[s] <= side_pending_reg[s] + side_step[s];
       end
     end
   end
