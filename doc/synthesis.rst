@@ -231,8 +231,8 @@ the assembled figures are the ones that count for a top. Paths inside a unit kee
 and the optimization across unit boundaries that a flat run would do is given up.
 
 The assembled timing has not been run, and neither has the glue synthesis of either top. The timing needs a
-netlist of every unit in the table from the sources of this revision, and only ``jv_recw`` and
-``jv_stream_src`` have one so far (section "Results").
+netlist of every unit in the table from the sources of this revision, and only ``jv_rc`` and ``jv_recw`` have
+one so far (section "Results").
 
 Memories
 --------
@@ -526,25 +526,31 @@ the unit finds no instance in a flat netlist, so it does not run on the netlist.
    * - ``jv_rc``
      - ``idle``, ``qp_in_ready``, ``qp_out_valid``, ``se_ready``, ``se_abort_ready``, ``m_se_tvalid``,
        ``m_se_tlast``
-     - Fails: ``m_se_tlast`` is X in all 33 checks, because ``out_last_reg`` has no reset. For information,
-       ``m_se_tdata`` and ``m_se_tuser`` are unknown
+     - Passes. For information, ``m_se_tdata`` and ``m_se_tuser`` are unknown
      - ``rc/random_s1`` passes, with its port checker
    * - ``jv_recw``
      - ``idle``, ``ro_ready``, ``rec_aw_valid``, ``rec_w_valid``, ``rec_w_last``, ``side_aw_valid``,
        ``side_w_valid``, ``side_w_last``, ``rec_done_valid``
-     - Fails: ``rec_w_last`` (head of the beat FIFO of ``jv_recw_beat``) and ``side_w_last``
-       (``w_last_reg`` of ``jv_recw_side``) are X in all 33 checks. For information, ``rec_aw_addr``,
-       ``rec_aw_len``, ``rec_w_data``, ``rec_w_strb``, ``side_aw_addr``, ``side_aw_len``, ``side_w_data`` and
-       ``rec_done_data`` have unknown bits
+     - Passes. For information, ``rec_aw_addr``, ``rec_aw_len``, ``rec_w_data``, ``rec_w_strb``,
+       ``side_aw_addr``, ``side_aw_len``, ``side_w_data`` and ``rec_done_data`` have unknown bits
      - ``recw/edge10_s1`` passes, with the port checker of ``jv_recw``. The ring checker bound to ``jv_ring``
        does not run, because the ring is inside the flat netlist
 
-Every other output of both units is known after reset. The X-start check was shown to find an uninitialised
-control flop on a copy of the ``jv_rc`` netlist outside the repository, in which ``out_valid_reg`` took its own
-output as its D input: ``idle`` and ``m_se_tvalid`` were reported unknown, and the ``rc/random_s1`` run on the
-same copy failed on an assertion of its checker. On a build outside the repository whose ``out_last_reg`` is
-reset with ``out_valid_reg``, the check passed. No other unit has been checked, and no unit other than these two
-has a run listed.
+The register behind every ``last`` and ``error`` output of a unit is reset, and where a FIFO keeps a ``last``
+bit in its entries (the beat FIFO of ``jv_recw_beat``, the output queue of ``jv_rec_syntax`` and the transform
+beat queue of ``jv_md_pred``), that bit sits in a column of reset flops beside the unreset data (parameter
+``FLAG_W``). The transform core keeps the ``last`` bit of its tag in reset flops the same way, cleared in
+cycles without a beat.
+
+The check is sensitive to how synthesis maps a synchronous reset, because the PDK has no flop with one, so the
+reset becomes part of the D logic. An earlier netlist of ``jv_recw`` kept ``idle`` unknown, because the burst
+counts of each slot held their value through a path that ABC folded into the reset term, so a count depended
+on its own unknown value in both polarities. The counts now add a step in every cycle, and the check passes on
+the netlist of this revision. Any other change can bring such a structure back. The X-start check was shown to
+find an uninitialised control flop on a copy of the ``jv_rc`` netlist outside the repository, in which
+``out_valid_reg`` took its own output as its D input: ``idle`` and ``m_se_tvalid`` were reported unknown, and
+the ``rc/random_s1`` run on the same copy failed on an assertion of its checker. No other unit's netlist has
+been checked, and no unit other than these two has a run listed.
 
 Results
 -------
@@ -559,6 +565,9 @@ their unit is run again. Flops and peak memory were not recorded then. Since tho
 its lane and macro parameters, whose defaults build the same logic as before, the storage of ``jv_ipre``,
 ``jv_recw`` and ``jv_src`` changed as their design notes describe, the reader selects of ``jv_refc`` became
 selects of whole words, and ``jv_refc``, ``jv_ime`` and ``jv_rec_syntax`` changed in function. A flat figure of an earlier run is the latest one taken before hierarchical mapping was added.
+The rows of this revision of ``jv_src``, ``jv_stream_src``, ``jv_refc`` and ``jv_rec_core`` were run before
+``jv_ram_sp`` took its row select on reads only and before the ``last`` flags of ``jv_src_unpack``, ``jv_quant``,
+``jv_xfm`` and RECON were given a reset, which add a few reset flops, and were not run again.
 A run marked stopped was ended after the time given, with no netlist, a run marked killed was ended by the
 machine's out-of-memory handler, a run marked refused was ended by the flow's check of inferred memories, and
 a run marked ended failed when the machine's disk filled.
@@ -581,15 +590,15 @@ synthesis removed the logic whose results reach no output.
      - Peak memory (MB)
    * - ``jv_recw``
      - This revision
-     - Hierarchical
-     - 25,583
-     - 4,181
-     - 8,476
+     - Flat
+     - 25,057
+     - 4,177
+     - 8,366
      - 18
-     - +187.3
+     - +102.6
      - +12.7
-     - 110
-     - 352
+     - 70
+     - 350
    * - ``jv_ime``
      - This revision
      - Hierarchical
@@ -657,16 +666,16 @@ synthesis removed the logic whose results reach no output.
      - 201
      - -
    * - ``jv_rc``
-     - Earlier
+     - This revision
      - Flat
-     - 11,301
-     - -
-     - 2,202
+     - 11,255
+     - 1,574
+     - 2,193
      - 3
-     - +744.8
+     - +612.6
      - +4.5
-     - 70
-     - -
+     - 71
+     - 315
    * - ``jv_src``
      - This revision
      - Hierarchical
@@ -884,9 +893,9 @@ holds two output valids low during abort, and that run ended during the timing o
      - 9
      - ``err_addr[0]`` to ``err_addr[0]``
    * - ``jv_rc``
-     - input ``m_se_tready`` to ``se_abort_ready``
-     - 1
-     - ``u_fifo.write_data_reg[0]`` to ``u_fifo.u_ram`` macro pin ``wdata_in[0]``
+     - input ``pic_qp[1]`` to ``u_qp.qp_reg[0]``
+     - 26
+     - ``u_fifo.write_address_reg[0]`` to ``u_fifo.u_ram`` macro pin ``waddr_in[0]``
    * - ``jv_recw``
      - input ``ro_wr_plane[0]`` to the ``wen_in`` pin of a bank B macro (``u_store.u_bank_b``)
      - 7

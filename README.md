@@ -224,15 +224,17 @@ slow corner for setup and fast corner for hold).
 
 Synthesis and pre-placement timing, one unit at a time (`make synth TOP=<unit>`, 2.6 ns, slow corner for setup
 and fast corner for hold; area includes macros). The rows marked as earlier were taken on an earlier revision of
-the unit, and the units missing from the table have no figure (see the known issues):
+the unit, and the units missing from the table have no figure (see the known issues). Only the `jv_rc`, `jv_recw`
+and `jv_ipre` rows were taken on the sources of this revision. The document "Synthesis and static timing"
+(section "Results") gives the sources of every other row:
 
 | Unit | Cells | Area (um2) | Macros | WC setup slack (ps) | BC hold slack (ps) | Run time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- |
-| `jv_recw`, recon-out banks in masked register-file macros (hierarchical mapping) | 25,583 (4,181 flops) | 8,476 | 18 | +187.3 | +12.7 | 110 s, 352 MB |
+| `jv_recw`, recon-out banks in masked register-file macros | 25,057 (4,177 flops) | 8,366 | 18 | +102.6 | +12.7 | 70 s, 350 MB |
 | `jv_rec_syntax` | 71,703 | 17,146 | 29 | +797.2 | -1.9 (flop into a macro data pin) | 887 s, 0.57 GB |
 | `jv_ring` | 29 | 4 | 0 | +1645.7 | +20.1 | |
 | `jv_axi` | 47,494 | 6,696 | 0 | +675.1 | +19.2 | |
-| `jv_rc` (with rate control) | 11,301 | 2,202 | 3 | +744.8 | +4.5 | |
+| `jv_rc` (with rate control) | 11,255 (1,574 flops) | 2,193 | 3 | +612.6 | +4.5 | 71 s, 315 MB |
 | `jv_quant` | 138,553 | 16,954 | 0 | +734.6 | +19.2 | |
 | `jv_x4` | 187,273 | 22,440 | 0 | +107.9 | +19.2 | |
 | `jv_xfm` (hierarchical mapping) | 437,330 | 58,635 | 0 | +923.3 | +19.6 | |
@@ -355,10 +357,6 @@ Missed targets:
   because pictures do not overlap in the pipeline and the row's input lands while the picture before it still
   drains. These runs do not check the latency. The runs on the 4K60 line timing, which keep the blanking of a
   2,250-line frame, check it on every row and pass.
-- The X-start reset check of `make gate` fails on `jv_rc` and `jv_recw`, whose `last` outputs are X after reset
-  because their registers have no reset: `m_se_tlast` (`out_last_reg` of `jv_rc`), `rec_w_last` (the head of
-  the beat FIFO of `jv_recw_beat`) and `side_w_last` (`w_last_reg` of `jv_recw_side`). Every other control
-  output of both units is known. Their unit testbench runs on the netlists pass.
 
 Known failing runs:
 
