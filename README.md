@@ -224,7 +224,9 @@ slow corner for setup and fast corner for hold).
 
 Synthesis and pre-placement timing, one unit at a time (`make synth TOP=<unit>`, 2.6 ns, slow corner for setup
 and fast corner for hold; area includes macros). The rows marked as earlier were taken on an earlier revision of
-the unit, and the units missing from the table have no figure (see the known issues):
+the unit, and the units missing from the table have no figure (see the known issues). Only the `jv_rc`, `jv_recw`
+and `jv_ipre` rows were taken on the sources of this revision. The document "Synthesis and static timing"
+(section "Results") gives the sources of every other row:
 
 | Unit | Cells | Area (um2) | Macros | WC setup slack (ps) | BC hold slack (ps) | Run time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -348,10 +350,6 @@ Missed targets:
   because pictures do not overlap in the pipeline and the row's input lands while the picture before it still
   drains. These runs do not check the latency. The runs on the 4K60 line timing, which keep the blanking of a
   2,250-line frame, check it on every row and pass.
-- The X-start reset check of `make gate` fails on `jv_rc` and `jv_recw`, whose `last` outputs are X after reset
-  because their registers have no reset: `m_se_tlast` (`out_last_reg` of `jv_rc`), `rec_w_last` (the head of
-  the beat FIFO of `jv_recw_beat`) and `side_w_last` (`w_last_reg` of `jv_recw_side`). Every other control
-  output of both units is known. Their unit testbench runs on the netlists pass.
 
 Known failing runs:
 
