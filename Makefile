@@ -131,3 +131,4 @@ clean:
 	rm -rf build obj_dir
 
 include syn/synth.mk
+include syn/pnr.mk

@@ -65,3 +65,23 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Layout
+
+# Take a module of a hierarchical unit netlist instead of synthesizing the unit
+ifneq ($(strip $(JV_MODULE)),)
+export DESIGN_NAME = $(JV_MODULE)
+export SYNTH_NETLIST_FILES = $(JV_NETLIST)
+endif
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# Placement
+export PLACE_DENSITY = 0.60
+
+# Timing repair
+export SETUP_SLACK_MARGIN = 0
+export HOLD_SLACK_MARGIN = 0
