@@ -137,3 +137,4 @@ clean:
 	rm -rf build obj_dir
 
 include syn/synth.mk
+include syn/pnr.mk
