@@ -33,6 +33,7 @@ rtl/rec/jv_rec_feed.v
 rtl/rec/jv_rec_level.v
 rtl/rec/jv_rec_out.v
 rtl/rec/jv_rec_win.v
+rtl/rec/jv_rec_mc_lane.v
 rtl/rec/jv_rec_mc_filter.v
 rtl/rec/jv_rec_mc_buf.v
 rtl/rec/jv_rec_mc.v

@@ -33,7 +33,7 @@ module jv_rec_mc_filter (
   localparam ROW_BITS = 192 * 10;
 
   // Filter taps of ITU-T H.265 clauses 8.5.3.3.3.2 and 8.5.3.3.3.3
-  function signed [7:0] luma_tap;
+  function automatic signed [7:0] luma_tap;
     input [1:0] frac;
     input [2:0] k;
     reg [63:0] row;
@@ -48,7 +48,7 @@ module jv_rec_mc_filter (
     end
   endfunction
 
-  function signed [7:0] chroma_tap;
+  function automatic signed [7:0] chroma_tap;
     input [2:0] frac;
     input [1:0] k;
     reg [31:0] row;
@@ -68,7 +68,7 @@ module jv_rec_mc_filter (
   endfunction
 
   // Vertical weight of window row t (0 to 8) for the upper output row
-  function signed [7:0] vertical_tap;
+  function automatic signed [7:0] vertical_tap;
     input chroma;
     input odd;
     input [2:0] frac;
@@ -113,8 +113,6 @@ module jv_rec_mc_filter (
     end
   endfunction
 
-  integer row;
-
   always @(posedge clk) begin
     if (in_valid) begin
       select_reg[0] <= footprint(in_data[0+:ROW_BITS], in_offset);
@@ -130,7 +128,21 @@ module jv_rec_mc_filter (
     s1_last_reg   <= in_last;
   end
 
-  // Filter both rows across into the shift of the last ten rows, row t lane l at bits 16 * (32 * t + l)
+  // Find the horizontal taps once for every lane
+  reg [8*8-1:0] luma_taps;
+  reg [4*8-1:0] chroma_taps;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < 8; k = k + 1) begin
+      luma_taps[8*k+:8] = luma_tap(s1_frac_x_reg[1:0], k[2:0]);
+    end
+    for (k = 0; k < 4; k = k + 1) begin
+      chroma_taps[8*k+:8] = chroma_tap(s1_frac_x_reg, k[1:0]);
+    end
+  end
+
+  // Shift of the last ten intermediate rows, row t lane l at bits 16 * (32 * t + l)
   localparam WINDOW_ROW = 32 * 16;
   reg [10*WINDOW_ROW-1:0] window_reg;
   reg        s2_valid_reg;
@@ -142,45 +154,80 @@ module jv_rec_mc_filter (
   reg        s2_bank_reg;
   reg        s2_last_reg;
 
-  reg signed [19:0] horizontal [0:1][0:31];
-  reg signed [19:0] product;
-  reg [9:0]         sample;
-  integer lane;
-  integer k;
-
-  always @(*) begin
-    for (row = 0; row < 2; row = row + 1) begin
-      for (lane = 0; lane < 32; lane = lane + 1) begin
-        horizontal[row][lane] = 20'sd0;
-        for (k = 0; k < 8; k = k + 1) begin
-          if (s1_chroma_reg) begin
-            sample = select_reg[row][10*(2*((lane%16)+(k%4))+lane/16)+:10];
-            product = (k < 4) ? chroma_tap(s1_frac_x_reg, k[1:0]) * $signed({10'd0, sample}) : 20'sd0;
-          end else begin
-            sample = select_reg[row][10*(lane+k)+:10];
-            product = luma_tap(s1_frac_x_reg[1:0], k[2:0]) * $signed({10'd0, sample});
-          end
-          horizontal[row][lane] = horizontal[row][lane] + product;
-        end
-      end
-    end
-  end
-
-  // Drop the extra bits of 10-bit samples, so the intermediate fits 16 bits
-  reg signed [19:0]      scaled [0:1][0:31];
-  reg [2*WINDOW_ROW-1:0] scaled_rows;
-
-  always @(*) begin
-    for (row = 0; row < 2; row = row + 1) begin
-      for (lane = 0; lane < 32; lane = lane + 1) begin
-        scaled[row][lane] = ten_bit ? (horizontal[row][lane] >>> 2) : horizontal[row][lane];
-        scaled_rows[WINDOW_ROW*row+16*lane+:16] = scaled[row][lane][15:0];
-      end
-    end
-  end
-
+  // Find the nine vertical weights once for every lane
+  reg [9*8-1:0] weights;
   integer t;
 
+  always @(*) begin
+    for (t = 0; t < 9; t = t + 1) begin
+      weights[8*t+:8] = vertical_tap(s2_chroma_reg, s2_odd_reg, s2_frac_y_reg, t[3:0]);
+    end
+  end
+
+  // Registered sums of the vertical filter
+  reg signed [24:0] vertical_reg [0:1][0:31];
+  reg               s3_valid_reg;
+  reg [3:0]         s3_pair_reg;
+  reg               s3_bank_reg;
+  reg               s3_last_reg;
+
+  // Filter every lane in both passes
+  wire [2*WINDOW_ROW-1:0] scaled_rows;
+  wire [2*32*25-1:0]      vertical_sums;
+  wire [2*32*10-1:0]      clipped;
+
+  genvar lane;
+  genvar row;
+  genvar tap;
+
+  generate
+    for (lane = 0; lane < 32; lane = lane + 1) begin : g_lane
+      wire [2*8*10-1:0] luma_samples;
+      wire [2*4*10-1:0] chroma_samples;
+      wire [10*16-1:0]  column;
+      wire [2*16-1:0]   intermediate;
+      wire [2*25-1:0]   vertical_sum;
+      wire [2*10-1:0]   predicted;
+
+      // Route the lane's samples, Cb and Cr interleaved in chroma rows
+      for (row = 0; row < 2; row = row + 1) begin : g_row
+        for (tap = 0; tap < 8; tap = tap + 1) begin : g_luma
+          assign luma_samples[10*(8*row+tap)+:10] = select_reg[row][10*(lane+tap)+:10];
+        end
+        for (tap = 0; tap < 4; tap = tap + 1) begin : g_chroma
+          assign chroma_samples[10*(4*row+tap)+:10] = select_reg[row][10*(2*((lane%16)+tap)+lane/16)+:10];
+        end
+      end
+
+      for (row = 0; row < 10; row = row + 1) begin : g_column
+        assign column[16*row+:16] = window_reg[16*(32*row+lane)+:16];
+      end
+
+      jv_rec_mc_lane u_lane (
+          .ten_bit       (ten_bit),
+          .chroma        (s1_chroma_reg),
+          .luma_taps     (luma_taps),
+          .chroma_taps   (chroma_taps),
+          .luma_samples  (luma_samples),
+          .chroma_samples(chroma_samples),
+          .intermediate  (intermediate),
+          .weights       (weights),
+          .column        (column),
+          .vertical_sum  (vertical_sum),
+          .vertical      ({vertical_reg[1][lane], vertical_reg[0][lane]}),
+          .predicted     (predicted)
+      );
+
+      assign scaled_rows[16*lane+:16]            = intermediate[0+:16];
+      assign scaled_rows[WINDOW_ROW+16*lane+:16] = intermediate[16+:16];
+      assign vertical_sums[25*lane+:25]          = vertical_sum[0+:25];
+      assign vertical_sums[25*(32+lane)+:25]     = vertical_sum[25+:25];
+      assign clipped[10*lane+:10]                = predicted[0+:10];
+      assign clipped[320+10*lane+:10]            = predicted[10+:10];
+    end
+  endgenerate
+
+  // Shift both filtered rows into the window
   always @(posedge clk) begin
     if (s1_valid_reg) begin
       window_reg <= {scaled_rows, window_reg[10*WINDOW_ROW-1:2*WINDOW_ROW]};
@@ -194,41 +241,14 @@ module jv_rec_mc_filter (
     s2_last_reg   <= s1_last_reg;
   end
 
-  // Filter two output rows down
-  reg signed [24:0] vertical_reg [0:1][0:31];
-  reg               s3_valid_reg;
-  reg [3:0]         s3_pair_reg;
-  reg               s3_bank_reg;
-  reg               s3_last_reg;
-
-  reg signed [24:0] vertical_sum [0:1][0:31];
-  reg [9*8-1:0]     weights;
-  reg signed [7:0]  weight;
-
-  // Find the nine weights once for every lane
-  always @(*) begin
-    for (t = 0; t < 9; t = t + 1) begin
-      weights[8*t+:8] = vertical_tap(s2_chroma_reg, s2_odd_reg, s2_frac_y_reg, t[3:0]);
-    end
-  end
-
-  always @(*) begin
-    for (lane = 0; lane < 32; lane = lane + 1) begin
-      vertical_sum[0][lane] = 25'sd0;
-      vertical_sum[1][lane] = 25'sd0;
-      for (t = 0; t < 9; t = t + 1) begin
-        weight = weights[8*t+:8];
-        vertical_sum[0][lane] = vertical_sum[0][lane] + weight * $signed(window_reg[16*(32*t+lane)+:16]);
-        vertical_sum[1][lane] = vertical_sum[1][lane] + weight * $signed(window_reg[16*(32*(t+1)+lane)+:16]);
-      end
-    end
-  end
+  // Keep two output rows of sums
+  integer index;
 
   always @(posedge clk) begin
     if (s2_valid_reg && s2_emit_reg) begin
-      for (lane = 0; lane < 32; lane = lane + 1) begin
-        vertical_reg[0][lane] <= vertical_sum[0][lane];
-        vertical_reg[1][lane] <= vertical_sum[1][lane];
+      for (index = 0; index < 32; index = index + 1) begin
+        vertical_reg[0][index] <= vertical_sums[25*index+:25];
+        vertical_reg[1][index] <= vertical_sums[25*(32+index)+:25];
       end
     end
     s3_pair_reg <= s2_pair_reg;
@@ -236,27 +256,7 @@ module jv_rec_mc_filter (
     s3_last_reg <= s2_last_reg;
   end
 
-  // Round once for the second shift and the default weighted prediction
-  wire [9:0] maximum = ten_bit ? 10'd1023 : 10'd255;
-  reg signed [24:0] rounded;
-  reg [2*32*10-1:0] clipped;
-
-  always @(*) begin
-    for (row = 0; row < 2; row = row + 1) begin
-      for (lane = 0; lane < 32; lane = lane + 1) begin
-        rounded = ten_bit ? ((vertical_reg[row][lane] + 25'sd512) >>> 10)
-                          : ((vertical_reg[row][lane] + 25'sd2048) >>> 12);
-        if (rounded < 25'sd0) begin
-          clipped[320*row+10*lane+:10] = 10'd0;
-        end else if (rounded > $signed({15'd0, maximum})) begin
-          clipped[320*row+10*lane+:10] = maximum;
-        end else begin
-          clipped[320*row+10*lane+:10] = rounded[9:0];
-        end
-      end
-    end
-  end
-
+  // Register the clipped rows
   always @(posedge clk) begin
     if (s3_valid_reg) begin
       out_rows <= clipped;
