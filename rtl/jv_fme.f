@@ -14,4 +14,5 @@ rtl/fme/jv_fme_fetch.v
 rtl/fme/jv_fme_src.v
 rtl/fme/jv_fme_seq.v
 rtl/fme/jv_fme.v
+rtl/fme/jv_fme_chroma_filter.v
 rtl/fme/jv_fme_chroma.v

@@ -24,7 +24,7 @@ module jv_fme_chroma (
   reg [11*8*HW-1:0] h_reg;
   reg [8*8*24-1:0] vsum_reg;
   reg [8*8*17-1:0] v_reg;
-  wire [ 8*8*SW-1:0] pred_weighted;
+  wire [8*8*SW-1:0] pred_weighted;
 
   // Filter taps 0 to 3 of an eighth fraction
   function [31:0] taps;
@@ -54,17 +54,23 @@ module jv_fme_chroma (
   // Filter horizontally and shift by the bit depth
   genvar y;
   genvar x;
+  genvar t;
   generate
     for (y = 0; y < 11; y = y + 1) begin : g_h_row
       for (x = 0; x < 8; x = x + 1) begin : g_h_column
-        reg signed [17:0] sum;
-        integer t;
-        always @(*) begin
-          sum = 18'sd0;
-          for (t = 0; t < 4; t = t + 1) begin
-            sum = sum + $signed({8'd0, window_reg[SW*(11*y+x+t)+:SW]}) * $signed(h_taps_reg[8*t+:8]);
-          end
+        wire [4*11-1:0] samples;
+        wire signed [17:0] sum;
+        for (t = 0; t < 4; t = t + 1) begin : g_tap
+          assign samples[11*t+:11] = {1'b0, window_reg[SW*(11*y+x+t)+:SW]};
         end
+        jv_fme_chroma_filter #(
+            .IN_W (11),
+            .OUT_W(18)
+        ) u_filter (
+            .samples(samples),
+            .taps   (h_taps_reg),
+            .sum    (sum)
+        );
         wire signed [17:0] shifted = ten_bit_pipe[0] ? (sum >>> 2) : sum;
         wire unused_high = &{1'b0, shifted[17:16]};
         always @(posedge clk) begin
@@ -78,14 +84,19 @@ module jv_fme_chroma (
   generate
     for (y = 0; y < 8; y = y + 1) begin : g_v_row
       for (x = 0; x < 8; x = x + 1) begin : g_v_column
-        reg signed [23:0] sum;
-        integer t;
-        always @(*) begin
-          sum = 24'sd0;
-          for (t = 0; t < 4; t = t + 1) begin
-            sum = sum + $signed(h_reg[HW*(8*(y+t)+x)+:HW]) * $signed(v_taps_r2[8*t+:8]);
-          end
+        wire [4*HW-1:0] samples;
+        wire [23:0] sum;
+        for (t = 0; t < 4; t = t + 1) begin : g_tap
+          assign samples[HW*t+:HW] = h_reg[HW*(8*(y+t)+x)+:HW];
         end
+        jv_fme_chroma_filter #(
+            .IN_W (HW),
+            .OUT_W(24)
+        ) u_filter (
+            .samples(samples),
+            .taps   (v_taps_r2),
+            .sum    (sum)
+        );
         always @(posedge clk) begin
           vsum_reg[24*(8*y+x)+:24] <= sum;
         end
