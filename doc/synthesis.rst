@@ -484,6 +484,38 @@ slow-corner library does not have, and OpenSTA warns about them (STA-1111) when 
 cells are timed with the arcs that both libraries share. The macro libraries have a single corner, which is
 used for both.
 
+Layout
+------
+
+``make pnr`` takes every unit through the stock flow from the same ``syn/config.mk`` and ``syn/jv.sdc``, after
+``make synth``, two units at a time (``PNR_JOBS``), and ``make pnr BLOCK=<unit>`` takes one. ``syn/pnr.sh``
+does the work for one block in ``build/pnr/<block>``: it refuses a unit that ``make synth`` found past 40,000
+cells, synthesizes the unit with the flow, runs floorplan, placement, clock tree, global and detailed route and
+the final report with extraction, times the routed design at WC and BC with the extracted parasitics
+(``syn/pnr.tcl``), and runs the gate-level checks below on the synthesized netlist. A block can also be one
+module of a unit's hierarchical netlist (``<unit>.<module>``), taken through ``SYNTH_NETLIST_FILES``.
+
+A block fails when any of these is not met or cannot be read: every net routed (``design_is_routed`` and no net
+without a wire), no overflow in the last global route, no violation at the router's last iteration and none in
+``5_route_drc.rpt``, no negative setup or hold slack at WC or at BC, no unconstrained endpoint, the X-start
+reset check, and the unit's listed testbench run where ``dv/gate/runs`` lists one. ``PNR_LIMIT`` (10,800 s)
+stops a block, which then fails.
+
+.. list-table:: Layout settings in ``syn/config.mk``
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``
+     - 40 %, 1, 2 um
+   * - ``PLACE_DENSITY``
+     - 0.60
+   * - ``SETUP_SLACK_MARGIN``, ``HOLD_SLACK_MARGIN``
+     - 0, 0
+
+Only four units are within 40,000 cells (``jv_ring``, ``jv_ctl``, ``jv_rc`` and ``jv_recw``). The README lists
+which layouts ran and what the larger units miss.
+
 Gate-level checks
 -----------------
 

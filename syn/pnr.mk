@@ -1,7 +1,9 @@
 # Block layout on ASAP7
 
-# Blocks that make pnr lays out: a unit, or <unit>.<module> for one module of the unit's hierarchical netlist
-PNR_BLOCKS ?= jv_ring jv_rc jv_recw jv_recw.jv_recw_addr
+# Blocks that make pnr lays out: every unit of make synth, smallest first, or <unit>.<module> for one module of
+# a unit's hierarchical netlist. A unit past 40,000 cells after make synth fails at once.
+PNR_BLOCKS ?= jv_ring jv_ctl jv_rc jv_recw jv_axi jv_rec_syntax jv_quant jv_src jv_stream_src jv_x4 jv_xfm \
+  jv_refc jv_ipre jv_md jv_ime jv_rec_core jv_pred jv_fme
 PNR_JOBS ?= 2
 BLOCK ?=
 PNR_RUN := $(if $(BLOCK),$(BLOCK),$(PNR_BLOCKS))

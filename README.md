@@ -88,7 +88,8 @@ after LOAD), with this unit as its LOAD stage:
 and measures the latency of every CTU row. Its runs also send short lines, which the model pads before it codes
 the picture, and check that `s_axis_tready` stays high while the store cannot be full.
 
-Every unit that the requirements name is built. Layout (`make pnr`), coverage and the formal proof of
+Every unit that the requirements name is built. `make pnr` lays out every unit of up to 40,000 cells and fails
+on the larger ones, which have no reduced-size build (see the known issues). Coverage and the formal proof of
 reference-row progress are not in place yet.
 
 ## Running the checks
@@ -105,8 +106,9 @@ build share one testbench build, `dv/tests/top`, and `top_stream` has its own.
 | `make elab` | Yosys reads each file list and fails on a latch, a combinational loop, an undriven or a multiply driven net. In `jv_frame`, `jv_stream` and `jv_rec`, the units that their own file lists check are black boxes. Lint and elab run the builds in parallel |
 | `make test-long` | The runs of each test's `long_runs` file, outside CI (`make test-long T=name` for one test) |
 | `make formal` | The SymbiYosys proofs in `dv/formal/` (outside CI) |
-| `make synth` | Synthesis and pre-placement timing of each unit with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc` (outside CI, `TOP=<unit>` for one) |
-| `make synth-top` | Timing of `jv_frame` or `jv_stream` (`TOP=`) assembled from the unit netlists of `make synth`, at both corners (outside CI) |
+| `make synth` | Synthesis and pre-placement timing of the whole design with the OpenROAD flow on ASAP7 at 384 MHz, from `syn/config.mk` and `syn/jv.sdc`: every unit with hierarchical mapping and ABC's area script, two at a time (`SYNTH_J`), then `jv_rec`, `jv_frame` and `jv_stream` timed at both corners from the glue netlist and the timing models of their units (outside CI, `TOP=<unit>` for one) |
+| `make synth-top` | The assembled timing of `jv_rec`, `jv_frame` or `jv_stream` alone (`TOP=`), from the unit timing models that `make synth` wrote (outside CI) |
+| `make pnr` | Layout of every unit with the stock OpenROAD flow on ASAP7 from the same `syn/config.mk` and `syn/jv.sdc`, after `make synth`, two blocks at a time (`PNR_JOBS`, `BLOCK=<unit>` for one). A unit that `make synth` found past 40,000 cells fails at once. Each layout fails unless every net is routed, the router reports no DRC violation and the global route no overflow, the setup and hold slacks at WC and BC after extraction are not negative, no endpoint is unconstrained, the synthesized netlist started from X in Icarus leaves reset with every control output known, and the unit's listed testbench run (`dv/gate/runs`) passes on that netlist (outside CI) |
 | `make gate` | Gate-level checks of one unit's synthesized netlist (`TOP=<unit>`, and `NETLIST=<file>` for another netlist such as a routed one): the X-start reset check in Icarus and the unit's listed testbench run in Verilator with the ASAP7 cell models (outside CI) |
 | `make mutants` | The planted one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree. A row expected as killed runs the one named run of its test, built from the unmutated test's objects. The mutants share the CPUs, so a compile runs on several, and the longest of the last run start first. A row counts as killed only when a check, an assertion or the watchdog fails the run. A row expected as equivalent runs its proof in `dv/mutants/equivalent`. The run ends with the counts by outcome |
 
@@ -222,33 +224,45 @@ slow corner for setup and fast corner for hold).
 | CTU row latency of a 3840x176 stream picture on the 4K60 line timing (`make test-long T=top_stream`, run `uhd_3840x176_8b_q30`) | 192,000 cycles | 167,208 at most, 151,637 on the 48-line row |
 | Bits of each picture with rate control on over an I picture and three P pictures of 40 CTUs, with inter decisions, against PIC_BITS, and the QP path (`make test-long T=top_p`, run `rc_p_512x320_8b_q30`; records equal to the model's) | 600,000 bits | I picture 744,608; P pictures 488,352, 353,536 and 286,784. The QP starts every picture at 30 and ends it at 32 (I), then 26, 22 and 20 |
 
-Synthesis and pre-placement timing, one unit at a time (`make synth TOP=<unit>`, 2.6 ns, slow corner for setup
-and fast corner for hold; area includes macros). The rows marked as earlier were taken on an earlier revision of
-the unit, and the units missing from the table have no figure (see the known issues). Only the `jv_rc`, `jv_recw`
-and `jv_ipre` rows were taken on the sources of this revision. The document "Synthesis and static timing"
-(section "Results") gives the sources of every other row:
+Synthesis and pre-placement timing of each unit (`make synth TOP=<unit>`, 2.6 ns, slow corner for setup and
+fast corner for hold, area including macros). Each row names the sources and mapping it was taken on: this
+revision, or the sources before the write-data gate of the RAM wrappers (gate) or before the resets of the `last`
+and error outputs (resets), which change the figures of the units that they touch. Hierarchical rows used ABC's
+area script, the default of this revision. The flat rows used the speed script, which was the default before.
+The rows with a negative slack are listed in the known issues. No full `make synth` ran on this revision.
 
-| Unit | Cells | Area (um2) | Macros | WC setup slack (ps) | BC hold slack (ps) | Run time, peak memory |
-| --- | --- | --- | --- | --- | --- | --- |
-| `jv_recw`, recon-out banks in masked register-file macros (hierarchical mapping) | 26,748 (4,181 flops) | 8,580 | 18 | +187.3 | +1.4 | 68 s, 355 MB |
-| `jv_rec_syntax` | 72,395 | 17,171 | 29 | +764.7 | +7.4 | 280 s, 0.46 GB |
-| `jv_ring` | 29 | 4 | 0 | +1645.7 | +20.1 | |
-| `jv_axi` | 47,494 | 6,696 | 0 | +675.1 | +19.2 | |
-| `jv_rc` (with rate control) | 11,157 | 2,188 | 3 | +653.9 | +4.5 | 56 s, 0.32 GB |
-| `jv_quant` | 138,553 | 16,954 | 0 | +734.6 | +19.2 | |
-| `jv_x4` | 187,273 | 22,440 | 0 | +107.9 | +19.2 | |
-| `jv_xfm` (hierarchical mapping) | 437,330 | 58,635 | 0 | +923.3 | +19.6 | |
-| `jv_src` (hierarchical mapping) | 173,651 (9,841 flops) | 76,667 | 240 | +132.9 | +14.7 | 672 s, 0.7 GB |
-| `jv_refc` | 726,325 (22,294 flops) | 297,292 | 175 | +108.3 | +14.4 | 3,074 s, 2.5 GB |
-| `jv_refc`, before the write data gate of the RAM wrappers | 683,340 (22,294 flops) | 293,552 | 175 | +61.4 | +14.2 | 2,854 s, 2.4 GB |
-| `jv_refc`, earlier, the window of ten slots in four row banks | 568,916 | 253,552 | 130 | +386.6 | +19.5 | |
-| `jv_rec_core` (hierarchical mapping) | stopped at the limit in ABC | | | | | 3,600 s, 5.3 GB |
-| `jv_ipre` (hierarchical mapping) | 790,637 (77,997 flops) | 115,454 | 96 | +849.4 | +3.2 | 1,343 s, 2.0 GB |
-| `jv_ime` (hierarchical mapping) | stopped at the limit in ABC | | | | | 3,600 s, 2.7 GB |
-| `jv_ime`, earlier | 1,207,448 | 174,936 | 0 | +812.7 (reset paths not timed) | +19.2 | 4,451 s |
-| `jv_stream_src` (hierarchical mapping) | 220,185 (10,831 flops) | 572,986 | 416 | +152.4 | +1.4 | 872 s, 3.4 GB |
-| `jv_pred` | stopped in ABC | | | | | 3,600 s, 8.1 GB |
-| `jv_md` | stopped in ABC | | | | | 2,545 s, 5.5 GB |
+| Unit | Sources, mapping | Cells (flops) | Area (um2) | Macros | WC setup slack (ps) | BC hold slack (ps) | Run time, peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `jv_ring` | this revision, hierarchical | 27 (4) | 4 | 0 | +1658.7 | +20.1 | 21 s |
+| `jv_ctl` | this revision, hierarchical | 21,884 (3,547) | 3,026 | 0 | +838.5 | +19.2 | 85 s, 0.35 GB |
+| `jv_rc` | this revision, flat | 11,255 (1,574) | 2,193 | 3 | +612.6 | +4.5 | 71 s, 0.32 GB |
+| `jv_recw` | this revision, flat | 25,057 (4,177) | 8,366 | 18 | +102.6 | +12.7 | 70 s, 0.35 GB |
+| `jv_axi` | before the resets, hierarchical | 48,779 (8,948) | 6,987 | 0 | +834.0 | +19.2 | 87 s, 0.47 GB |
+| `jv_rec_syntax` | before the resets, flat | 72,395 | 17,171 | 29 | +764.7 | +7.4 | 280 s, 0.46 GB |
+| `jv_quant` | before the resets, hierarchical | 234,772 (7,995) | 26,440 | 0 | +597.7 | +19.2 | 257 s, 1.2 GB |
+| `jv_x4` | before the resets, hierarchical | 313,767 (7,269) | 34,118 | 0 | +572.8 | +19.2 | 489 s, 1.5 GB |
+| `jv_xfm` | before the resets, hierarchical | 590,049 (50,060) | 71,386 | 0 | +1380.5 | +19.6 | 672 s, 2.7 GB |
+| `jv_src` | before the resets, hierarchical | 180,994 (9,841) | 77,867 | 240 | +120.4 | +14.7 | 570 s, 3.0 GB |
+| `jv_stream_src` | before the resets, hierarchical, speed script | 220,185 (10,831) | 572,986 | 416 | +152.4 | +1.4 | 872 s, 3.4 GB |
+| `jv_refc` | before the resets, flat | 726,325 (22,294) | 297,292 | 175 | +108.3 | +14.4 | 3,074 s, 2.5 GB |
+| `jv_ipre` | before the resets, hierarchical, speed script | 790,637 (77,997) | 115,454 | 96 | +849.4 | +3.2 | 1,343 s, 2.0 GB |
+| `jv_ime` | this revision, hierarchical | 1,459,474 (227,875) | 203,218 | 0 | +790.8 | +19.2 | 3,754 s, 7.2 GB |
+| `jv_md` | before the gate, hierarchical | 1,262,136 (108,760) | 167,337 | 78 | -1096.2 | -2.3 | 2,522 s, 5.5 GB |
+| `jv_rec_core` | before the gate, hierarchical | 2,112,800 (96,347) | 265,311 | 107 | -2547.7 | -1.7 | 4,470 s, 9.2 GB |
+| `jv_pred` | before the gate, hierarchical | 1,949,576 (59,937) | | 244 | -529.2 | -10.6 | synthesis 3,346 s, timing stopped at 5,400 s |
+| `jv_fme` | before the gate and the filter modules of `jv_fme_chroma`, hierarchical | 3,023,051 (117,225) | 369,024 | 141 | -2986.0 | -16.2 | 4,691 s, 12.2 GB |
+
+`jv_rec`, `jv_frame` and `jv_stream` have no assembled figure: their timing needs the models of every unit from
+one run, and no full `make synth` has run.
+
+Layout of each unit (`make pnr BLOCK=<unit>`, after route, with extracted parasitics). These two layouts ran
+before the gate-level checks joined `make pnr`, so their netlists were checked by `make gate` only, on later
+sources (section "Known issues"):
+
+| Unit | Sources | Cells | Die (um) | WC setup / hold slack (ps) | BC setup / hold slack (ps) | DRC | Run time |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `jv_ring` | before the gate and the resets | 39 | 7.2 x 7.2 | +1569.9 / +12.4 | +1704.7 / +19.0 | 0 | 950 s |
+| `jv_rc` | before the gate and the resets | 13,853 | 78.6 x 78.6 | +464.1 / +6.6 | +940.1 / +2.0 | 0 | 4,115 s |
 
 ## Known issues
 
@@ -257,9 +271,22 @@ Each line is a feature not built yet, a missed target, a known failing test run 
 
 Features not built yet and checks not run:
 
-- `make pnr`, coverage, and the formal proof of reference-row progress are not in place.
-- `make gate` has a unit testbench run listed for `jv_rc` and `jv_recw` only (`dv/gate/runs`), so its second
-  check fails on every other unit, and no other unit's netlist has been through the X-start reset check.
+- Coverage and the formal proof of reference-row progress are not in place.
+- `make pnr` fails. It lays out only units of up to 40,000 cells after `make synth`: `jv_ring`, `jv_ctl`,
+  `jv_rc` and `jv_recw`. Every other unit, from `jv_axi` (48,779 cells) to `jv_fme` (3,023,051), fails at once,
+  because the units have no reduced-size build (no parameter sets their lane counts or array sizes) and their
+  layout at full size does not fit the machine (the flow took 4,115 s for the 13,853 cells of `jv_rc`). The
+  requirement that every unit is laid out is therefore not met, and neither is the layout of `jv_frame` and
+  `jv_stream` unit by unit.
+- Of the small units, only `jv_ring` and `jv_rc` have passed a layout, on the sources before the write-data gate
+  of the RAM wrappers and the resets of the `last` and error outputs (table above). `jv_recw` stopped in clock
+  tree synthesis on those sources with `RSZ-0060 Max buffer count reached`, and `jv_ctl` has not been laid out.
+  No layout ran on this revision, and none has run through the gate-level checks of `make pnr`.
+- The gate-level checks ran on unit netlists only. `make gate` (X-start reset check in Icarus and one unit
+  testbench run in Verilator) passes on the netlists of `jv_rc` and `jv_recw`. `dv/gate/runs` lists no
+  testbench run for any other unit, so `make pnr` checks those units' netlists with the X-start check alone. The
+  synthesized netlist of `jv_frame` has run no top-level test and no X-start check. It exists only as unit
+  netlists of several million cells each, and a simulation of them together was not tried.
 - The stream source's word FIFO never holds more than four entries by an exhaustive search of its states made
   outside the repository, which assumes that two cuts of a picture by a start of frame are at least three cycles
   apart (the design note gives why they are at least 37). The checker asserts the level in every `stream` and
@@ -268,16 +295,23 @@ Features not built yet and checks not run:
 - The ready check of the `stream` unit testbench judges a full store from internal signals of the intake. The
   one of `top_stream` sees only the ports and the LOAD handshakes, so it counts a low `s_axis_tready` as an
   error only while fewer than three CTU rows are held, and it is off in runs with an abort or reset mid-picture.
-- `make synth` has no figure of this revision for `jv_ime`, `jv_md`, `jv_fme`, `jv_pred`, `jv_rec_core`,
-  `jv_rec`, `jv_stream` and `jv_frame`. The hierarchical run of `jv_rec_core` now passes the flow's
-  memory check, and was stopped at the limit of 3,600 s in ABC, twice: on a loaded machine during the 18th
-  kept module, and at 5.3 GB during the 53rd, `jv_rec_mc_filter`. `jv_rec` contains it and was not run. The
-  hierarchical run of `jv_ime` was stopped at the limit in the ABC mapping of `jv_ime_sad`, its 1,024-lane
-  difference array, at 2.7 GB. The flat run of `jv_fme` passed technology mapping at a peak of 11.3 GB
-  (before: killed at 17.2 GB) and was stopped by hand before ABC after 50 minutes on a loaded machine.
-  `jv_pred`'s flat run was stopped in ABC at the limit of 60 minutes, at 8.1 GB, with the filter arithmetic
-  of its four interpolators left as the bulk of the netlist. `jv_md`'s flat run passed technology mapping in
-  about 27 minutes at 5.5 GB (before: killed at 14.2 GB) and was stopped by hand in ABC after 2,545 s.
+- `make synth` fails, and no full run of it has finished on this revision. Each unit was run on its own, on the
+  sources given in the table. `jv_md`, `jv_rec_core`, `jv_pred` and `jv_fme` miss WC setup before placement, by
+  1,096, 2,548, 529 and 2,986 ps, and `jv_md`, `jv_rec_core`, `jv_pred` and `jv_fme` miss BC hold by 2.3, 1.7,
+  10.6 and 16.2 ps. The setup misses are on nets that leave a kept module of the hierarchical netlist and drive
+  many loads in others: ABC maps each module against a default output load, so such a net has no buffer before
+  placement (in `jv_md`, one AND4 drives 81 loads of 401 fF, among them the write enables of 11 register-file
+  macros; in `jv_fme`, one AO21 drives 129 loads of 641 fF). `jv_rec_core`'s worst path also has 98 levels, from
+  the prediction of `u_pred` into the transform engine's input register, and has not been read further. The hold
+  misses of `jv_md` and `jv_rec_core` are flops into macro data pins, taken before the write-data gate that fixed
+  the same miss in `jv_ipre` and `jv_rec_syntax`. Those of `jv_pred` and `jv_fme` are inputs that drive a macro
+  pin with no logic, against the flat 50 ps hold time of the fake macros. The timing of `jv_pred` stopped at
+  the limit of 5,400 s after its figures were printed. None of these units was run again on this revision.
+- `jv_rec`, `jv_frame` and `jv_stream` are timed from the glue netlist and the timing models of their units
+  (`make synth-top`), which has not run, because no single run has produced the models of every unit. The
+  largest units need about 12 GB in OpenSTA (`jv_fme`), so `make synth` with two units at a time is near the
+  limit of a machine of 24 GB. The `jv_xfm` figures are those of engine A, so engine B's direct 8x8 path has not
+  been timed.
 - Some select rewrites made for synthesis rest partly on tests. `jv_refc_read` and `jv_refc_store` were proved
   equal to their earlier sources with Yosys only at reduced widths (2-bit samples, 4-bit bank pairs), and the
   full-width proofs ran out of time or memory. `jv_ime_strip` was proved at 64 rows of 4 bits and at 4 rows of
@@ -285,9 +319,6 @@ Features not built yet and checks not run:
   in two RAMs and forms a beat one cycle later, and the proof of `jv_rec_mc_filter` did not finish, so both rest
   on the `rec`, `rec_syntax` and `top_p` runs. The tiles and SATD blocks of `jv_ipre` and `jv_refc_port` were
   proved at full size. Every proof ran outside the repository.
-- `jv_frame` and `jv_stream` do not fit a flat synthesis in 24 GB. `make synth-top` times either top assembled
-  from the unit netlists at both corners, and has not been run, because most units have no netlist of this
-  revision. The `jv_xfm` figures are those of engine A, so engine B's direct 8x8 path has not been timed.
 - The 3840x2160 runs of `jv_refc`, the stream source's 3840-wide runs and the 3840x176 run of `top_stream` are
   outside `make test` and run by `make test-long`.
 - The `top_p` long runs of 42 CTUs were not run on this revision. The `period` long runs of the same clip,
