@@ -101,9 +101,11 @@ flow_step() {
 
 # Refuse a unit that make synth found past the limit
 synth_summary=$root/build/synth/$unit/summary.txt
-if [ -z "$module" ] && [ -f "$synth_summary" ]; then
+if [ -z "$module" ]; then
+  [ -f "$synth_summary" ] || give_up "no make synth figures of $unit, run make synth first"
   cells=$(awk '$1 == "cells" { print $2 }' "$synth_summary")
-  if [[ "$cells" =~ ^[0-9]+$ ]] && [ "$cells" -gt $cell_limit ]; then
+  [[ "$cells" =~ ^[0-9]+$ ]] || give_up "no cell count in $synth_summary"
+  if [ "$cells" -gt $cell_limit ]; then
     value[synth_cells]=$cells
     give_up "$cells cells after synthesis, past the layout limit of 40,000 cells"
   fi
