@@ -316,7 +316,9 @@ Chroma interpolation
 ``jv_fme_chroma`` computes the 8x8 chroma prediction of one plane from an 11x11 window that starts one sample
 left of and above the block, with eighth-sample fractions. It is the 4-tap filter of H.265 clause
 8.5.3.3.3.3 with the same separable structure, shifts and weighted rounding as the luma lanes, and delivers
-the prediction five cycles after its inputs.
+the prediction five cycles after its inputs. Each of the 88 horizontal and 64 vertical outputs is one
+``jv_fme_chroma_filter``, the sum of four sample and tap products, so that synthesis maps the filter once
+per pass.
 
 Storage
 -------

@@ -1069,8 +1069,13 @@ Known misses
   the same limit just after ABC had started, at 9,073 MB. What remains large is the arithmetic of the four
   interpolators: the 8-tap filters of the two ``jv_fme_interp`` instances (11,040 adders and subtractors with
   229,440 result bits) and the 1,216 multipliers of the two ``jv_fme_chroma`` instances, whose taps are chosen
-  by the fraction at run time. ``jv_fme_chroma`` is shared with ``jv_fme`` and was left unchanged. The next
-  largest select is the lane-to-bank write multiplexer of ``jv_pred_fetch`` (70,069 multiplexer bits).
+  by the fraction at run time. The next largest select is the lane-to-bank write multiplexer of ``jv_pred_fetch``
+  (70,069 multiplexer bits). ``jv_fme_chroma`` now computes each filter output in ``jv_fme_chroma_filter``, so
+  the hierarchical run maps one filter per pass. That run (``HIER=1``, ``SYNTH_LIMIT=5400``) finished synthesis
+  in 3,346 s at 4,579 MB, and its timing was stopped at the limit at about 8.5 GB, after it had printed a WC
+  setup slack of -529.2 ps (one level, ``u_eval/busy_reg`` to a footprint macro's ``ren_in``) and a BC hold
+  slack of -10.6 ps (the input ``src_wr_data[0]`` into a source macro's ``wdata_in``), but before its path
+  reports and its check for unconstrained endpoints.
 * ``jv_md``: the earlier flat run (``make synth TOP=jv_md``) was killed by the machine's out-of-memory handler
   after 2,393 s, at a resident set of 14,198 MB, in the optimization passes right after the technology mapping
   (``techmap``) of the fine synthesis. Its memory stayed under 2.3 GB for the first 34 minutes and then rose to
