@@ -132,13 +132,12 @@ unit and on both shipped builds), an open and a doubly connected output of `jv_r
 `make elab` on both shipped builds), and a loop through `jv_rec_syntax` and `jv_rc` (found only by the builds of
 both top-level testbenches, as `%Error-UNOPTFLAT`).
 
-`.ci/run` on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) passed in 2,645
-s: `make lint` in 106 s (168 CPU seconds), `make test` in 1,795 s (3,312 CPU seconds, 440 runs passed and 1 known
-failing) with `make elab` beside it (262 s, 158 CPU seconds), and `make mutants` in 744 s (1,123 CPU seconds, all
-82 rows as expected). A six-CPU run of the same revision (`taskset -c 2-7`, `J=6`) ran beside it over the first
-part and passed in 1,347 s. The two-CPU figure meets the aim of 60 minutes, with a margin that rests on the
-machine's load: a two-CPU run of the revision before, which shared a more loaded machine throughout, used 1.7
-times these CPU seconds and took 4,548 s.
+`.ci/run` on a clean clone of this revision on two CPUs (`taskset -c 0,1`, `J=2`, an empty `HOME`) passed in 3,800
+s: `make lint` in 117 s (181 CPU seconds), `make test` in 2,462 s (4,616 CPU seconds, 443 runs passed and 1 known
+failing) with `make elab` beside it (1,194 s, 207 CPU seconds), and `make mutants` in 1,221 s (1,759 CPU seconds,
+all 82 rows as expected). That is past the aim of 60 minutes. The machine was shared throughout with two layouts
+and other synthesis work (load average about 15 on 8 cores), and the revision before, on a quieter machine,
+passed in 2,645 s with 72 % of these CPU seconds. No six-CPU run was made of this revision.
 
 The runs of `make test` are kept to small pictures of a few CTUs. A run that measures over many CTUs or many
 pictures is in its test's `long_runs` file, and every requirement that a long run measures also has a short run
