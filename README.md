@@ -330,6 +330,9 @@ Features not built yet and checks not run:
 
 Missed targets:
 
+- `.ci/run` on two CPUs took 3,800 s on a shared machine, past the aim of 60 minutes (section "Running the
+  checks"). The largest items are the two top-level testbench builds and runs of `make test` and the unit rebuild
+  of each mutant.
 - Three stores keep more than 4,096 bits in flops although their access would allow RAM macros, against the rule
   that such a structure is built from macros behind the RAM wrappers (section "Storage" of each unit's design
   note). They and the change that each would need are:
