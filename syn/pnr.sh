@@ -273,11 +273,11 @@ fi
 netlist=$results/1_2_yosys.v
 echo "pnr: $block: gate-level checks of $netlist, log $build/gate.log"
 : > gate.log
-python3 "$root/dv/gate/gate.py" xstart "$design" "$netlist" >> gate.log 2>&1 ||
+python3 "$root/dv/gate/gate.py" xstart "${value[design]}" "$netlist" >> gate.log 2>&1 ||
   failures+=("X-start reset check of the synthesized netlist failed, see $build/gate.log")
 if [ "${value[form]}" = unit ]; then
-  if grep -qE "^$design " "$root/dv/gate/runs"; then
-    python3 "$root/dv/gate/gate.py" test "$design" "$netlist" >> gate.log 2>&1 ||
+  if grep -qE "^${value[design]} " "$root/dv/gate/runs"; then
+    python3 "$root/dv/gate/gate.py" test "${value[design]}" "$netlist" >> gate.log 2>&1 ||
       failures+=("testbench run on the synthesized netlist failed, see $build/gate.log")
   else
     echo "pnr: $block: no testbench run listed in dv/gate/runs" | tee -a gate.log
