@@ -262,6 +262,8 @@ sources (section "Known issues"):
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `jv_ring` | before the gate and the resets | 39 | 7.2 x 7.2 | +1569.9 / +12.4 | +1704.7 / +19.0 | 0 | 950 s |
 | `jv_rc` | before the gate and the resets | 13,853 | 78.6 x 78.6 | +464.1 / +6.6 | +940.1 / +2.0 | 0 | 4,115 s |
+| `jv_rc` | this revision, before the last fix of `syn/pnr.sh` | 14,620 | | +621.6 / +6.7 | +853.5 / +3.2 | 0 | about 3,000 s |
+| `jv_ctl` | this revision, before the last fix of `syn/pnr.sh` | 22,776 | | +517.0 / +79.6 | +792.1 / +30.1 | 0 | about 4,200 s |
 
 ## Known issues
 
@@ -279,8 +281,10 @@ Features not built yet and checks not run:
   `jv_stream` unit by unit.
 - Of the small units, only `jv_ring` and `jv_rc` have passed a layout, on the sources before the write-data gate
   of the RAM wrappers and the resets of the `last` and error outputs (table above). `jv_recw` stopped in clock
-  tree synthesis on those sources with `RSZ-0060 Max buffer count reached`, and `jv_ctl` has not been laid out.
-  No layout ran on this revision, and none has run through the gate-level checks of `make pnr`.
+  tree synthesis on those sources with `RSZ-0060 Max buffer count reached`, and has not been laid out again. On
+  this revision `jv_rc` and `jv_ctl` were routed with every net routed, no router violation and no negative
+  slack at either corner (table above), but `syn/pnr.sh` then stopped on an unset variable in its gate-level
+  step, so neither has a summary or a pass. The script was fixed afterwards and the layouts were not run again.
 - The gate-level checks ran on unit netlists only. `make gate` (X-start reset check in Icarus and one unit
   testbench run in Verilator) passes on the netlists of `jv_rc` and `jv_recw`. `dv/gate/runs` lists no
   testbench run for any other unit, so `make pnr` checks those units' netlists with the X-start check alone. The
