@@ -254,7 +254,7 @@ The rows with a negative slack are listed in the known issues. No full `make syn
 `jv_rec`, `jv_frame` and `jv_stream` have no assembled figure: their timing needs the models of every unit from
 one run, and no full `make synth` has run.
 
-Layout of each unit (`make pnr BLOCK=<unit>`, after route, with extracted parasitics). These two layouts ran
+Layout of each unit (`make pnr BLOCK=<unit>`, after route, with extracted parasitics). The first two layouts ran
 before the gate-level checks joined `make pnr`, so their netlists were checked by `make gate` only, on later
 sources (section "Known issues"):
 
