@@ -321,7 +321,11 @@ Features not built yet and checks not run:
   800 bits, and `jv_ime_coarse`, which has no size parameter, was not proved. `jv_rec_mc_buf` now keeps its rows
   in two RAMs and forms a beat one cycle later, and the proof of `jv_rec_mc_filter` did not finish, so both rest
   on the `rec`, `rec_syntax` and `top_p` runs. The tiles and SATD blocks of `jv_ipre` and `jv_refc_port` were
-  proved at full size. Every proof ran outside the repository.
+  proved at full size. The split of `jv_rec_mc_filter` into 32 `jv_rec_mc_lane` modules was proved equal to the
+  filter before it at full size (Yosys `sat` on a miter with every register cut, one case for each of the 8
+  horizontal fractions), taking the 134 undefined constants left in the miter as 0 in both. The split of
+  `jv_fme_chroma` into `jv_fme_chroma_filter` modules was proved with `equiv_induct`. Every proof ran outside the
+  repository.
 - The 3840x2160 runs of `jv_refc`, the stream source's 3840-wide runs and the 3840x176 run of `top_stream` are
   outside `make test` and run by `make test-long`.
 - The `top_p` long runs of 42 CTUs were not run on this revision. The `period` long runs of the same clip,
